@@ -1,0 +1,662 @@
+// ============================================================================
+// tb_time_base.sv : time base counting, messages, steps, rate and PPS
+// ============================================================================
+
+module tb_time_base;
+
+  import gsb_pkg::*;
+
+  timeunit 1ps; timeprecision 1fs;
+
+  localparam int NP = 2;
+
+  function automatic gsb_cfg_t tb_cfg();
+    gsb_cfg_t cfg;
+    cfg           = GSB_CFG_SMALL;
+    cfg.num_ports = NP;
+    return cfg;
+  endfunction
+
+  localparam gsb_cfg_t CFG = tb_cfg();
+
+  localparam longint CORE_PERIOD_FS = 2083333;
+  localparam int PPS_PERIOD = 20000;  // ns of W, shortened for simulation
+  localparam int PPS_WIDTH = 100;  // core cycles
+  localparam int PPS_LATENCY = 5;  // cycles from W reaching a second to pps_out
+  localparam int RATE_DELAY = 8;  // cycles on the old increment after the hit
+  localparam int MAX_CYCLES = 200000;
+  localparam logic [41:0] INCR_NOMINAL = 42'h215_5555_5555;
+
+  // --------------------------------------------------------------------------
+  // Clock and design
+  // --------------------------------------------------------------------------
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b1;
+  int                       errors = 0;
+  int                       cycle = 0;
+
+  gsb_reg_req_t             reg_req;
+  gsb_reg_rsp_t             reg_rsp;
+  gsb_commit_t              commit;
+  logic         [GEN_W-1:0] generation;
+  logic                     barrier_pending;
+  logic         [   NP-1:0] port_in_reset;
+  logic                     tc_valid        [NP];
+  gsb_tc_msg_t              tc_msg          [NP];
+  logic                     tc_ready        [NP];
+  gsb_ts_t                  now;
+  logic                     pps_in;
+  logic                     pps_out;
+  gsb_irq_src_t             irq_src;
+
+  initial begin
+    forever begin
+      #(1fs * (CORE_PERIOD_FS / 2)) clk = 1'b1;
+      #(1fs * (CORE_PERIOD_FS - CORE_PERIOD_FS / 2)) clk = 1'b0;
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  gsb_time_base #(
+      .CFG          (CFG),
+      .reg_req_t    (gsb_reg_req_t),
+      .reg_rsp_t    (gsb_reg_rsp_t),
+      .PPS_PERIOD_NS(64'(PPS_PERIOD))
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_req        (reg_req),
+      .reg_rsp        (reg_rsp),
+      .commit         (commit),
+      .generation     (generation),
+      .barrier_pending(barrier_pending),
+      .port_in_reset  (port_in_reset),
+      .tc_valid       (tc_valid),
+      .tc_msg         (tc_msg),
+      .tc_ready       (tc_ready),
+      .now            (now),
+      .pps_in         (pps_in),
+      .pps_out        (pps_out),
+      .irq_src        (irq_src)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reference model of U, epoch and offsets
+  // --------------------------------------------------------------------------
+  // The model keeps U with the full 40-bit fraction and is started from the
+  // first nonzero U after reset. Every cycle is then compared exactly.
+  logic      [      127:0] model_acc;
+  logic      [       41:0] model_incr;
+  logic      [       41:0] model_rate_incr;
+  gsb_time_t               model_rate_u;
+  bit                      model_rate_armed = 1'b0;
+  int                      model_rate_switch = -1;
+  gsb_time_t               model_step_u;
+  logic      [EPOCH_W-1:0] model_step_epoch;
+  bit                      model_step_armed = 1'b0;
+  logic      [EPOCH_W-1:0] model_epoch;
+  gsb_time_t               model_offset            [         4];
+  bit                      model_running = 1'b0;
+  gsb_ts_t                 now_hist                [MAX_CYCLES];
+  int                      rate_hits = 0;
+  int                      step_hits = 0;
+
+  function automatic gsb_time_t model_u();
+    return model_acc[TIME_W+24-1:24];
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      model_running = 1'b0;
+      model_incr    = INCR_NOMINAL;
+      model_epoch   = '0;
+      for (int e = 0; e < 4; e++) model_offset[e] = '0;
+    end else begin
+      now_hist[cycle] = now;
+      if (!model_running && now.u != '0) begin
+        model_running = 1'b1;
+        model_acc     = 128'(model_incr);
+      end else if (model_running) begin
+        if (model_rate_switch >= 0 && cycle >= model_rate_switch) begin
+          model_incr        = model_rate_incr;
+          model_rate_switch = -1;
+        end
+        model_acc = model_acc + 128'(model_incr);
+      end
+
+      if (model_running) begin
+        if (now.u != model_u()) begin
+          $display("ERROR: cycle %0d U 0x%0h, model 0x%0h", cycle, now.u, model_u());
+          errors++;
+        end
+
+        // step and rate hits on the observed U
+        if (model_step_armed && now.u >= model_step_u) begin
+          model_step_armed = 1'b0;
+          model_epoch      = model_step_epoch;
+          step_hits++;
+        end
+        if (model_rate_armed && now.u >= model_rate_u) begin
+          model_rate_armed  = 1'b0;
+          model_rate_switch = cycle + RATE_DELAY;
+          rate_hits++;
+        end
+        if (now.epoch != model_epoch || !now.locked) begin
+          $display("ERROR: cycle %0d epoch %0d locked %0d, model epoch %0d", cycle, now.epoch,
+                   now.locked, model_epoch);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Port channel monitors
+  // --------------------------------------------------------------------------
+  typedef struct {
+    logic [GEN_W-1:0] gen;
+    gsb_time_t        u;
+  } commit_expect_t;
+
+  commit_expect_t commit_expect       [NP] [$];
+  int             samples             [NP];
+  int             last_sample_cycle   [NP];
+  int             syncs               [NP];
+  int             steps_seen          [NP];
+  int             rates_seen          [NP];
+  int             commits_seen        [NP];
+  bit             need_sync           [NP];
+  bit             expect_step         [NP];
+  bit             expect_rate         [NP];
+  bit             ready_random = 1'b0;
+  bit             disturbed           [NP];
+  int             gap_count           [NP];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NP; p++) begin
+        need_sync[p] = 1'b1;
+        commit_expect[p].delete();
+      end
+    end else if (commit.valid) begin
+      for (int p = 0; p < NP; p++) begin
+        if (!need_sync[p] && !port_in_reset[p]) begin
+          commit_expect[p].push_back('{gen: commit.gen, u: now.u + TIME_W'(model_incr >> 19)});
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_monitor
+    always @(negedge clk) begin
+      if (rst_n && port_in_reset[p]) begin
+        need_sync[p] = 1'b1;
+        commit_expect[p].delete();
+      end
+      if (ready_random || port_in_reset[p] || (tc_valid[p] && tc_ready[p] && tc_msg[p].kind != TC_SAMPLE)) begin
+        disturbed[p] = 1'b1;
+      end
+      if (rst_n && tc_valid[p] && tc_ready[p]) begin
+        if (need_sync[p] && tc_msg[p].kind != TC_SYNC) begin
+          $display("ERROR: port %0d kind %0d before SYNC", p, tc_msg[p].kind);
+          errors++;
+        end
+        unique case (tc_msg[p].kind)
+          TC_SAMPLE: begin
+            if (tc_msg[p].u != now.u || tc_msg[p].epoch != now.epoch) begin
+              $display("ERROR: port %0d sample U 0x%0h, now 0x%0h", p, tc_msg[p].u, now.u);
+              errors++;
+            end
+            // a sample every SAMPLE_PERIOD cycles, a multiple of it after a skip
+            if (samples[p] > 0 && (cycle - last_sample_cycle[p]) % SAMPLE_PERIOD != 0) begin
+              $display("ERROR: port %0d samples %0d cycles apart", p, cycle - last_sample_cycle[p]);
+              errors++;
+            end
+            if (!disturbed[p] && samples[p] > 0) begin
+              if (cycle - last_sample_cycle[p] != SAMPLE_PERIOD) begin
+                $display("ERROR: port %0d sample gap of %0d cycles", p,
+                         cycle - last_sample_cycle[p]);
+                errors++;
+              end
+              gap_count[p]++;
+            end
+            samples[p]++;
+            last_sample_cycle[p] = cycle;
+            disturbed[p]         = 1'b0;
+          end
+          TC_SYNC: begin
+            if (barrier_pending || tc_msg[p].barrier_pending || tc_msg[p].gen != generation
+                || tc_msg[p].epoch != now.epoch || tc_msg[p].incr != model_incr
+                || tc_msg[p].u > now.u) begin
+              $display("ERROR: port %0d SYNC fields", p);
+              errors++;
+            end
+            need_sync[p] = 1'b0;
+            syncs[p]++;
+          end
+          TC_COMMIT: begin
+            commit_expect_t expected;
+            if (commit_expect[p].size() == 0) begin
+              $display("ERROR: port %0d unexpected COMMIT", p);
+              errors++;
+            end else begin
+              expected = commit_expect[p].pop_front();
+              if (tc_msg[p].gen != expected.gen || tc_msg[p].u != expected.u) begin
+                $display("ERROR: port %0d COMMIT gen %0d T_c 0x%0h, expected %0d 0x%0h", p,
+                         tc_msg[p].gen, tc_msg[p].u, expected.gen, expected.u);
+                errors++;
+              end
+            end
+            commits_seen[p]++;
+          end
+          TC_STEP: begin
+            if (tc_msg[p].u != model_step_u || tc_msg[p].epoch != model_step_epoch) begin
+              $display("ERROR: port %0d STEP U 0x%0h epoch %0d", p, tc_msg[p].u, tc_msg[p].epoch);
+              errors++;
+            end
+            expect_step[p] = 1'b0;
+            steps_seen[p]++;
+          end
+          TC_RATE: begin
+            if (tc_msg[p].u != model_rate_u || tc_msg[p].incr != model_rate_incr) begin
+              $display("ERROR: port %0d RATE U 0x%0h incr 0x%0h", p, tc_msg[p].u, tc_msg[p].incr);
+              errors++;
+            end
+            expect_rate[p] = 1'b0;
+            rates_seen[p]++;
+          end
+          default: begin
+            $display("ERROR: port %0d unknown kind", p);
+            errors++;
+          end
+        endcase
+      end
+    end
+
+    // random backpressure when enabled
+    always @(posedge clk) begin
+      #1ps;
+      tc_ready[p] <= !port_in_reset[p] && (!ready_random || ($urandom_range(0, 3) != 0));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // PPS monitors
+  // --------------------------------------------------------------------------
+  // Expected rising edges are PPS_LATENCY cycles after the first cycle whose
+  // W = U + OFFSET[epoch] is at or past a whole period.
+  int          pps_expect          [$];
+  int          pps_rises = 0;
+  int          pps_high_cycles = 0;
+  logic [63:0] last_wall_ns = '0;
+  bit          prev_pps = 1'b0;
+  logic [ 1:0] prev_epoch = '0;
+
+  always @(negedge clk) begin
+    logic [63:0] wall_ns;
+    if (rst_n && model_running) begin
+      wall_ns = 64'((now.u + model_offset[now.epoch]) >> TIME_FRAC_W);
+      if (wall_ns / PPS_PERIOD != last_wall_ns / PPS_PERIOD && wall_ns > last_wall_ns
+          && now.epoch == prev_epoch) begin
+        pps_expect.push_back(cycle + PPS_LATENCY);
+      end
+      last_wall_ns = wall_ns;
+      prev_epoch   = now.epoch;
+
+      if (pps_out && !prev_pps) begin
+        pps_rises++;
+        if (pps_expect.size() == 0 || pps_expect[0] != cycle) begin
+          $display("ERROR: pps_out rose at cycle %0d, expected %0d", cycle,
+                   (pps_expect.size() == 0) ? -1 : pps_expect[0]);
+          errors++;
+        end
+        if (pps_expect.size() != 0) void'(pps_expect.pop_front());
+        pps_high_cycles = 0;
+      end else if (pps_expect.size() != 0 && pps_expect[0] < cycle) begin
+        $display("ERROR: no pps_out rise at cycle %0d", pps_expect[0]);
+        errors++;
+        void'(pps_expect.pop_front());
+      end
+      if (pps_out) pps_high_cycles++;
+      if (!pps_out && prev_pps && pps_high_cycles != PPS_WIDTH) begin
+        $display("ERROR: pps_out high for %0d cycles", pps_high_cycles);
+        errors++;
+      end
+      prev_pps = pps_out;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Register access
+  // --------------------------------------------------------------------------
+  task automatic reg_access(input bit write, input logic [15:0] offset, input logic [31:0] data,
+                            output logic [31:0] rdata, output bit error);
+    @(posedge clk);
+    #1ps;
+    reg_req = '{valid: 1'b1, write: write, addr: {BLK_TIME, offset}, wdata: data};
+    do @(posedge clk); while (!reg_rsp.ready);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    #1ps;
+    reg_req = '0;
+  endtask
+
+  task automatic reg_write(input logic [15:0] offset, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit          error;
+    reg_access(1'b1, offset, data, rdata, error);
+    if (error) begin
+      $display("ERROR: write 0x%0h answered with error", offset);
+      errors++;
+    end
+  endtask
+
+  task automatic reg_read(input logic [15:0] offset, output logic [31:0] data);
+    bit error;
+    reg_access(1'b0, offset, '0, data, error);
+    if (error) begin
+      $display("ERROR: read 0x%0h answered with error", offset);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_error(input bit write, input logic [15:0] offset);
+    logic [31:0] rdata;
+    bit          error;
+    reg_access(write, offset, 32'h1234_5678, rdata, error);
+    if (!error) begin
+      $display("ERROR: access 0x%0h (write %0d) not answered with error", offset, write);
+      errors++;
+    end
+  endtask
+
+  task automatic read_wall(output logic [63:0] wall_ns);
+    logic [31:0] word;
+    reg_read(16'h010, word);
+    reg_read(16'h020, wall_ns[31:0]);
+    reg_read(16'h024, wall_ns[63:32]);
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Arm a rate change or step at a wall time and update the model as the
+  // design must: U_apply = TIME - OFFSET[current epoch].
+  task automatic arm_rate(input logic [41:0] incr, input logic [63:0] wall_ns);
+    reg_write(16'h040, incr[31:0]);
+    reg_write(16'h044, 32'(incr[41:32]));
+    reg_write(16'h048, wall_ns[31:0]);
+    reg_write(16'h04C, wall_ns[63:32]);
+    model_rate_incr = incr;
+    model_rate_u    = {wall_ns, 16'h0} - model_offset[model_epoch];
+    for (int p = 0; p < NP; p++) expect_rate[p] = 1'b1;
+    reg_write(16'h050, 32'h1);
+    model_rate_armed = 1'b1;
+  endtask
+
+  task automatic arm_step(input gsb_time_t delta, input logic [63:0] wall_ns);
+    reg_write(16'h060, 32'(delta[15:0]));
+    reg_write(16'h064, delta[47:16]);
+    reg_write(16'h068, delta[79:48]);
+    reg_write(16'h06C, wall_ns[31:0]);
+    reg_write(16'h070, wall_ns[63:32]);
+    model_step_u                   = {wall_ns, 16'h0} - model_offset[model_epoch];
+    model_step_epoch               = model_epoch + 1'b1;
+    model_offset[model_step_epoch] = model_offset[model_epoch] + delta;
+    for (int p = 0; p < NP; p++) expect_step[p] = 1'b1;
+    reg_write(16'h074, 32'h1);
+    model_step_armed = 1'b1;
+  endtask
+
+  task automatic check_snapshot();
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [31:0] frac;
+    logic [31:0] wlo;
+    logic [31:0] whi;
+    logic [31:0] wfrac;
+    logic [31:0] epoch;
+    gsb_time_t u;
+    gsb_time_t w;
+    reg_read(16'h010, lo);
+    reg_read(16'h014, hi);
+    reg_read(16'h018, frac);
+    reg_read(16'h020, wlo);
+    reg_read(16'h024, whi);
+    reg_read(16'h028, wfrac);
+    reg_read(16'h02C, epoch);
+    u = {hi, lo, frac[15:0]};
+    w = {whi, wlo, wfrac[15:0]};
+    if (w != u + model_offset[epoch[1:0]]) begin
+      $display("ERROR: snapshot W 0x%0h, U 0x%0h epoch %0d", w, u, epoch);
+      errors++;
+    end
+    for (int e = 0; e < 4; e++) begin
+      reg_read(16'(16'h080 + 16 * e), frac);
+      reg_read(16'(16'h084 + 16 * e), lo);
+      reg_read(16'(16'h088 + 16 * e), hi);
+      if ({hi, lo, frac[15:0]} != model_offset[e]) begin
+        $display("ERROR: OFFSET[%0d] 0x%0h, model 0x%0h", e, {hi, lo, frac[15:0]}, model_offset[e]);
+        errors++;
+      end
+    end
+  endtask
+
+  // PPS input edge in the middle of a cycle, checked against the recorded U
+  task automatic pps_pulse();
+    int               edge_cycle;
+    logic      [31:0] word;
+    gsb_time_t        cap_u;
+    gsb_time_t        cap_w;
+    gsb_time_t        expected_u;
+    @(negedge clk);
+    #(1ps * $urandom_range(1, 900));
+    pps_in     = 1'b1;
+    edge_cycle = cycle;
+    wait_cycles(20);
+    pps_in = 1'b0;
+    reg_read(16'h0D0, word);
+    cap_u[47:16] = word;
+    reg_read(16'h0D4, word);
+    cap_u[79:48] = word;
+    reg_read(16'h0D8, word);
+    cap_u[15:0] = word[15:0];
+    reg_read(16'h0E0, word);
+    cap_w[47:16] = word;
+    reg_read(16'h0E4, word);
+    cap_w[79:48] = word;
+    reg_read(16'h0E8, word);
+    cap_w[15:0] = word[15:0];
+    expected_u  = now_hist[edge_cycle+2].u - TIME_W'(model_incr >> 23);
+    if (cap_u != expected_u || cap_w != cap_u + model_offset[now_hist[edge_cycle+2].epoch]) begin
+      $display("ERROR: PPS capture U 0x%0h W 0x%0h, expected U 0x%0h", cap_u, cap_w, expected_u);
+      errors++;
+    end
+    if (cap_u > now_hist[edge_cycle].u + 1 || cap_u + 1 < now_hist[edge_cycle].u) begin
+      $display("ERROR: PPS capture U 0x%0h not at the edge before the input 0x%0h", cap_u,
+               now_hist[edge_cycle].u);
+      errors++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    logic [63:0] wall_ns;
+    logic [31:0] word;
+    int          commits_sent;
+
+    reg_req         = '0;
+    commit          = '0;
+    generation      = '0;
+    barrier_pending = 1'b0;
+    port_in_reset   = '0;
+    pps_in          = 1'b0;
+    commits_sent    = 0;
+    for (int p = 0; p < NP; p++) begin
+      samples[p]      = 0;
+      syncs[p]        = 0;
+      steps_seen[p]   = 0;
+      rates_seen[p]   = 0;
+      commits_seen[p] = 0;
+      expect_step[p]  = 1'b0;
+      expect_rate[p]  = 1'b0;
+      disturbed[p]    = 1'b1;
+      gap_count[p]    = 0;
+    end
+
+    #2ps;
+    rst_n = 1'b0;
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // first access right after reset, and register errors
+    reg_read(16'h034, word);
+    if (word != 32'h215) begin
+      $display("ERROR: INCR_HI 0x%0h after reset", word);
+      errors++;
+    end
+    expect_error(1'b0, 16'h0F0);
+    expect_error(1'b1, 16'h004);
+    expect_error(1'b1, 16'h010);
+    expect_error(1'b0, 16'h8000);
+    reg_write(16'h0C0, PPS_WIDTH);
+    wait_cycles(300);
+    for (int p = 0; p < NP; p++) begin
+      if (syncs[p] != 1 || samples[p] < 2) begin
+        $display("ERROR: port %0d %0d SYNC and %0d samples after reset", p, syncs[p], samples[p]);
+        errors++;
+      end
+    end
+    check_snapshot();
+
+    // commits, also back to back and under backpressure
+    for (int i = 0; i < 6; i++) begin
+      @(posedge clk);
+      #1ps;
+      generation = generation + 1'b1;
+      commit     = '{valid: 1'b1, gen: generation, map_swap: 1'b0};
+      commits_sent++;
+      @(posedge clk);
+      #1ps;
+      commit = '0;
+      if (i == 2) ready_random = 1'b1;
+      wait_cycles((i % 2 == 0) ? 1 : 40);
+    end
+    wait_cycles(200);
+    ready_random = 1'b0;
+
+    // rate change, then a step, each at a programmed wall time
+    read_wall(wall_ns);
+    arm_rate(INCR_NOMINAL + 42'd2_000_000, wall_ns + 3000);
+    wait_cycles(2500);
+    if (rate_hits != 1) begin
+      $display("ERROR: rate change not applied");
+      errors++;
+    end
+    read_wall(wall_ns);
+    arm_step({64'd7_777, 16'h8000}, wall_ns + 2000);
+    wait_cycles(2000);
+    check_snapshot();
+
+    // PPS across a step back in time and a second one forward
+    wait_cycles(PPS_PERIOD * 48 / 100 + 100);
+    read_wall(wall_ns);
+    arm_step(-{64'd15_000, 16'h0}, wall_ns + 500);
+    wait_cycles(PPS_PERIOD * 48 / 100 + 100);
+    read_wall(wall_ns);
+    arm_step({64'd3_000, 16'h0}, wall_ns + 500);
+    wait_cycles(PPS_PERIOD * 48 / 100 * 2);
+    if (step_hits != 3 || pps_rises < 3) begin
+      $display("ERROR: %0d steps applied, %0d PPS pulses", step_hits, pps_rises);
+      errors++;
+    end
+    check_snapshot();
+
+    // PPS input capture, twice
+    pps_pulse();
+    wait_cycles(50);
+    pps_pulse();
+    reg_read(16'h0EC, word);
+    if (word != 2) begin
+      $display("ERROR: CAP_COUNT %0d", word);
+      errors++;
+    end
+
+    // port reset with a step armed far ahead and a barrier pending at the end
+    read_wall(wall_ns);
+    arm_step({64'd1_000, 16'h0}, wall_ns + 1_000_000);
+    wait_cycles(50);
+    @(posedge clk);
+    #1ps;
+    port_in_reset[1] = 1'b1;
+    barrier_pending  = 1'b1;
+    wait_cycles(20);
+    #1ps;
+    port_in_reset[1] = 1'b0;
+    wait_cycles(30);
+    if (syncs[1] != 1) begin
+      $display("ERROR: SYNC sent while a barrier was pending");
+      errors++;
+    end
+    #1ps;
+    barrier_pending = 1'b0;
+    expect_step[1]  = 1'b1;
+    wait_cycles(100);
+    if (syncs[1] != 2 || expect_step[1]) begin
+      $display("ERROR: port 1 got %0d SYNC, step resent %0d", syncs[1], !expect_step[1]);
+      errors++;
+    end
+
+    // a commit while port 1 is in reset
+    @(posedge clk);
+    #1ps;
+    port_in_reset[1] = 1'b1;
+    generation       = generation + 1'b1;
+    commit           = '{valid: 1'b1, gen: generation, map_swap: 1'b0};
+    commits_sent++;
+    @(posedge clk);
+    #1ps;
+    commit = '0;
+    wait_cycles(10);
+    port_in_reset[1] = 1'b0;
+    wait_cycles(200);
+    if (syncs[1] != 3) begin
+      $display("ERROR: port 1 got %0d SYNC", syncs[1]);
+      errors++;
+    end
+
+    for (int p = 0; p < NP; p++) begin
+      if (commit_expect[p].size() != 0) begin
+        $display("ERROR: port %0d missed %0d COMMIT", p, commit_expect[p].size());
+        errors++;
+      end
+      if (gap_count[p] < 500) begin
+        $display("ERROR: port %0d only %0d undisturbed sample intervals", p, gap_count[p]);
+        errors++;
+      end
+      $display("port %0d: %0d samples, %0d SYNC, %0d COMMIT, %0d STEP, %0d RATE", p, samples[p],
+               syncs[p], commits_seen[p], steps_seen[p], rates_seen[p]);
+    end
+    if (commits_seen[0] != commits_sent || steps_seen[0] != 4 || rates_seen[0] != 1) begin
+      $display("ERROR: port 0 message counts");
+      errors++;
+    end
+    $display("%0d cycles, %0d PPS pulses, %0d steps, %0d rate changes", cycle, pps_rises,
+             step_hits, rate_hits);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // watchdog
+  initial begin
+    wait (cycle == MAX_CYCLES - 1);
+    $fatal(1, "TEST FAILED: watchdog");
+  end
+
+endmodule

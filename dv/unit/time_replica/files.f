@@ -1,0 +1,11 @@
+rtl/pkg/gsb_pkg.sv
+rtl/prim/gsb_sync.sv
+rtl/prim/gsb_reset_sync.sv
+rtl/prim/gsb_async_fifo.sv
+rtl/time/gsb_time_add.sv
+rtl/time/gsb_time_counter.sv
+rtl/time/gsb_time_port.sv
+rtl/time/gsb_time_pps.sv
+rtl/time/gsb_time_base.sv
+rtl/time/gsb_time_replica.sv
+dv/unit/time_replica/tb_time_replica.sv
