@@ -536,7 +536,11 @@ package gsb_pkg;
   // --------------------------------------------------------------------------
 
   function automatic logic [SLOT_W-1:0] gen_slot(logic [GEN_W-1:0] gen);
-    return gen[SLOT_W-1:0];
+    /* verilator lint_off UNUSEDSIGNAL */  // only the slot bits are needed
+    logic [GEN_W-1:0] whole;
+    /* verilator lint_on UNUSEDSIGNAL */
+    whole = gen;
+    return whole[SLOT_W-1:0];
   endfunction
 
   // Serial-number "a is older than b" on the generation counter
@@ -547,7 +551,11 @@ package gsb_pkg;
   endfunction
 
   function automatic logic [TICK_TIME_W-1:0] time16(gsb_time_t t);
-    return t[TIME_FRAC_W-4+:TICK_TIME_W];
+    /* verilator lint_off UNUSEDSIGNAL */  // a window of the time is taken
+    gsb_time_t whole;
+    /* verilator lint_on UNUSEDSIGNAL */
+    whole = t;
+    return whole[TIME_FRAC_W-4+:TICK_TIME_W];
   endfunction
 
 endpackage
