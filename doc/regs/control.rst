@@ -1,0 +1,154 @@
+Control registers
+=================
+
+The control unit terminates the AXI4-Lite slave and owns block ``BLK_CONTROL``
+(byte base 0x00000). Every register is 32 bits wide and unused bits read as
+zero. Byte strobes are ignored, so every write is a full-word write. A read of
+an offset not listed, a write to a read-only register, or any access with
+address bit 15 set returns SLVERR. A read of a write-only register returns zero.
+
+Accesses to other blocks are forwarded on the internal register bus. The
+responses seen on AXI4-Lite are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access
+     - Response
+   * - Block 0x7 (probe generator), 0xA (probe checker), 0xB (DMA), 0xC to 0xF
+     - DECERR, and ``DECODE`` is set in ERROR_STATUS
+   * - Block 0x2, port field (address bits [12:10]) not below the port count
+     - DECERR, and ``DECODE`` is set in ERROR_STATUS
+   * - The unit answers with its error flag
+     - SLVERR, and ``UNIT_ERROR`` is set in ERROR_STATUS
+   * - The unit does not answer within 256 core cycles (``REG_TIMEOUT``)
+     - SLVERR, and ``TIMEOUT`` is set in ERROR_STATUS
+   * - Otherwise
+     - OKAY
+
+One read and one write are in flight at a time. A write to a shadow register
+(address bit 15 set, in any block) is held without a response from the cycle
+a COMMIT write is queued until the classifier has copied its rule set for
+every accepted commit. Reads continue meanwhile. Note that this starts at the
+queueing of the commit, not its acceptance, so a shadow write issued after
+the COMMIT write has been answered never enters that commit.
+
+A write of 1 to ``COMMIT.REQUEST`` queues one commit and is answered at once
+with OKAY. A second COMMIT write while one is still queued returns SLVERR, sets
+``COMMIT_OVERRUN`` and is dropped. A queued commit is accepted in the first cycle
+in which every generation older than G - 2 has drained (``LIVE_FLOOR`` is not
+older than G - 2, where G is the current generation) and no unit reports the
+settings slot of generation G + 1 busy. A commit whose ``MAP_DIRTY`` flag is
+set is further held while the histogram scanner is busy and while the previous
+map swap is still waiting for its old generations to drain, and for 16 cycles
+after that.
+Acceptance sends a one-cycle commit pulse with generation G + 1 and the map-swap
+flag, clears ``MAP_DIRTY`` and increments ``GENERATION``.
+
+``MAP_DIRTY`` is set by every write answered OKAY to a shadow register in block
+``BLK_ROUTER`` or ``BLK_HIST``.
+
+The commit latency counts core cycles from the cycle in which the COMMIT write
+completes both its address and data handshakes to the commit time T_c, which is
+32 core cycles (``COMMIT_LEAD``) after acceptance. With a free slot and no
+hold the latency is 35 cycles.
+
+The registers are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x47534258
+     - [31:0] block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - CONFIG0
+     - RO
+     - build
+     - [7:0] NUM_PORTS. [15:8] NUM_GROUPS. [23:16] NUM_HISTS. [31:24] TABLE_BANKS.
+   * - 0x00C
+     - CONFIG1
+     - RO
+     - build
+     - [15:0] NUM_RULES. [31:16] BUCKETS_PER_HALF.
+   * - 0x010
+     - COMMIT
+     - WO
+     - 0
+     - [0] REQUEST, write 1 to queue a commit
+   * - 0x014
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - [0] PENDING, a commit is queued. [1] HELD_SLOT, queued and the slot of
+       G + 1 is not free. [2] HELD_SCAN, queued with MAP_DIRTY set and held by
+       the scanner or a previous map swap. [3] BARRIER_PENDING, a commit was
+       accepted and the classifier has not yet copied its rule set.
+       [4] MAP_DIRTY. [6:5] BARRIERS, number of accepted commits whose
+       classifier copy is outstanding.
+   * - 0x018
+     - GENERATION
+     - RO
+     - 0
+     - [7:0] GENERATION, current generation G. [15:8] LIVE_FLOOR, every older
+       generation has drained.
+   * - 0x01C
+     - COMMIT_LATENCY
+     - RO
+     - 0
+     - [15:0] latency of the last accepted commit in core cycles, saturating
+   * - 0x020
+     - COMMIT_LATENCY_MAX
+     - RO
+     - 0
+     - [15:0] largest commit latency since reset or CLEAR
+   * - 0x024
+     - CONTROL
+     - WO
+     - 0
+     - [0] CLEAR, write 1 to clear COMMIT_LATENCY_MAX and COMMIT_COUNT
+   * - 0x028
+     - COMMIT_COUNT
+     - RO
+     - 0
+     - [31:0] commits accepted, saturating
+   * - 0x02C
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] ERROR, a unit reported an error or ERROR_STATUS gained a bit.
+       [1] TABLE_FULL. [2] TIME_EVENT. [3] LOCK_CHANGE. [4] QUANTILE_READY.
+       [5] HIST_SWAP. [6] COMMIT_DONE, the classifier copied a committed rule
+       set.
+   * - 0x030
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [6:0] one enable per IRQ_STATUS bit. ``irq`` is high while any enabled
+       status bit is set.
+   * - 0x034
+     - ERROR_STATUS
+     - W1C
+     - 0
+     - [0] DECODE, an access got DECERR. [1] UNIT_ERROR, a unit answered with
+       its error flag. [2] TIMEOUT, a unit did not answer in time.
+       [3] COMMIT_OVERRUN, a COMMIT write arrived while one was queued.
+   * - 0x038
+     - SCRATCH
+     - RW
+     - 0
+     - [31:0] free for software

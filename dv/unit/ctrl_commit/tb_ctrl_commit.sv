@@ -1,0 +1,606 @@
+// ============================================================================
+// tb_ctrl_commit.sv : commit acceptance, drain, held writes and latency
+// ============================================================================
+
+module tb_ctrl_commit;
+
+  import gsb_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam gsb_cfg_t CFG = GSB_CFG_FULL;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int LATENCY_TARGET = 64;
+  localparam int PROGRESS_LIMIT = 4;
+  localparam int MAP_SETTLE = 16;
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  localparam logic [19:0] REG_COMMIT = 20'h00010;
+  localparam logic [19:0] REG_COMMIT_STATUS = 20'h00014;
+  localparam logic [19:0] REG_GENERATION = 20'h00018;
+  localparam logic [19:0] REG_LATENCY = 20'h0001C;
+  localparam logic [19:0] REG_LATENCY_MAX = 20'h00020;
+  localparam logic [19:0] REG_COMMIT_COUNT = 20'h00028;
+  localparam logic [19:0] REG_ERROR_STATUS = 20'h00034;
+  localparam logic [19:0] REG_SCRATCH = 20'h00038;
+
+  localparam int STATUS_PENDING = 0;
+  localparam int STATUS_HELD_SLOT = 1;
+  localparam int STATUS_HELD_SCAN = 2;
+  localparam int STATUS_BARRIER = 3;
+  localparam int STATUS_MAP_DIRTY = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #1.0 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+
+  logic                           awvalid = 1'b0;
+  logic                           awready;
+  logic         [AXIL_ADDR_W-1:0] awaddr = '0;
+  logic                           wvalid = 1'b0;
+  logic                           wready;
+  logic         [ REG_DATA_W-1:0] wdata = '0;
+  logic                           bvalid;
+  logic         [            1:0] bresp;
+  logic                           arvalid = 1'b0;
+  logic                           arready;
+  logic         [AXIL_ADDR_W-1:0] araddr = '0;
+  logic                           rvalid;
+  logic         [ REG_DATA_W-1:0] rdata;
+  logic         [            1:0] rresp;
+
+  gsb_reg_req_t                   reg_req             [REGP_COUNT];
+  gsb_reg_rsp_t                   reg_rsp             [REGP_COUNT];
+  gsb_commit_t                    commit;
+  logic         [      GEN_W-1:0] generation;
+  logic                           barrier_done = 1'b0;
+  logic                           barrier_pending;
+  logic         [  NUM_SLOTS-1:0] slot_busy = '0;
+  logic                           scan_busy = 1'b0;
+  logic         [      GEN_W-1:0] live_floor;
+  logic                           irq;
+
+  gsb_control #(
+      .CFG      (CFG),
+      .reg_req_t(gsb_reg_req_t),
+      .reg_rsp_t(gsb_reg_rsp_t)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awvalid (awvalid),
+      .s_axil_awready (awready),
+      .s_axil_awaddr  (awaddr),
+      .s_axil_wvalid  (wvalid),
+      .s_axil_wready  (wready),
+      .s_axil_wdata   (wdata),
+      .s_axil_wstrb   (4'hF),
+      .s_axil_bvalid  (bvalid),
+      .s_axil_bready  (1'b1),
+      .s_axil_bresp   (bresp),
+      .s_axil_arvalid (arvalid),
+      .s_axil_arready (arready),
+      .s_axil_araddr  (araddr),
+      .s_axil_rvalid  (rvalid),
+      .s_axil_rready  (1'b1),
+      .s_axil_rdata   (rdata),
+      .s_axil_rresp   (rresp),
+      .reg_req        (reg_req),
+      .reg_rsp        (reg_rsp),
+      .commit         (commit),
+      .generation     (generation),
+      .barrier_done   (barrier_done),
+      .barrier_pending(barrier_pending),
+      .slot_busy      (slot_busy),
+      .scan_busy      (scan_busy),
+      .live_floor     (live_floor),
+      .irq_src        ('0),
+      .irq            (irq)
+  );
+
+  task automatic check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  function automatic bit older(int a, int b);
+    return gen_older(GEN_W'(a), GEN_W'(b));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Environment model: barriers and in-flight items
+  // --------------------------------------------------------------------------
+
+  int model_generation = 0;  // generations accepted so far
+  int model_barriers = 0;  // accepted commits whose barrier is outstanding
+  int barrier_due[$];  // cycles at which barriers complete, in order
+  int tc_cycle[int];  // T_c of each generation
+  int item_gen[$];
+  int item_end[$];
+  int barrier_min = 8;
+  int barrier_max = 60;
+  int item_rate = 0;  // percent per cycle
+  int item_life = 1;
+  bit map_dirty_model = 0;
+  int last_map_gen = -1;
+  int floor_reached_cycle = 0;  // first cycle the floor reached the last map generation
+  int accepted_cycle[$];
+  int accepted_gen[$];
+  int free_since = 0;
+  bit was_free = 0;
+  int writes_seen_during_hold = 0;
+  bit commit_queued = 0;  // from a COMMIT handshake to its acceptance
+  int commit_handshake = 0;
+  bit scan_at_edge = 0;
+
+  bit scan_random = 0;
+
+  always @(posedge clk) scan_at_edge = scan_busy;
+
+  // Scanner busy periods while the load runs
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (scan_random) begin
+        scan_busy = 1'b1;
+        repeat ($urandom_range(300, 20)) @(negedge clk);
+        scan_busy = 1'b0;
+        repeat ($urandom_range(300, 20)) @(negedge clk);
+      end
+    end
+  end
+
+  // A generation may gain items from its T_c until its successor's barrier
+  function automatic int producible_low();
+    return model_generation - model_barriers;
+  endfunction
+
+  function automatic int producible_high();
+    int high = producible_low();
+    for (int g = model_generation; g > producible_low(); g--) begin
+      if (tc_cycle.exists(g) && cycle >= tc_cycle[g]) begin
+        high = g;
+        break;
+      end
+    end
+    return high;
+  endfunction
+
+  function automatic bit gen_alive(int gen);
+    foreach (item_gen[i]) if (item_gen[i] == gen) return 1;
+    return 0;
+  endfunction
+
+  // The slot of G + 1 is free when G - 3 has drained and the barrier of G - 2 is done
+  function automatic bit model_slot_free();
+    for (int g = model_generation - 3; g >= model_generation - 6; g--) begin
+      if (gen_alive(g)) return 0;
+    end
+    return model_barriers <= 2;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      slot_busy    <= '0;
+      barrier_done <= 1'b0;
+    end else begin
+      logic [NUM_SLOTS-1:0] busy;
+
+      // Commit pulse seen in this cycle
+      if (commit.valid) begin
+        check(int'(commit.gen) == ((model_generation + 1) & 8'hFF), $sformatf(
+              "commit gen %0d after %0d", commit.gen, model_generation));
+        check(model_slot_free(), "commit accepted while its slot was not free");
+        foreach (item_gen[i]) begin
+          check(gen_slot(GEN_W'(item_gen[i])) != gen_slot(commit.gen), $sformatf(
+                "commit %0d overwrites slot of live generation %0d", commit.gen, item_gen[i]));
+        end
+        check(commit.map_swap == map_dirty_model, "map swap flag differs from the model");
+        if (commit.map_swap) begin
+          check(!scan_at_edge, "map commit accepted while the scanner was busy");
+          if (last_map_gen >= 0) begin
+            check(!older(int'(live_floor), last_map_gen), "map commit during the previous split");
+            check(cycle - floor_reached_cycle >= MAP_SETTLE, "map commit inside the settle time");
+          end
+          last_map_gen = model_generation + 1;
+        end
+        if (was_free && !commit.map_swap) begin
+          int ready_cycle;
+          ready_cycle = (free_since > commit_handshake + 3) ? free_since : commit_handshake + 3;
+          check(cycle - ready_cycle <= PROGRESS_LIMIT, $sformatf(
+                "commit accepted %0d cycles after its slot was free", cycle - ready_cycle));
+        end
+        commit_queued   = 0;
+        map_dirty_model = 0;
+        model_generation++;
+        model_barriers++;
+        tc_cycle[model_generation] = cycle + COMMIT_LEAD;
+        accepted_cycle.push_back(cycle);
+        accepted_gen.push_back(model_generation);
+        barrier_due.push_back(
+            ((barrier_due.size() > 0) ? barrier_due[$] : cycle + COMMIT_LEAD) + $urandom_range(
+            barrier_min, barrier_max));
+      end
+
+      // Classifier barriers complete in order
+      barrier_done <= 1'b0;
+      if (barrier_due.size() > 0 && cycle >= barrier_due[0]) begin
+        void'(barrier_due.pop_front());
+        barrier_done <= 1'b1;
+        model_barriers--;
+      end
+
+      // Floor: no live item older than it
+      foreach (item_gen[i]) begin
+        check(!older(item_gen[i], int'(live_floor)), $sformatf(
+              "item of generation %0d live below floor %0d", item_gen[i], live_floor));
+      end
+      check(!older(model_generation, int'(live_floor)) || model_generation == int'(live_floor),
+            "floor ahead of the generation");
+      if (last_map_gen >= 0 && older(int'(live_floor), last_map_gen)) begin
+        floor_reached_cycle = cycle + 1;
+      end
+
+      // Retire and create items
+      for (int i = item_gen.size() - 1; i >= 0; i--) begin
+        if (cycle >= item_end[i]) begin
+          item_gen.delete(i);
+          item_end.delete(i);
+        end
+      end
+      if ($urandom_range(99) < item_rate) begin
+        item_gen.push_back($urandom_range(producible_high(), producible_low()));
+        item_end.push_back(cycle + $urandom_range(item_life, 1));
+      end
+
+      busy = '0;
+      foreach (item_gen[i]) busy[gen_slot(GEN_W'(item_gen[i]))] = 1'b1;
+      slot_busy <= busy;
+
+      // Progress reference for the commit waiting now
+      if (!model_slot_free()) begin
+        was_free = 0;
+      end else if (!was_free) begin
+        was_free   = 1;
+        free_since = cycle;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stub units with shadow-write hold check
+  // --------------------------------------------------------------------------
+
+  for (genvar p = 0; p < REGP_COUNT; p++) begin : g_stub
+    logic busy = 1'b0;
+    int   wait_left = 0;
+    initial reg_rsp[p] = '0;
+
+    always @(negedge clk) begin
+      reg_rsp[p] <= '0;
+      if (!rst_n) begin
+        busy <= 1'b0;
+      end else if (!busy && reg_req[p].valid) begin
+        busy      <= 1'b1;
+        wait_left <= $urandom_range(3, 0);
+        if (reg_req[p].write && reg_req[p].addr[SHADOW_BIT]) begin
+          if (model_barriers != 0 || commit_queued) begin
+            writes_seen_during_hold++;
+          end
+        end
+      end else if (busy && !reg_req[p].valid) begin
+        busy <= 1'b0;
+      end else if (busy && wait_left == 0) begin
+        wait_left <= -2;
+        reg_rsp[p].ready <= 1'b1;
+      end else if (busy && wait_left > 0) begin
+        wait_left <= wait_left - 1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // AXI4-Lite driver
+  // --------------------------------------------------------------------------
+
+  semaphore write_lock = new(1);
+  semaphore read_lock = new(1);
+
+  task automatic axi_write(input logic [19:0] address, input logic [31:0] data,
+                           output logic [1:0] resp, output int handshake_cycle,
+                           output int response_cycle);
+    bit aw_done = 0;
+    bit w_done = 0;
+    write_lock.get();
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = address;
+    wvalid  = 1'b1;
+    wdata   = data;
+    while (!(aw_done && w_done)) begin
+      bit aw_fire;
+      bit w_fire;
+      aw_fire = awvalid && awready;
+      w_fire  = wvalid && wready;
+      if ((aw_fire || aw_done) && (w_fire || w_done)) begin
+        handshake_cycle = cycle;
+        if (address == REG_COMMIT) begin
+          commit_queued    = 1;
+          commit_handshake = cycle;
+        end
+      end
+      @(negedge clk);
+      if (aw_fire) begin
+        awvalid = 1'b0;
+        aw_done = 1;
+      end
+      if (w_fire) begin
+        wvalid = 1'b0;
+        w_done = 1;
+      end
+    end
+    while (!bvalid) @(negedge clk);
+    resp = bresp;
+    response_cycle = cycle;
+    @(negedge clk);
+    write_lock.put();
+  endtask
+
+  task automatic axi_read(input logic [19:0] address, output logic [31:0] data,
+                          output logic [1:0] resp);
+    read_lock.get();
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = address;
+    while (!(arvalid && arready)) @(negedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+    while (!rvalid) @(negedge clk);
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+    read_lock.put();
+  endtask
+
+  task automatic read_reg(logic [19:0] address, output logic [31:0] data);
+    logic [1:0] resp;
+    axi_read(address, data, resp);
+    check(resp == OKAY, $sformatf("read %05h failed", address));
+  endtask
+
+  // Commit write; returns the latency the testbench measures
+  task automatic do_commit(output int measured, output logic [1:0] resp);
+    int handshake_cycle;
+    int response_cycle;
+    int accepted_before;
+    accepted_before = accepted_cycle.size();
+    axi_write(REG_COMMIT, 32'h1, resp, handshake_cycle, response_cycle);
+    measured = -1;
+    if (resp != OKAY) return;
+    while (!(accepted_cycle.size() > accepted_before)) @(negedge clk);
+    measured = accepted_cycle[accepted_before] - handshake_cycle + COMMIT_LEAD;
+  endtask
+
+  task automatic shadow_write(logic [19:0] address, output int response_cycle);
+    logic [1:0] resp;
+    int         handshake_cycle;
+    axi_write(address, $urandom, resp, handshake_cycle, response_cycle);
+    check(resp == OKAY, $sformatf("shadow write %05h failed", address));
+    if (address[19:16] == 4'h5 || address[19:16] == 4'h6) map_dirty_model = 1;
+  endtask
+
+  task automatic wait_idle();
+    while (!(model_barriers == 0 && barrier_due.size() == 0)) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Formal properties, checked in simulation
+  // --------------------------------------------------------------------------
+
+  // Generations below the floor whose slot no live generation shares
+  function automatic bit floor_drained(logic [GEN_W-1:0] floor, logic [GEN_W-1:0] current,
+                                       logic [NUM_SLOTS-1:0] busy);
+    logic [GEN_W-1:0] span;
+    span = current - floor;
+    for (int k = 1; k < NUM_SLOTS; k++) begin
+      if (GEN_W'(k) + span < GEN_W'(NUM_SLOTS) && busy[gen_slot(floor-GEN_W'(k))]) return 0;
+    end
+    return 1;
+  endfunction
+
+  a_commit_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> !slot_busy[gen_slot(
+      commit.gen
+  )]);
+
+  a_floor_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) floor_drained(
+      live_floor, generation, slot_busy
+  ));
+
+  a_shadow_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_req[REGP_ROUTER].valid && reg_req[REGP_ROUTER].write && reg_req[REGP_ROUTER].addr[SHADOW_BIT]
+      |-> !barrier_pending);
+
+  // --------------------------------------------------------------------------
+  // Test sequence
+  // --------------------------------------------------------------------------
+
+  initial begin
+    int          measured;
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    int          response_cycle;
+    int          worst_free = 0;
+    int          worst_load = 0;
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // Single commit, idle: latency with a free slot
+    do_commit(measured, resp);
+    check(resp == OKAY, "commit write failed");
+    read_reg(REG_LATENCY, data);
+    check(int'(data) == measured, $sformatf("latency register %0d, measured %0d", data, measured));
+    check(measured <= LATENCY_TARGET, $sformatf("idle commit latency %0d", measured));
+    $display("idle commit latency %0d cycles", measured);
+    read_reg(REG_GENERATION, data);
+    check(data[7:0] == 8'd1, "generation after one commit");
+    wait_idle();
+    read_reg(REG_GENERATION, data);
+    check(data[15:8] == 8'd1, $sformatf("floor %0d after an idle drain", data[15:8]));
+
+    $display("phase held write at %0d", cycle);
+    // Held shadow write: issued right after a commit, answered only after the barrier
+    barrier_min = 150;
+    barrier_max = 150;
+    fork
+      begin
+        do_commit(measured, resp);
+      end
+      begin
+        int done_cycle;
+        while (!(awvalid && awaddr == REG_COMMIT)) @(negedge clk);
+        shadow_write(20'h5_8004, response_cycle);
+        done_cycle = cycle;
+        check(accepted_cycle.size() == 2, "second commit not accepted");
+        check(response_cycle > accepted_cycle[1] + COMMIT_LEAD + 150, $sformatf(
+              "shadow write answered at %0d before the barrier", response_cycle));
+        check(model_barriers == 0, "shadow write answered with a barrier pending");
+      end
+      begin
+        // Reads go on during the hold
+        while (!(barrier_pending)) @(negedge clk);
+        repeat (10) @(negedge clk);
+        read_reg(REG_COMMIT_STATUS, data);
+        check(data[STATUS_BARRIER] && !data[STATUS_PENDING], "status during the barrier");
+        read_reg(REG_SCRATCH, data);
+        check(barrier_pending, "read did not complete during the hold");
+      end
+    join
+    check(writes_seen_during_hold == 0, "a unit saw a shadow write during the hold");
+    wait_idle();
+
+    $display("phase map hold at %0d", cycle);
+    // Map-dirty commit held while the scanner is busy
+    read_reg(REG_COMMIT_STATUS, data);
+    check(data[STATUS_MAP_DIRTY], "map dirty not set by a router shadow write");
+    scan_busy   = 1'b1;
+    barrier_min = 8;
+    barrier_max = 40;
+    fork
+      do_commit(measured, resp);
+      begin
+        repeat (100) @(negedge clk);
+        read_reg(REG_COMMIT_STATUS, data);
+        check(data[STATUS_PENDING] && data[STATUS_HELD_SCAN] && !data[STATUS_HELD_SLOT], $sformatf(
+              "status %02h while held by the scanner", data[7:0]));
+        check(accepted_cycle.size() == 2, "map commit accepted during a scan");
+        @(negedge clk);
+        scan_busy = 1'b0;
+      end
+    join
+    check(accepted_cycle.size() == 3, "map commit not accepted after the scan");
+    wait_idle();
+
+    // A commit without map writes is not held by the scanner
+    scan_busy = 1'b1;
+    do_commit(measured, resp);
+    check(measured <= LATENCY_TARGET, $sformatf(
+          "plain commit held by the scanner, latency %0d", measured));
+    scan_busy = 1'b0;
+    wait_idle();
+
+    $display("phase slot hold at %0d", cycle);
+    // Slot held by outstanding barriers, then an overrun
+    barrier_min = 400;
+    barrier_max = 400;
+    for (int k = 0; k < 3; k++) begin
+      do_commit(measured, resp);
+      check(measured <= LATENCY_TARGET, $sformatf("back-to-back commit %0d latency %0d", k, measured
+            ));
+    end
+    begin
+      int handshake_cycle;
+      axi_write(REG_COMMIT, 32'h1, resp, handshake_cycle, response_cycle);
+      check(resp == OKAY, "fourth commit write refused");
+      repeat (20) @(negedge clk);
+      read_reg(REG_COMMIT_STATUS, data);
+      check(data[STATUS_PENDING] && data[STATUS_HELD_SLOT], $sformatf(
+            "status %02h with the slot busy", data[7:0]));
+      axi_write(REG_COMMIT, 32'h1, resp, handshake_cycle, response_cycle);
+      check(resp == SLVERR, "second queued commit not refused");
+      read_reg(REG_ERROR_STATUS, data);
+      check(data[3], "overrun not flagged");
+    end
+    wait_idle();
+    check(accepted_cycle.size() == 8, $sformatf(
+          "%0d commits accepted, expected 8", accepted_cycle.size()));
+
+    $display("phase load at %0d", cycle);
+    // Commits under load: random items, barriers, scans and map writes
+    barrier_min = 8;
+    barrier_max = 80;
+    item_rate   = 60;
+    item_life   = 120;
+    scan_random = 1;
+    for (int k = 0; k < 60; k++) begin
+      bit slot_was_free;
+      if ($urandom_range(3) == 0) begin
+        shadow_write(($urandom_range(1) != 0) ? 20'h5_8010 : 20'h6_8000, response_cycle);
+      end else if ($urandom_range(3) == 0) begin
+        shadow_write(20'h3_8000, response_cycle);
+      end
+      repeat ($urandom_range(40)) @(negedge clk);
+      slot_was_free = model_slot_free() && !map_dirty_model;
+      do_commit(measured, resp);
+      check(resp == OKAY, "commit under load refused");
+      if (slot_was_free && measured > worst_free) worst_free = measured;
+      if (measured > worst_load) worst_load = measured;
+      read_reg(REG_LATENCY, data);
+      check(int'(data) == measured, $sformatf("latency register %0d, measured %0d", data, measured
+            ));
+    end
+    scan_random = 0;
+    @(negedge clk);
+    scan_busy = 1'b0;
+    item_rate = 0;
+    while (!(item_gen.size() == 0)) @(negedge clk);
+    wait_idle();
+    check(worst_free <= LATENCY_TARGET, $sformatf("latency %0d with the slot free", worst_free));
+    read_reg(REG_LATENCY_MAX, data);
+    check(int'(data) >= worst_load, "max latency below a measured latency");
+    read_reg(REG_COMMIT_COUNT, data);
+    check(int'(data) == accepted_cycle.size(), "commit count");
+    $display("latency under load: worst %0d with the slot free, worst %0d overall", worst_free,
+             worst_load);
+    check(writes_seen_during_hold == 0, "a unit saw a shadow write during a hold");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "TEST FAILED: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,473 @@
+// ============================================================================
+// tb_ctrl_regs.sv : control register access, decode errors and interrupts
+// ============================================================================
+
+module tb_ctrl_regs;
+
+  import gsb_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam gsb_cfg_t CFG = GSB_CFG_FULL;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int IRQ_W = $bits(gsb_irq_src_t);
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam logic [1:0] DECERR = 2'b11;
+
+  // Stub units answer with an error at this offset
+  localparam logic [11:0] STUB_ERROR_OFFSET = 12'hFFC;
+  localparam int NO_ANSWER = -1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #1.0 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+
+  logic                           awvalid = 1'b0;
+  logic                           awready;
+  logic         [AXIL_ADDR_W-1:0] awaddr = '0;
+  logic                           wvalid = 1'b0;
+  logic                           wready;
+  logic         [ REG_DATA_W-1:0] wdata = '0;
+  logic                           bvalid;
+  logic                           bready = 1'b1;
+  logic         [            1:0] bresp;
+  logic                           arvalid = 1'b0;
+  logic                           arready;
+  logic         [AXIL_ADDR_W-1:0] araddr = '0;
+  logic                           rvalid;
+  logic                           rready = 1'b1;
+  logic         [ REG_DATA_W-1:0] rdata;
+  logic         [            1:0] rresp;
+
+  gsb_reg_req_t                   reg_req             [REGP_COUNT];
+  gsb_reg_rsp_t                   reg_rsp             [REGP_COUNT];
+  gsb_commit_t                    commit;
+  logic         [      GEN_W-1:0] generation;
+  logic                           barrier_done = 1'b0;
+  logic                           barrier_pending;
+  logic         [  NUM_SLOTS-1:0] slot_busy = '0;
+  logic                           scan_busy = 1'b0;
+  logic         [      GEN_W-1:0] live_floor;
+  gsb_irq_src_t                   irq_src = '0;
+  logic                           irq;
+
+  gsb_control #(
+      .CFG      (CFG),
+      .reg_req_t(gsb_reg_req_t),
+      .reg_rsp_t(gsb_reg_rsp_t)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awvalid (awvalid),
+      .s_axil_awready (awready),
+      .s_axil_awaddr  (awaddr),
+      .s_axil_wvalid  (wvalid),
+      .s_axil_wready  (wready),
+      .s_axil_wdata   (wdata),
+      .s_axil_wstrb   (4'hF),
+      .s_axil_bvalid  (bvalid),
+      .s_axil_bready  (bready),
+      .s_axil_bresp   (bresp),
+      .s_axil_arvalid (arvalid),
+      .s_axil_arready (arready),
+      .s_axil_araddr  (araddr),
+      .s_axil_rvalid  (rvalid),
+      .s_axil_rready  (rready),
+      .s_axil_rdata   (rdata),
+      .s_axil_rresp   (rresp),
+      .reg_req        (reg_req),
+      .reg_rsp        (reg_rsp),
+      .commit         (commit),
+      .generation     (generation),
+      .barrier_done   (barrier_done),
+      .barrier_pending(barrier_pending),
+      .slot_busy      (slot_busy),
+      .scan_busy      (scan_busy),
+      .live_floor     (live_floor),
+      .irq_src        (irq_src),
+      .irq            (irq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stub units: memory per port, programmable answer delay
+  // --------------------------------------------------------------------------
+
+  int          stub_delay [REGP_COUNT];
+  int          stub_count [REGP_COUNT];
+  logic [19:0] stub_addr  [REGP_COUNT];
+  logic        stub_write [REGP_COUNT];
+  logic [31:0] stub_memory[REGP_COUNT] [logic [19:0]];
+
+  function automatic logic [31:0] stub_default(int port, logic [19:0] address);
+    return {12'h5A0 + 12'(port), address};
+  endfunction
+
+  for (genvar p = 0; p < REGP_COUNT; p++) begin : g_stub
+    int   wait_left = 0;
+    logic busy = 1'b0;
+
+    initial begin
+      reg_rsp[p] = '0;
+      stub_count[p] = 0;
+      stub_delay[p] = 0;
+    end
+
+    always @(negedge clk) begin
+      reg_rsp[p] <= '0;
+      if (!rst_n) begin
+        busy <= 1'b0;
+      end else if (!busy && reg_req[p].valid) begin
+        busy      <= 1'b1;
+        wait_left <= stub_delay[p];
+        stub_count[p]++;
+        stub_addr[p]  = reg_req[p].addr;
+        stub_write[p] = reg_req[p].write;
+      end else if (busy && !reg_req[p].valid) begin
+        busy <= 1'b0;
+      end else if (busy && wait_left == 0) begin
+        wait_left <= -2;
+        reg_rsp[p].ready <= 1'b1;
+        reg_rsp[p].error <= (reg_req[p].addr[11:0] == STUB_ERROR_OFFSET);
+        if (reg_req[p].write) begin
+          stub_memory[p][reg_req[p].addr] = reg_req[p].wdata;
+        end else if (stub_memory[p].exists(reg_req[p].addr)) begin
+          reg_rsp[p].rdata <= stub_memory[p][reg_req[p].addr];
+        end else begin
+          reg_rsp[p].rdata <= stub_default(p, reg_req[p].addr);
+        end
+      end else if (busy && wait_left > 0) begin
+        wait_left <= wait_left - 1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // AXI4-Lite driver
+  // --------------------------------------------------------------------------
+
+  task automatic axi_write(input logic [19:0] address, input logic [31:0] data,
+                           output logic [1:0] resp, output int response_cycle);
+    bit aw_done = 0;
+    bit w_done = 0;
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = address;
+    wvalid  = 1'b1;
+    wdata   = data;
+    while (!(aw_done && w_done)) begin
+      bit aw_fire;
+      bit w_fire;
+      aw_fire = awvalid && awready;
+      w_fire  = wvalid && wready;
+      @(negedge clk);
+      if (aw_fire) begin
+        awvalid = 1'b0;
+        aw_done = 1;
+      end
+      if (w_fire) begin
+        wvalid = 1'b0;
+        w_done = 1;
+      end
+    end
+    while (!(bvalid && bready)) @(negedge clk);
+    resp = bresp;
+    response_cycle = cycle;
+  endtask
+
+  task automatic axi_read(input logic [19:0] address, output logic [31:0] data,
+                          output logic [1:0] resp);
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = address;
+    while (!(arvalid && arready)) @(negedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+    while (!(rvalid && rready)) @(negedge clk);
+    data = rdata;
+    resp = rresp;
+  endtask
+
+  task automatic check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  task automatic expect_read(logic [19:0] address, logic [31:0] expected,
+                             logic [1:0] expected_resp);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_read(address, data, resp);
+    check(resp == expected_resp, $sformatf(
+          "read %05h resp %0d, expected %0d", address, resp, expected_resp));
+    if (expected_resp == OKAY) begin
+      check(data == expected, $sformatf(
+            "read %05h data %08h, expected %08h", address, data, expected));
+    end
+  endtask
+
+  task automatic expect_write(logic [19:0] address, logic [31:0] data, logic [1:0] expected_resp);
+    logic [1:0] resp;
+    int         response_cycle;
+    axi_write(address, data, resp, response_cycle);
+    check(resp == expected_resp, $sformatf(
+          "write %05h resp %0d, expected %0d", address, resp, expected_resp));
+  endtask
+
+  // Expected unit port for a block address, -1 for DECERR
+  function automatic int expected_port(logic [19:0] address);
+    case (address[19:16])
+      4'h1:             return REGP_TIME;
+      4'h2:             return REGP_PORT0 + int'(address[12:10]);
+      4'h3:             return REGP_CLASSIFY;
+      4'h4:             return REGP_CORR;
+      4'h5:             return REGP_ROUTER;
+      4'h6, 4'h8, 4'h9: return REGP_HIST;
+      default:          return -1;
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Test sequence
+  // --------------------------------------------------------------------------
+
+  initial begin
+    logic [31:0] data;
+    logic [1:0] resp;
+    logic [31:0] scratch;
+    int start;
+    int response_cycle;
+    logic [19:0] read_only[9] = '{
+        20'h00000,
+        20'h00004,
+        20'h00008,
+        20'h0000C,
+        20'h00014,
+        20'h00018,
+        20'h0001C,
+        20'h00020,
+        20'h00028
+    };
+    logic [3:0] absent[5] = '{4'h7, 4'hA, 4'hB, 4'hC, 4'hF};
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // Identification and configuration
+    expect_read(20'h00000, 32'h4753_4258, OKAY);
+    expect_read(20'h00004, 32'h0001_0000, OKAY);
+    expect_read(20'h00008, {
+                8'(CFG.table_banks), 8'(CFG.num_hists), 8'(CFG.num_groups), 8'(CFG.num_ports)},
+                OKAY);
+    expect_read(20'h0000C, {16'(CFG.buckets_per_half), 16'(CFG.num_rules)}, OKAY);
+    expect_read(20'h00010, 32'h0, OKAY);
+    expect_read(20'h00014, 32'h0, OKAY);
+    expect_read(20'h00018, 32'h0, OKAY);
+    expect_read(20'h0001C, 32'h0, OKAY);
+    expect_read(20'h00020, 32'h0, OKAY);
+    expect_read(20'h00024, 32'h0, OKAY);
+    expect_read(20'h00028, 32'h0, OKAY);
+    expect_read(20'h0002C, 32'h0, OKAY);
+    expect_read(20'h00030, 32'h0, OKAY);
+    expect_read(20'h00034, 32'h0, OKAY);
+    expect_read(20'h00038, 32'h0, OKAY);
+
+    // Read-only registers refuse writes, unmapped offsets fail
+    foreach (read_only[i]) begin
+      expect_write(read_only[i], 32'hFFFF_FFFF, SLVERR);
+    end
+    expect_read(20'h00000, 32'h4753_4258, OKAY);
+    expect_read(20'h00018, 32'h0, OKAY);
+    expect_read(20'h0003C, 32'h0, SLVERR);
+    expect_read(20'h00400, 32'h0, SLVERR);
+    expect_read(20'h08000, 32'h0, SLVERR);
+    expect_write(20'h08010, 32'h1, SLVERR);
+    expect_write(20'h0003C, 32'h1, SLVERR);
+
+    // Scratch
+    repeat (8) begin
+      scratch = $urandom;
+      expect_write(20'h00038, scratch, OKAY);
+      expect_read(20'h00038, scratch, OKAY);
+    end
+
+    // Forwarding to every unit port, reads then writes then reads back
+    for (int block = 1; block < 16; block++) begin
+      for (int k = 0; k < 10; k++) begin
+        logic [19:0] address;
+        int          port;
+        int          count_before;
+        address = {4'(block), 16'($urandom) & 16'hFFFC};
+        if (address[11:0] == STUB_ERROR_OFFSET) address[11:0] = 12'h000;
+        port = expected_port(address);
+        if (port < 0) begin
+          expect_read(address, 32'h0, DECERR);
+          expect_write(address, $urandom, DECERR);
+        end else begin
+          count_before = stub_count[port];
+          expect_read(address, stub_default(port, address), OKAY);
+          check(stub_count[port] == count_before + 1, $sformatf(
+                "read %05h not seen by port %0d", address, port));
+          check(stub_addr[port] == address && !stub_write[port], "stub saw a different read");
+          data = $urandom;
+          expect_write(address, data, OKAY);
+          check(stub_addr[port] == address && stub_write[port], "stub saw a different write");
+          expect_read(address, data, OKAY);
+        end
+      end
+    end
+
+    // Decode errors are flagged, then cleared by W1C
+    expect_read(20'h00034, 32'h1, OKAY);
+    expect_write(20'h00034, 32'h1, OKAY);
+    expect_read(20'h00034, 32'h0, OKAY);
+
+    // Each absent unit block gives DECERR
+    foreach (absent[i]) begin
+      expect_read({absent[i], 16'h0000}, 32'h0, DECERR);
+      expect_write({absent[i], 16'h8000}, 32'h0, DECERR);
+    end
+
+    // Unit error becomes SLVERR and UNIT_ERROR
+    expect_write(20'h00034, 32'hF, OKAY);
+    expect_read(20'h40FFC, 32'h0, SLVERR);
+    expect_write(20'h5_8FFC, 32'h0, SLVERR);
+    expect_read(20'h00034, 32'h2, OKAY);
+    expect_write(20'h00034, 32'h2, OKAY);
+
+    // Slow unit inside the limit, then a unit that never answers
+    stub_delay[REGP_CLASSIFY] = 200;
+    expect_read(20'h30100, stub_default(REGP_CLASSIFY, 20'h30100), OKAY);
+    stub_delay[REGP_CLASSIFY] = 100000;
+    start = cycle;
+    expect_read(20'h30104, 32'h0, SLVERR);
+    check(cycle - start >= REG_TIMEOUT && cycle - start <= REG_TIMEOUT + 8, $sformatf(
+          "timeout after %0d cycles", cycle - start));
+    expect_read(20'h00034, 32'h4, OKAY);
+    // Let the stub see the dropped request count_before it answers again
+    stub_delay[REGP_CLASSIFY] = 0;
+    repeat (4) @(negedge clk);
+    expect_read(20'h30100, stub_default(REGP_CLASSIFY, 20'h30100), OKAY);
+    expect_write(20'h00034, 32'hF, OKAY);
+
+    // Reads and a held write do not block each other: a read during a slow write
+    stub_delay[REGP_CORR] = 50;
+    fork
+      begin
+        logic [1:0] write_resp;
+        axi_write(20'h40200, 32'h1234_5678, write_resp, response_cycle);
+        check(write_resp == OKAY, "slow write failed");
+      end
+      begin
+        repeat (3) @(negedge clk);
+        expect_read(20'h00038, scratch, OKAY);
+      end
+    join
+    stub_delay[REGP_CORR] = 0;
+
+    // Interrupts: every source bit, enable mask, level output and W1C
+    for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
+      expect_write(20'h00030, 32'h0, OKAY);
+      @(negedge clk);
+      irq_src = gsb_irq_src_t'(1 << bit_index);
+      @(negedge clk);
+      irq_src = '0;
+      repeat (2) @(negedge clk);
+      check(!irq, "irq without enable");
+      expect_read(20'h0002C, 32'(1 << bit_index), OKAY);
+      expect_write(20'h00030, 32'(1 << bit_index), OKAY);
+      repeat (2) @(negedge clk);
+      check(irq, $sformatf("irq low with source %0d enabled", bit_index));
+      expect_write(20'h0002C, 32'h0, OKAY);
+      check(irq, "irq cleared by a write of zero");
+      expect_write(20'h0002C, 32'(1 << bit_index), OKAY);
+      repeat (2) @(negedge clk);
+      check(!irq, "irq still high after W1C");
+      expect_read(20'h0002C, 32'h0, OKAY);
+    end
+    expect_write(20'h00030, 32'h7F, OKAY);
+    expect_read(20'h00030, 32'h7F, OKAY);
+
+    // Control errors raise the ERROR interrupt bit
+    expect_read(20'hB0000, 32'h0, DECERR);
+    repeat (2) @(negedge clk);
+    check(irq, "DECERR did not raise the error interrupt");
+    expect_read(20'h0002C, 32'h1, OKAY);
+    expect_write(20'h0002C, 32'h1, OKAY);
+    expect_write(20'h00034, 32'hF, OKAY);
+    expect_write(20'h00030, 32'h0, OKAY);
+
+    // Commit barrier done raises COMMIT_DONE
+    @(negedge clk);
+    expect_write(20'h00010, 32'h1, OKAY);
+    repeat (4) @(negedge clk);
+    check(barrier_pending, "no barrier pending after commit");
+    expect_read(20'h00018, 32'h0000_0001, OKAY);
+    barrier_done = 1'b1;
+    @(negedge clk);
+    barrier_done = 1'b0;
+    repeat (2) @(negedge clk);
+    check(!barrier_pending, "barrier still pending");
+    expect_read(20'h0002C, 32'h40, OKAY);
+
+    // Reset in the middle of a slow read, then a read in the first cycle after release
+    expect_write(20'h00038, 32'hCAFE_F00D, OKAY);
+    expect_write(20'h00030, 32'h7F, OKAY);
+    stub_delay[REGP_CORR] = 100;
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = 20'h40040;
+    while (!arready) @(negedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+    repeat (20) @(negedge clk);
+    check(!rvalid, "slow read answered early");
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      check(!awready && !wready && !arready, "handshake ready during reset");
+      check(!bvalid && !rvalid && !irq && !commit.valid, "outputs active during reset");
+      check(!reg_req[REGP_CORR].valid, "register request held through reset");
+    end
+    stub_delay[REGP_CORR] = 0;
+    rst_n = 1'b1;
+    arvalid = 1'b1;
+    araddr = 20'h00000;
+    while (!arready) @(negedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+    while (!rvalid) @(negedge clk);
+    check(rdata == 32'h4753_4258 && rresp == OKAY, "first read after reset");
+    @(negedge clk);
+    expect_read(20'h00038, 32'h0, OKAY);
+    expect_read(20'h00030, 32'h0, OKAY);
+    expect_read(20'h00018, 32'h0, OKAY);
+    expect_read(20'h00034, 32'h0, OKAY);
+    expect_read(20'h40040, stub_default(REGP_CORR, 20'h40040), OKAY);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "TEST FAILED: watchdog");
+  end
+
+endmodule
