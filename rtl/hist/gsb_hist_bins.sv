@@ -1,0 +1,239 @@
+// ============================================================================
+// gsb_hist_bins.sv : bin banks and read-modify-write pipeline
+// ============================================================================
+
+module gsb_hist_bins #(
+    parameter  int unsigned WORDS       = 16384,
+    parameter  int unsigned COUNT_WIDTH = 48,
+    parameter  int unsigned EPOCH_WIDTH = 16,
+    localparam int unsigned AW          = (WORDS > 1) ? $clog2(WORDS) : 1,
+    localparam int unsigned WORD_W      = COUNT_WIDTH + EPOCH_WIDTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Increment requests
+    input logic                   in_valid,
+    input logic                   in_bank,
+    input logic [         AW-1:0] in_addr,
+    input logic [EPOCH_WIDTH-1:0] in_interval,
+
+    // Scanner, host and clear access to a bank the pipeline does not use
+    input  logic              ext_ren  [2],
+    input  logic [    AW-1:0] ext_raddr[2],
+    output logic [WORD_W-1:0] ext_rdata[2],
+    input  logic              ext_wen  [2],
+    input  logic [    AW-1:0] ext_waddr[2],
+    input  logic [WORD_W-1:0] ext_wdata[2],
+
+    output logic busy
+);
+
+  typedef struct packed {
+    logic [EPOCH_WIDTH-1:0] epoch;
+    logic [COUNT_WIDTH-1:0] count;
+  } word_t;
+
+  typedef struct packed {
+    logic          bank;
+    logic [AW-1:0] addr;
+  } key_t;
+
+  typedef enum logic [1:0] {
+    SOURCE_BANK,
+    SOURCE_WRITE,
+    SOURCE_HOLD1,
+    SOURCE_HOLD2
+  } source_e;
+
+  localparam int unsigned AHEAD = 3;
+
+  // --------------------------------------------------------------------------
+  // Pipeline registers
+  // --------------------------------------------------------------------------
+
+  // Stage RD registers the read data, UP adds one, WR writes the bank. The
+  // holds H1 and H2 keep the words written one and two cycles ago, because a
+  // read issued in those cycles returned the older data.
+  logic                      rd_valid_q;
+  key_t                      rd_key_q;
+  logic    [EPOCH_WIDTH-1:0] rd_interval_q;
+  logic    [      AHEAD-1:0] rd_match_q;
+  logic    [      AHEAD-1:0] rd_same_q;
+  logic                      up_valid_q;
+  key_t                      up_key_q;
+  logic    [EPOCH_WIDTH-1:0] up_interval_q;
+  source_e                   up_source_q;
+  logic                      up_fresh_q;
+  logic    [COUNT_WIDTH-1:0] up_bank_count_q;
+  logic                      wr_valid_q;
+  key_t                      wr_key_q;
+  word_t                     wr_word_q;
+  logic                      h1_valid_q;
+  key_t                      h1_key_q;
+  logic    [COUNT_WIDTH-1:0] h1_count_q;
+  logic                      h2_valid_q;
+  key_t                      h2_key_q;
+  logic    [COUNT_WIDTH-1:0] h2_count_q;
+
+  key_t                      in_key;
+  word_t                     bank_rdata      [2];
+
+  assign in_key = '{bank: in_bank, addr: in_addr};
+
+  // --------------------------------------------------------------------------
+  // Banks
+  // --------------------------------------------------------------------------
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic              own_read;
+    logic              own_write;
+    logic              ren;
+    logic [    AW-1:0] raddr;
+    logic              wen;
+    logic [    AW-1:0] waddr;
+    logic [WORD_W-1:0] wdata;
+    logic [WORD_W-1:0] rdata;
+
+    assign own_read  = in_valid && (in_bank == 1'(b));
+    assign own_write = wr_valid_q && (wr_key_q.bank == 1'(b));
+    assign ren       = own_read || ext_ren[b];
+    assign raddr     = own_read ? in_addr : ext_raddr[b];
+    assign wen       = own_write || ext_wen[b];
+    assign waddr     = own_write ? wr_key_q.addr : ext_waddr[b];
+    assign wdata     = own_write ? wr_word_q : ext_wdata[b];
+
+    gsb_sram_1r1w #(
+        .WORDS(WORDS),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .ren  (ren),
+        .raddr(raddr),
+        .rdata(rdata),
+        .wen  (wen),
+        .waddr(waddr),
+        .wdata(wdata)
+    );
+
+    assign bank_rdata[b] = rdata;
+    assign ext_rdata[b]  = rdata;
+
+`ifndef SYNTHESIS
+    a_read_port_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) !(own_read && ext_ren[b]));
+
+    a_write_port_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) !(own_write && ext_wen[b]));
+`endif
+  end
+
+  // --------------------------------------------------------------------------
+  // Read-modify-write pipeline
+  // --------------------------------------------------------------------------
+
+  // Matches are taken on entry against the three requests ahead, which sit
+  // in WR, H1 and H2 when this one reaches UP. The nearest one wins. The
+  // source and the interval rule are settled in RD, so UP only selects and
+  // adds.
+  word_t   rd_bank_word;
+  source_e rd_source;
+  logic    rd_fresh;
+  logic [COUNT_WIDTH-1:0] up_old_count;
+  word_t   up_new_word;
+
+  assign rd_bank_word = bank_rdata[rd_key_q.bank];
+
+  always_comb begin
+    rd_source = SOURCE_BANK;
+    rd_fresh  = rd_bank_word.epoch != rd_interval_q;
+    for (int k = AHEAD - 1; k >= 0; k--) begin
+      if (rd_match_q[k]) begin
+        rd_source = source_e'(k + 1);
+        rd_fresh  = !rd_same_q[k];
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (up_source_q)
+      SOURCE_WRITE: up_old_count = wr_word_q.count;
+      SOURCE_HOLD1: up_old_count = h1_count_q;
+      SOURCE_HOLD2: up_old_count = h2_count_q;
+      default:      up_old_count = up_bank_count_q;
+    endcase
+    up_new_word.epoch = up_interval_q;
+    up_new_word.count = (up_fresh_q ? '0 : up_old_count) + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      up_valid_q <= 1'b0;
+      wr_valid_q <= 1'b0;
+      h1_valid_q <= 1'b0;
+      h2_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= in_valid;
+      up_valid_q <= rd_valid_q;
+      wr_valid_q <= up_valid_q;
+      h1_valid_q <= wr_valid_q;
+      h2_valid_q <= h1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_key_q        <= in_key;
+    rd_interval_q   <= in_interval;
+    rd_match_q[0]   <= rd_valid_q && (rd_key_q == in_key);
+    rd_match_q[1]   <= up_valid_q && (up_key_q == in_key);
+    rd_match_q[2]   <= wr_valid_q && (wr_key_q == in_key);
+    rd_same_q[0]    <= rd_interval_q == in_interval;
+    rd_same_q[1]    <= up_interval_q == in_interval;
+    rd_same_q[2]    <= wr_word_q.epoch == in_interval;
+
+    up_key_q        <= rd_key_q;
+    up_interval_q   <= rd_interval_q;
+    up_source_q     <= rd_source;
+    up_fresh_q      <= rd_fresh;
+    up_bank_count_q <= rd_bank_word.count;
+
+    wr_key_q        <= up_key_q;
+    wr_word_q       <= up_new_word;
+    h1_key_q        <= wr_key_q;
+    h1_count_q      <= wr_word_q.count;
+    h2_key_q        <= h1_key_q;
+    h2_count_q      <= h1_count_q;
+  end
+
+  assign busy = rd_valid_q || up_valid_q || wr_valid_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // A forwarded word is the newest one of its key still missing in the bank.
+  a_forward_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    up_valid_q && (up_source_q == SOURCE_WRITE) |-> wr_valid_q && (wr_key_q == up_key_q));
+
+  a_forward_hold1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    up_valid_q && (up_source_q == SOURCE_HOLD1)
+    |-> h1_valid_q && (h1_key_q == up_key_q) && !(wr_valid_q && (wr_key_q == up_key_q)));
+
+  a_forward_hold2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    up_valid_q && (up_source_q == SOURCE_HOLD2)
+    |-> h2_valid_q && (h2_key_q == up_key_q) && !(h1_valid_q && (h1_key_q == up_key_q))
+        && !(wr_valid_q && (wr_key_q == up_key_q)));
+
+  a_bank_word_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    up_valid_q && (up_source_q == SOURCE_BANK)
+    |-> !(wr_valid_q && (wr_key_q == up_key_q)) && !(h1_valid_q && (h1_key_q == up_key_q))
+        && !(h2_valid_q && (h2_key_q == up_key_q)));
+`endif
+
+endmodule

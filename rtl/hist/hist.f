@@ -1,0 +1,8 @@
+rtl/hist/gsb_hist_pkg.sv
+rtl/hist/gsb_hist_map.sv
+rtl/hist/gsb_hist_square.sv
+rtl/hist/gsb_hist_bins.sv
+rtl/hist/gsb_hist_stats.sv
+rtl/hist/gsb_hist_scan.sv
+rtl/hist/gsb_hist_regs.sv
+rtl/hist/gsb_hist.sv
