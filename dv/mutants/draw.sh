@@ -34,8 +34,8 @@ for file in $(find "$folder" -maxdepth 1 -name '*.sv' | sort); do
     /^`ifndef SYNTHESIS/ { skip = 1 }
     /^`endif/            { skip = 0; next }
     skip { next }
-    /^\s*\/\// || /^\s*$/ { next }
-    /^\s*(logic|localparam|parameter|input|output|typedef|function|module|\.|\(|\)|for |return)/ { next }
+    /^[ \t]*\/\// || /^[ \t]*$/ { next }
+    /^[ \t]*(logic|localparam|parameter|input|output|typedef|function|module|\.|\(|\)|for |return)/ { next }
     /(<=|=|if \(|\?)/ {
       class = ($0 ~ /if \(|\?|[^a-z_](valid|ready|full|empty|push|pop|accept|grant|sof|en|we|ren|wen)[^a-z_]|rst/) ? "control" : "datapath"
       printf "%s\t%s\t%d\t%s\n", class, file, NR, $0

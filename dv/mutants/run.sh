@@ -11,39 +11,76 @@ table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.txt
 out=build/mutants
 
-# One mutant: <id>; prints "<id> <verdict>"
+# One test on a mutated copy: <copy> <test>; prints its verdict
+run_test() {
+  local copy=$1 test=$2 log=$1/run.$2.log
+  (cd "$copy" && JOBS=2 dv/run_tests.sh "$test") >"$log" 2>&1
+  # A wall-clock timeout is no kill, only a failure the testbench reports itself
+  if grep -q failed "$copy/build/test/$test/build.status" 2>/dev/null; then
+    echo BUILD-ERROR
+  elif grep -q -E '^FAIL [^ ]+ exit ' "$log"; then
+    echo KILLED
+  elif grep -q -E '^FAIL [^ ]+ timeout' "$log"; then
+    echo TIMEOUT
+  elif tail -n 1 "$log" | grep -q -E '^[0-9]+ passed, 0 failed$'; then
+    echo SURVIVED
+  else
+    echo NO-RESULT
+  fi
+}
+
+# One mutant: <id>; prints "<id> <verdict> <deciding test> <seconds> <file:line>"
+# A survivor of the named test is run against the unit's added mutant tests
+# (dv/unit/<unit>_mut_*), which were written to kill survivors.
 run_one() {
-  local id=$1 row file line old new test copy current indent
+  local id=$1 row file line old new test copy current indent start verdict extra
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ file line old new test _ <<<"$row"
+  test=${test%%/*}
   copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv "$copy"/
   [[ -d tests ]] && cp -r tests "$copy"/
 
+  # Edits above a drawn line shift it, so the nearest line with the old text
+  # is taken. The line is gone only when no line holds that text.
   current=$(sed -n "${line}p" "$copy/$file")
   if [[ $(echo "$current" | sed 's/^ *//;s/ *$//') != "$old" ]]; then
-    echo "$id LINE-GONE $file:$line"
-    return
+    line=$(OLD_TEXT="$old" awk -v drawn="$line" '
+      { text = $0; sub(/^ +/, "", text); sub(/ +$/, "", text) }
+      text == ENVIRON["OLD_TEXT"] {
+        distance = (NR > drawn) ? NR - drawn : drawn - NR
+        if (best == "" || distance < best) { best = distance; found = NR }
+      }
+      END { print found }' "$copy/$file")
+    if [[ -z $line ]]; then
+      echo "$id LINE-GONE $file"
+      return
+    fi
+    current=$(sed -n "${line}p" "$copy/$file")
   fi
   indent=$(echo "$current" | sed 's/[^ ].*//')
   MUTANT_LINE="$indent$new" awk -v n="$line" \
     'NR == n { print ENVIRON["MUTANT_LINE"]; next } { print }' \
     "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
 
-  (cd "$copy" && JOBS=2 dv/run_tests.sh "${test%%/*}") >"$copy/run.log" 2>&1
-  if grep -q failed "$copy/build/test/${test%%/*}/build.status" 2>/dev/null; then
-    echo "$id BUILD-ERROR $test"
-  elif tail -n 1 "$copy/run.log" | grep -q -E '^[0-9]+ passed, [1-9][0-9]* failed$'; then
-    echo "$id KILLED $test"
-  elif tail -n 1 "$copy/run.log" | grep -q -E '^[0-9]+ passed, 0 failed$'; then
-    echo "$id SURVIVED $test"
-  else
-    echo "$id BUILD-ERROR $test (no result)"
+  start=$SECONDS
+  verdict=$(run_test "$copy" "$test")
+  if [[ $verdict == SURVIVED ]]; then
+    for extra in "$copy"/dv/unit/"${test%%_*}"_mut_*/; do
+      [[ -f $extra/files.f ]] || continue
+      extra=$(basename "$extra")
+      if [[ $(run_test "$copy" "$extra") == KILLED ]]; then
+        verdict=KILLED
+        test=$extra
+        break
+      fi
+    done
   fi
+  echo "$id $verdict $test $((SECONDS - start))s $file:$line"
 }
-export -f run_one
+export -f run_test run_one
 export table out
 
 ids=("$@")
@@ -56,13 +93,13 @@ jobs=$(($(nproc) / 2))
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort >"$out/results.txt"
 cat "$out/results.txt"
 
-# Survivors fail the target unless waived with a reason
+# Every mutant not killed fails the target unless waived with a reason
 unwaived=0
 while read -r id verdict _; do
-  if [[ $verdict == SURVIVED ]] && ! grep -q -E "^$id " "$waived" 2>/dev/null; then
+  if [[ $verdict != KILLED ]] && ! grep -q -E "^$id " "$waived" 2>/dev/null; then
     unwaived=$((unwaived + 1))
   fi
 done <"$out/results.txt"
 killed=$(grep -c ' KILLED ' "$out/results.txt" || true)
-echo "$killed killed, $unwaived survived without waiver, of ${#ids[@]} mutants"
+echo "$killed killed, $unwaived not killed and not waived, of ${#ids[@]} mutants"
 [[ $unwaived -eq 0 ]]
