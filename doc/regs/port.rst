@@ -1,0 +1,122 @@
+Port registers
+==============
+
+1 Register map
+--------------
+
+Each port front end owns 1 KiB of block ``BLK_PORT`` (byte base 0x20000).
+Port p starts at 0x20000 + p * 0x400, and the offsets below are relative to
+that start. Every register is 32 bits wide and unused bits read as zero. A
+read of an offset not listed, or a write to a read-only register, returns an
+error. The block has no shadow registers, because the port settings are
+static: the maximum length and the probe EtherType may only be changed while
+``RX_ENABLE`` is clear.
+
+The registers of one port are listed in the following table.
+
+====== ================== ====== ========== ===============================================
+Offset Name               Access Reset      Fields
+====== ================== ====== ========== ===============================================
+0x000  CONTROL            RW     0x00000003 [0] RX_ENABLE: accept start of frame.
+                                            [1] TX_ENABLE: start probe frames from the
+                                            transmit FIFO.
+                                            [8] CLEAR: write 1 to clear every counter of
+                                            the port, reads 0.
+0x004  STATUS             RO     0x00000002 [0] LOCKED: the time replica is locked.
+                                            [1] IN_RESET: the port is in reset or its
+                                            FIFOs do not yet accept transfers.
+                                            [2] SYNCED: the port has received a TC_SYNC
+                                            since its last reset.
+0x008  MAX_LENGTH         RW     0x000005EE [13:0] largest good frame in bytes, destination
+                                            MAC to FCS. A write above 9216 stores 9216.
+0x00C  PROBE_ETHERTYPE    RW     0x000088B5 [15:0] EtherType (bytes 12 and 13) that marks
+                                            a probe frame.
+0x040  FRAMES_LO          RO     0          [31:0] frames received, low word. A read
+                                            latches FRAMES_HI.
+0x044  FRAMES_HI          RO     0          [31:0] high word latched by FRAMES_LO.
+0x048  GOOD_FRAMES_LO     RO     0          [31:0] frames with a good verdict, low word.
+                                            A read latches GOOD_FRAMES_HI.
+0x04C  GOOD_FRAMES_HI     RO     0          [31:0] high word latched by GOOD_FRAMES_LO.
+0x050  BYTES_LO           RO     0          [31:0] sum of the lengths of every frame,
+                                            low word. A read latches BYTES_HI.
+0x054  BYTES_HI           RO     0          [31:0] high word latched by BYTES_LO.
+0x058  FCS_ERRORS         RO     0          [31:0] frames with a bad FCS.
+0x05C  RUNTS              RO     0          [31:0] frames ended by a terminate under 64
+                                            bytes.
+0x060  OVERSIZE           RO     0          [31:0] frames longer than MAX_LENGTH.
+0x064  CODE_ERRORS        RO     0          [31:0] frames ended by an error or control
+                                            character, or by a start inside the frame.
+0x068  PREAMBLE_ERRORS    RO     0          [31:0] frames with a bad preamble or SFD.
+0x06C  GAP_ERRORS         RO     0          [31:0] words with an error between frames.
+0x070  INGRESS_OVERRUNS   RO     0          [31:0] frames dropped whole at start of frame
+                                            for lack of room in the frame-record FIFO.
+====== ================== ====== ========== ===============================================
+
+The 64-bit counters wrap. The 32-bit counters saturate at 0xFFFFFFFF. A frame
+is counted in FRAMES, BYTES and each error counter whose flag it carries, so
+one frame can move several error counters. Frames dropped by an ingress
+overrun are counted only in INGRESS_OVERRUNS.
+
+2 Frame rules
+-------------
+
+A frame starts at a start character (0xFB) in any byte lane while the port is
+between frames, ``RX_ENABLE`` is set and the port has received a TC_SYNC
+message since its last reset. The seven bytes after the start character must
+be six 0x55 bytes and the SFD 0xD5, otherwise the frame is flagged as a
+preamble error and is still received. The frame length counts the bytes from
+the destination MAC up to and including the FCS.
+
+The frame ends at the first control character after its preamble. A
+terminate (0xFD) ends it normally. Any other control character ends it with
+a code error, and a start character ends it with a start-in-frame error, and
+in both cases the rest of the frame up to its terminate is discarded. A frame
+also ends, with the oversize flag, at the end of the eight-byte word of the
+frame (counted from the destination MAC) in which its length first exceeds
+MAX_LENGTH, or earlier at a control character in that word, and the rest is
+discarded. The runt check applies only to a frame ended by its terminate, and
+the FCS check only to such a frame with at least one byte. A frame is good
+when it carries no error flag.
+
+Between frames, every port cycle whose word holds a data byte, an error
+character or a terminate adds one to the gap error count. A start character
+that follows a terminate in the same word is not accepted, so that frame is
+discarded and counted as one gap error word for each of its words. The count
+saturates at 255 and is reported with the next frame, and a frame dropped by
+an ingress overrun passes its count on to the frame after it.
+
+3 Timestamps
+------------
+
+The receive timestamp of a frame is the replica U of the port cycle in which
+its start character is present on ``xgmii_rxd``, plus 320 ps for each byte
+lane below the start character (``LANE_OFFSET``), with the replica epoch and
+lock flag of that cycle.
+
+The transmit timestamp of a probe frame is the replica U of the port cycle in
+which its start character is driven on ``xgmii_txd``, with the epoch and lock
+flag. It is formed seven port cycles earlier as replica U plus seven port
+periods of 2.56 ns, so a replica running 100 ppm off nominal rate adds an
+error below 2 ps. The port writes byte 15 (bit 0 lock flag, bits 2:1 epoch) and
+bytes 20 to 27 (U bits 63:0 of the 80-bit value, nanoseconds [47:0] and the
+16 fraction bits, most significant byte first) over the zeros left there by
+the probe generator, then computes and appends the FCS. A probe frame always
+starts in lane 0 and is followed by at least 12 bytes of gap, terminate
+included. A probe frame is started only when at least eight of its words
+are in the transmit FIFO, so probe frames must be at least 64 bytes long. If
+the FIFO runs empty inside a frame, the frame is ended with an error
+character and a terminate, and the rest of it is dropped.
+
+4 Resets
+--------
+
+A port reset (``rst_port_n``) empties the three FIFOs of the port and drops
+the frame in progress. Windows that were complete before the reset are still
+delivered, verdicts already queued are delivered after their windows, and
+then one VERDICT_FLUSH token retracts every frame of the port whose window
+was delivered without a verdict. A probe frame cut by the reset is closed on
+the probe word lane by a word with ``eof`` set, no bytes and the
+``truncated`` flag. After the reset the port accepts no start of frame until
+it receives a TC_SYNC, which also sets its generation. A core reset also
+resets the whole port domain, including the replica, the frame tag and the
+generation state, and is not followed by a flush token.

@@ -1,0 +1,604 @@
+// ============================================================================
+// port_scenarios.svh : directed and random port scenarios
+// ============================================================================
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic logic [15:0] pick_type(int probe_pct);
+    /* verilator no_inline_task */
+    if ($urandom_range(99, 0) < probe_pct) return ETH_PROBE_DFLT;
+    return ($urandom_range(1, 0) != 0) ? ETH_IPV4 : ETH_VLAN_C;
+  endfunction
+
+  // Static settings are changed only with the receiver disabled and idle
+  task automatic set_max_length(int length);
+    reg_write(R_CONTROL, 32'h2);
+    repeat (10) @(posedge clk_port);
+    reg_write(R_MAX_LENGTH, length);
+    reg_write(R_CONTROL, 32'h3);
+    repeat (10) @(posedge clk_port);
+    m_max = (length > MAX_FRAME) ? MAX_FRAME : length;
+  endtask
+
+  // Frame with a control character in place of data byte at
+  function automatic void send_with_ctrl(int length, int at, logic [7:0] ctrl, int lane);
+    byte unsigned bytes[$];
+    make_frame(bytes, length, ETH_IPV4, 1);
+    align_to(lane);
+    put_preamble();
+    foreach (bytes[i]) begin
+      if (i == at) put_ctrl(ctrl);
+      else put_data(bytes[i]);
+    end
+    put_ctrl(XGMII_TERM);
+    put_idle(11);
+  endfunction
+
+  function automatic void send_bad_preamble(int length, int at, logic [7:0] value, bit as_ctrl);
+    byte unsigned bytes[$];
+    make_frame(bytes, length, ETH_IPV4, 1);
+    put_ctrl(XGMII_START);
+    for (int i = 1; i < 8; i++) begin
+      logic [7:0] b;
+      b = (i == 7) ? SFD : PREAMBLE;
+      if (i == at) begin
+        if (as_ctrl) put_ctrl(value);
+        else put_data(value);
+      end else begin
+        put_data(b);
+      end
+    end
+    foreach (bytes[i]) put_data(bytes[i]);
+    put_ctrl(XGMII_TERM);
+    put_idle(11);
+  endfunction
+
+  task automatic finish_run(bit check_gap = 1);
+    wait_drained();
+    check_counters(check_gap);
+    check_idle();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Start lanes
+  // --------------------------------------------------------------------------
+  task automatic run_lanes();
+    int lengths[] = '{64, 65, 71, 72, 100, 127, 128, 129, 136, 200, 300};
+    sync_port(8'd3);
+    for (int lane = 0; lane < 8; lane++) begin
+      foreach (lengths[i]) begin
+        align_to(lane);
+        send_frame(lengths[i], pick_type(30));
+        put_idle($urandom_range(8, 0));
+      end
+    end
+    finish_run();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Every error type, in random lanes
+  // --------------------------------------------------------------------------
+  task automatic run_errors();
+    byte unsigned bytes[$];
+    sync_port(8'd1);
+    set_max_length(300);
+    for (int round = 0; round < 6; round++) begin
+      // bad FCS
+      align_to($urandom_range(7, 0));
+      send_frame($urandom_range(200, 64), pick_type(30), 0);
+      // runts, with good and bad FCS
+      align_to($urandom_range(7, 0));
+      send_frame($urandom_range(63, 14), ETH_IPV4, 1);
+      align_to($urandom_range(7, 0));
+      send_frame($urandom_range(63, 5), ETH_IPV4, 0);
+      // oversize and the largest good frame
+      align_to($urandom_range(7, 0));
+      send_frame($urandom_range(400, 301), pick_type(30), 1);
+      align_to($urandom_range(7, 0));
+      send_frame(300, ETH_IPV4, 1);
+      send_frame(301, ETH_IPV4, 1);
+      send_frame(1000, ETH_IPV4, 1);
+      // code errors: error character, other control, start inside
+      send_with_ctrl($urandom_range(200, 64), $urandom_range(60, 1), XGMII_ERROR, $urandom_range(7, 0
+                     ));
+      send_with_ctrl($urandom_range(200, 64), $urandom_range(60, 1), 8'h9C, $urandom_range(7, 0));
+      send_with_ctrl($urandom_range(200, 64), $urandom_range(60, 1), XGMII_START, $urandom_range(7, 0
+                     ));
+      // control character on a word boundary of the frame
+      send_with_ctrl(120, 64, XGMII_ERROR, $urandom_range(7, 0));
+      send_with_ctrl(120, 0, XGMII_ERROR, $urandom_range(7, 0));
+      // preamble and SFD
+      align_to($urandom_range(7, 0));
+      send_bad_preamble($urandom_range(100, 64), $urandom_range(6, 1), 8'h54, 0);
+      align_to($urandom_range(7, 0));
+      send_bad_preamble($urandom_range(100, 64), 7, 8'hD4, 0);
+      align_to($urandom_range(7, 0));
+      send_bad_preamble($urandom_range(100, 64), $urandom_range(7, 1), XGMII_IDLE, 1);
+      // preamble cut by a terminate, and an empty frame
+      align_to($urandom_range(7, 0));
+      put_ctrl(XGMII_START);
+      put_data(PREAMBLE);
+      put_data(PREAMBLE);
+      put_ctrl(XGMII_TERM);
+      put_idle(16);
+      align_to($urandom_range(7, 0));
+      put_preamble();
+      put_ctrl(XGMII_TERM);
+      put_idle(16);
+      // errors between frames
+      put_data(8'h5A);
+      put_idle(9);
+      put_ctrl(XGMII_ERROR);
+      put_idle(17);
+      put_ctrl(XGMII_TERM);
+      put_idle(8);
+      send_frame(80, ETH_IPV4, 1);
+      // start right after a terminate in the same word: not accepted
+      align_to(0);
+      make_frame(bytes, 64, ETH_IPV4, 1);
+      put_frame(bytes);  // terminate lands in lane 0
+      put_idle(2);
+      put_frame(bytes);
+      put_idle(11);
+      send_frame(70, ETH_IPV4, 1);
+      put_idle($urandom_range(20, 0));
+    end
+    finish_run();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Line rate with minimum gap
+  // --------------------------------------------------------------------------
+  task automatic run_linerate(int first, int last, int copies, int probe_pct, bit long_frames);
+    sync_port(8'd2);
+    set_max_length(MAX_FRAME);
+    for (int length = first; length <= last; length++) begin
+      for (int i = 0; i < copies; i++) send_frame(length, pick_type(probe_pct));
+    end
+    if (long_frames) begin
+      for (int i = 0; i < 4; i++) send_frame(1518, pick_type(50));
+      for (int i = 0; i < 3; i++) send_frame(MAX_FRAME, pick_type(50));
+      for (int i = 0; i < 8; i++) send_frame(64, pick_type(50));
+    end
+    finish_run();
+    $display("lengths %0d..%0d at line rate: %0d frames, fewest free FIFO entries %0d", first, last,
+             m_frames_seen, rec_free_min);
+  endtask
+
+  // Lowest free count of the frame-record FIFO, seen from the port side
+  int rec_free_min = 64;
+  always @(posedge clk_port) begin
+    if (rst_port_n && !u_dut.u_rec_fifo.full && u_dut.u_rec_fifo.wr_free < rec_free_min) begin
+      rec_free_min = u_dut.u_rec_fifo.wr_free;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Generation tagging and markers
+  // --------------------------------------------------------------------------
+  task automatic wait_markers();
+    int guard = 0;
+    while (marker_expect_q.size() != 0 && guard < 100000) begin
+      @(posedge clk_core);
+      guard++;
+    end
+    if (marker_expect_q.size() != 0) fail("marker never arrived");
+  endtask
+
+  task automatic run_marker();
+    sync_port(8'd5);
+    // Commit in the middle of a stream of short frames
+    for (int i = 0; i < 40; i++) send_frame($urandom_range(90, 64), pick_type(20));
+    repeat (30) @(posedge clk_port);
+    send_commit(8'd6, 150);
+    wait_markers();
+    wait_drained();
+    // Commit while idle: the marker goes out alone
+    send_commit(8'd7, 100);
+    wait_markers();
+    for (int i = 0; i < 5; i++) send_frame(64, ETH_IPV4);
+    wait_drained();
+    // Commit during a long frame: marker after its window
+    set_max_length(MAX_FRAME);
+    send_frame(1518, ETH_IPV4);
+    send_frame(3000, ETH_PROBE_DFLT);
+    for (int i = 0; i < 6; i++) send_frame(64, ETH_IPV4);
+    repeat (40) @(posedge clk_port);
+    send_commit(8'd8, 200);
+    wait_markers();
+    wait_drained();
+    // T_c landing exactly between back-to-back frames, many times
+    for (int round = 0; round < 20; round++) begin
+      for (int i = 0; i < 12; i++) send_frame($urandom_range(80, 64), pick_type(30));
+      repeat ($urandom_range(40, 10)) @(posedge clk_port);
+      send_commit(8'(9 + round), $urandom_range(120, 60));
+      wait_markers();
+    end
+    finish_run();
+    if (markers_received != 23) fail($sformatf("%0d markers, expected 23", markers_received));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Backpressure from the classifier
+  // --------------------------------------------------------------------------
+  task automatic run_backpressure();
+    win_ready_pct = 30;
+    vrd_ready_pct = 40;
+    sync_port(8'd9);
+    set_max_length(2000);
+    for (int i = 0; i < 600; i++) begin
+      send_frame($urandom_range(300, 64), pick_type(40), $urandom_range(9, 0) != 0);
+      if ($urandom_range(9, 0) == 0) send_frame($urandom_range(2000, 300), pick_type(50));
+    end
+    finish_run();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Transmit path: timestamp insertion, FCS and gap, looped back to receive
+  // --------------------------------------------------------------------------
+  byte unsigned tx_sent_q[$][$];
+  int tx_frames_checked = 0;
+  int tx_aborts_seen = 0;
+  bit tx_expect_abort = 0;
+
+  task automatic send_probe(int length, int stream, int sequence_number, bit underrun = 0);
+    byte unsigned bytes[$];
+    int words;
+    bytes.delete();
+    for (int i = 0; i < length - 4; i++) begin
+      logic [7:0] b;
+      b = 8'($urandom);
+      if (i == 12) b = ETH_PROBE_DFLT[15:8];
+      if (i == 13) b = ETH_PROBE_DFLT[7:0];
+      if (i == 14) b = 8'(stream);
+      if (i == 15 || (i >= 20 && i <= 27)) b = 8'h00;
+      if (i >= 16 && i <= 19) b = 8'(sequence_number >> (8 * (19 - i)));
+      bytes.push_back(b);
+    end
+    tx_sent_q.push_back(bytes);
+    words = (bytes.size() + 7) / 8;
+    for (int k = 0; k < words; k++) begin
+      gsb_ptx_word_t w;
+      w = '0;
+      w.sof = k == 0;
+      w.eof = k == words - 1;
+      w.bytes = 4'((bytes.size() - 8 * k > 8) ? 8 : bytes.size() - 8 * k);
+      for (int i = 0; i < 8 && 8 * k + i < bytes.size(); i++) w.data[8*i+:8] = bytes[8*k+i];
+      if (underrun && k == 20) begin
+        @(negedge clk_core);
+        ptx_valid = 1'b0;
+        repeat (60) @(negedge clk_core);
+      end
+      // Driven and checked mid-cycle; the transfer is at the next rising edge
+      @(negedge clk_core);
+      ptx_word  = w;
+      ptx_valid = 1'b1;
+      while (!ptx_ready) @(negedge clk_core);
+    end
+    @(negedge clk_core);
+    ptx_valid = 1'b0;
+  endtask
+
+  // Independent transmit checker on the XGMII output
+  typedef enum {
+    T_IDLE,
+    T_PRE,
+    T_DATA,
+    T_ABORT
+  } tstate_e;
+
+  tstate_e      t_state = T_IDLE;
+  byte unsigned t_bytes          [$];
+  gsb_ts_t      t_sof;
+  int           t_pre;
+  int           t_gap = 100;
+  bit           t_checking = 0;
+
+  function automatic void tx_frame_done();
+    byte unsigned        sent   [$];
+    logic         [63:0] stamp;
+    int                  length;
+    if (tx_sent_q.size() == 0) begin
+      fail("transmitted frame that was never queued");
+      return;
+    end
+    sent   = tx_sent_q.pop_front();
+    length = t_bytes.size();
+    if (length != sent.size() + 4)
+      fail($sformatf("tx length %0d, expected %0d", length, sent.size() + 4));
+    if (crc_of(t_bytes, length) != CRC_RESIDUE) fail("tx FCS wrong");
+    stamp = t_sof.u[63:0];
+    for (int i = 0; i < sent.size() && i < length; i++) begin
+      logic [7:0] expect_byte;
+      expect_byte = sent[i];
+      if (i == 15) expect_byte = {5'b0, t_sof.epoch, t_sof.locked};
+      if (i >= 20 && i <= 27) expect_byte = stamp[8*(27-i)+:8];
+      if (t_bytes[i] != expect_byte) begin
+        fail($sformatf("tx byte %0d is %h, expected %h", i, t_bytes[i], expect_byte));
+        break;
+      end
+    end
+    tx_frames_checked++;
+  endfunction
+
+  always @(posedge clk_port) begin
+    if (t_checking && rst_port_n) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        logic [7:0] b;
+        logic       k;
+        b = xgmii_txd[8*lane+:8];
+        k = xgmii_txc[lane];
+        unique case (t_state)
+          T_IDLE: begin
+            if (k && b == XGMII_START) begin
+              if (lane != 0) fail("tx start not in lane 0");
+              if (t_gap < 12) fail($sformatf("tx gap %0d bytes", t_gap));
+              t_state = T_PRE;
+              t_pre   = 0;
+              t_sof   = replica_now;
+              t_bytes.delete();
+            end else begin
+              if (!k || b != XGMII_IDLE) fail($sformatf("tx lane %0d not idle: %h", lane, b));
+              t_gap++;
+            end
+          end
+          T_ABORT: begin
+            if (!(k && b == XGMII_TERM)) fail("tx abort without terminate");
+            t_state = T_IDLE;
+          end
+          T_PRE: begin
+            t_pre++;
+            if (k || b != ((t_pre == 7) ? SFD : PREAMBLE)) fail("tx preamble");
+            if (t_pre == 7) t_state = T_DATA;
+          end
+          T_DATA: begin
+            if (k) begin
+              if (b == XGMII_TERM) begin
+                tx_frame_done();
+              end else if (b == XGMII_ERROR && tx_expect_abort) begin
+                tx_aborts_seen++;
+                void'(tx_sent_q.pop_front());
+              end else begin
+                fail($sformatf("tx control %h inside a frame", b));
+              end
+              // An aborted frame still ends with its terminate
+              t_state = (b == XGMII_TERM) ? T_IDLE : T_ABORT;
+              t_gap   = 1;
+            end else begin
+              t_bytes.push_back(b);
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  task automatic run_tx();
+    int lengths[] = '{64, 65, 66, 67, 68, 69, 70, 71, 72, 73, 100, 127, 128, 129, 200, 1518};
+    loopback   = 1'b1;
+    t_checking = 1'b1;
+    sync_port(8'd4);
+    set_max_length(MAX_FRAME);
+    for (int round = 0; round < 3; round++) begin
+      foreach (lengths[i]) send_probe(lengths[i], i % 8, round * 100 + i);
+      for (int i = 0; i < 20; i++) send_probe($urandom_range(300, 64), i % 8, i);
+    end
+    send_probe(MAX_FRAME, 1, 7);
+    send_probe(64, 2, 8);
+    wait_drained();
+    // Underrun in the middle of a frame ends it with an error character
+    tx_expect_abort = 1;
+    send_probe(400, 3, 9, 1);
+    repeat (400) @(posedge clk_port);
+    send_probe(64, 3, 10);
+    finish_run();
+    if (tx_aborts_seen != 1)
+      fail($sformatf("%0d aborted transmit frames, expected 1", tx_aborts_seen));
+    if (tx_sent_q.size() != 0) fail($sformatf("%0d probe frames never sent", tx_sent_q.size()));
+    $display("transmit: %0d frames checked, %0d aborted", tx_frames_checked, tx_aborts_seen);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Resets
+  // --------------------------------------------------------------------------
+  // The model stops at once, because a frame cut here never reaches the FIFO
+  task automatic port_reset_pulse(int cycles);
+    model_hold = 1'b1;
+    stim.q.delete();
+    @(posedge clk_port);
+    rst_port_n <= 1'b0;
+    flush_expected = 1;
+    @(posedge clk_port);
+    model_reset();
+    model_hold = 1'b0;
+    repeat (cycles) @(posedge clk_port);
+    // First port cycle after the release: a start that must be ignored
+    rst_port_n <= 1'b1;
+    send_frame(64, ETH_IPV4);
+    m_gap_dont_care = 1;
+    // Out of reset but not yet synchronized: these frames are not accepted
+    repeat (30) @(posedge clk_port);
+    for (int i = 0; i < 3; i++) send_frame(64, ETH_IPV4);
+    while (stim.q.size() != 0) @(posedge clk_port);
+    repeat (20) @(posedge clk_port);
+  endtask
+
+  // Port reset in the middle of a long frame whose window is already out
+  task automatic run_flush_token();
+    int short_frames;
+    logic [31:0] value;
+    sync_port(8'd12);
+    set_max_length(MAX_FRAME);
+    for (int i = 0; i < 6; i++) send_frame(64, ETH_IPV4);
+    send_frame(1518, ETH_PROBE_DFLT);
+    short_frames = 6;
+    while (windows_accepted < short_frames + 1) @(posedge clk_core);
+    vrd_ready_pct = 0;  // verdicts queue up across the reset
+    repeat (20) @(posedge clk_port);
+    port_reset_pulse(20);
+    @(posedge clk_core);
+    reg_read(R_STATUS, value);
+    vrd_ready_pct = 100;
+    while (flushes_received == 0) @(posedge clk_core);
+    if (verdicts_at_flush != short_frames)
+      fail($sformatf("%0d verdicts before the flush, expected %0d", verdicts_at_flush, short_frames));
+    sync_port(8'd12);
+    for (int i = 0; i < 30; i++) send_frame($urandom_range(200, 64), pick_type(30));
+    // A second reset while a window waits for the classifier
+    wait_drained();
+    win_ready_pct = 0;
+    send_frame(64, ETH_IPV4);
+    send_frame(300, ETH_IPV4);
+    repeat (60) @(posedge clk_port);
+    port_reset_pulse(10);
+    repeat (30) @(posedge clk_core);
+    win_ready_pct = 100;
+    while (flushes_received < 2) @(posedge clk_core);
+    sync_port(8'd12);
+    for (int i = 0; i < 30; i++) send_frame($urandom_range(200, 64), pick_type(30));
+    finish_run(0);
+    if (flushes_received != 2) fail($sformatf("%0d flush tokens, expected 2", flushes_received));
+  endtask
+
+  // Port reset while a commit is pending, and release in mid-barrier
+  task automatic run_reset_around_commit();
+    sync_port(8'd20);
+    set_max_length(MAX_FRAME);
+    for (int i = 0; i < 20; i++) send_frame($urandom_range(100, 64), ETH_IPV4);
+    send_frame(2000, ETH_IPV4);
+    while (windows_accepted < 21) @(posedge clk_core);
+    send_commit(8'd21, 3000);
+    repeat (20) @(posedge clk_port);
+    // The reset comes before T_c: this port never sends marker 21
+    void'(marker_expect_q.pop_back());
+    port_reset_pulse(16);
+    while (flushes_received == 0) @(posedge clk_core);
+    // Commit 22 was accepted while the port was in reset; SYNC carries it
+    sync_port(8'd22);
+    // A commit right behind the SYNC, as when a barrier was pending
+    send_commit(8'd23, 80);
+    for (int i = 0; i < 30; i++) send_frame($urandom_range(100, 64), pick_type(20));
+    wait_markers();
+    finish_run(0);
+  endtask
+
+  // Core reset alone with entries in the frame-record FIFO
+  task automatic run_core_reset();
+    logic [31:0] rdata;
+    logic        error;
+    int          occupancy;
+    sync_port(8'd30);
+    win_ready_pct = 0;
+    for (int i = 0; i < 8; i++) send_frame(64, ETH_IPV4);
+    send_frame(600, ETH_PROBE_DFLT);
+    repeat (150) @(posedge clk_port);
+    occupancy = u_dut.u_rec_fifo.rd_count;
+    if (occupancy == 0) fail("no entries in flight before the core reset");
+    $display("core reset with %0d entries in the frame-record FIFO", occupancy);
+    checking = 0;
+    stim.q.delete();
+    @(posedge clk_core);
+    rst_core_n <= 1'b0;
+    repeat (12) @(posedge clk_core);
+    model_reset();
+    exp_win_q.delete();
+    exp_vrd_q.delete();
+    exp_pword_q.delete();
+    exp_gap_dont_care_q.delete();
+    got_win_q.delete();
+    got_pword_q.delete();
+    m_counts          = '{default: 0};
+    windows_accepted  = 0;
+    verdicts_received = 0;
+    flush_expected    = 0;
+    win_ready_pct     = 100;
+    // First core cycle after the release: a register read
+    rst_core_n <= 1'b1;
+    checking = 1;
+    reg_access(0, R_CONTROL, 0, rdata, error);
+    if (error || rdata != 32'h3)
+      fail($sformatf("CONTROL after core reset %h error %0d", rdata, error));
+    send_frame(64, ETH_IPV4);
+    m_gap_dont_care = 1;
+    reg_read(R_FRAMES_LO, rdata);
+    repeat (30) @(posedge clk_port);
+    for (int i = 0; i < 3; i++) send_frame(64, ETH_IPV4);
+    while (stim.q.size() != 0) @(posedge clk_port);
+    repeat (20) @(posedge clk_port);
+    if (rdata != 0) fail("frame counter not cleared by the core reset");
+    sync_port(8'd31);
+    for (int i = 0; i < 40; i++) send_frame($urandom_range(200, 64), pick_type(30));
+    finish_run(0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Registers: reset values, errors, limits, clear and lock status
+  // --------------------------------------------------------------------------
+  int lock_changes = 0;
+  always @(posedge clk_core) if (rst_core_n && lock_change) lock_changes++;
+
+  task automatic expect_reg(int offset, logic [31:0] value);
+    logic [31:0] rdata;
+    reg_read(offset, rdata);
+    if (rdata != value) fail($sformatf("register %h reads %h, expected %h", offset, rdata, value));
+  endtask
+
+  task automatic expect_error(bit write, int offset);
+    logic [31:0] rdata;
+    logic        error;
+    reg_access(write, offset, 32'h1, rdata, error);
+    if (!error) fail($sformatf("%s at %h gave no error", write ? "write" : "read", offset));
+  endtask
+
+  task automatic run_regs();
+    expect_reg(R_CONTROL, 32'h3);
+    expect_reg(R_MAX_LENGTH, 32'd1518);
+    expect_reg(R_PROBE_TYPE, 32'h88B5);
+    expect_error(1, R_FRAMES_LO);
+    expect_error(1, R_STATUS);
+    expect_error(0, 'h3FC);
+    expect_error(1, 'h010);
+    reg_write(R_CONTROL, 32'h0);
+    reg_write(R_MAX_LENGTH, 32'd20000);
+    expect_reg(R_MAX_LENGTH, 32'd9216);
+    reg_write(R_MAX_LENGTH, 32'd1518);
+    reg_write(R_PROBE_TYPE, 32'h1234);
+    expect_reg(R_PROBE_TYPE, 32'h1234);
+    reg_write(R_PROBE_TYPE, 32'h88B5);
+    reg_write(R_CONTROL, 32'h3);
+    expect_reg(R_CONTROL, 32'h3);
+    while (port_in_reset) @(posedge clk_core);
+    expect_reg(R_STATUS, 32'h0);
+    sync_port(8'd7);
+    repeat (20) @(posedge clk_core);
+    expect_reg(R_STATUS, 32'h5);
+    if (!locked || lock_changes != 1) fail($sformatf("locked %0d after %0d changes", locked, lock_changes));
+    for (int i = 0; i < 50; i++) send_frame($urandom_range(300, 64), pick_type(30), $urandom_range(3, 0) != 0);
+    finish_run();
+    // Clear: every counter reads zero, the model starts again
+    reg_write(R_CONTROL, 32'h103);
+    expect_reg(R_CONTROL, 32'h3);
+    m_counts = '{default: 0};
+    check_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+  task automatic run_scenario(string name);
+    case (name)
+      "lanes":               run_lanes();
+      "errors":              run_errors();
+      "linerate":            run_linerate(64, 200, 6, 50, 1);
+      "push_rate_65_123":    run_linerate(65, 123, 40, 100, 0);
+      "marker":              run_marker();
+      "backpressure":        run_backpressure();
+      "tx":                  run_tx();
+      "flush_token":         run_flush_token();
+      "reset_around_commit": run_reset_around_commit();
+      "core_reset":          run_core_reset();
+      "regs":                run_regs();
+      default:               fail({"unknown scenario ", name});
+    endcase
+  endtask

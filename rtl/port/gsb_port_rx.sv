@@ -1,0 +1,667 @@
+// ============================================================================
+// gsb_port_rx.sv : XGMII receive, timestamp and frame records
+// ============================================================================
+
+module gsb_port_rx
+  import gsb_pkg::*;
+#(
+    parameter gsb_cfg_t    CFG    = GSB_CFG_FULL,
+    parameter int unsigned REC_CW = $clog2(CFG.rec_fifo_depth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // XGMII receive
+    input logic [XGMII_DATA_W-1:0] xgmii_rxd,
+    input logic [XGMII_CTRL_W-1:0] xgmii_rxc,
+
+    // Replica time of this cycle
+    input gsb_ts_t now,
+
+    // Static settings
+    input logic             rx_enable,
+    input logic [LEN_W-1:0] max_length,
+    input logic [     15:0] probe_type,
+
+    // Time/control messages
+    input  logic                  commit_valid,
+    input  logic      [GEN_W-1:0] commit_gen,
+    input  gsb_time_t             commit_time,
+    output logic                  commit_ready,
+    input  logic                  sync_valid,
+    input  logic      [GEN_W-1:0] sync_gen,
+    output logic                  synced,
+
+    // Frame-record FIFO write side
+    output logic                   rec_push,
+    output gsb_frec_t              rec_data,
+    input  logic                   rec_full,
+    input  logic      [REC_CW-1:0] rec_free
+);
+
+  localparam int unsigned INDEX_W = $clog2(WIN_WORDS) + 1;
+  localparam int unsigned J_W = $clog2(LANES) + 1;
+  localparam int unsigned LOW_W = 32;
+  localparam int unsigned HALF_W = TIME_W / 2;
+  // A start entry has no data of its own, so its data word carries the probe
+  // flag, a flag asking for a generation marker ahead of the frame, and the
+  // frames dropped by ingress overrun since the previous start entry.
+  localparam int unsigned OVR_LSB = 8;
+  localparam int unsigned OVR_W = 8;
+  localparam int unsigned ROOM = WIN_WORDS + 2;
+  localparam int unsigned PROBE_BIT = 0;
+  localparam int unsigned MARK_BIT = 1;
+
+  typedef enum logic [1:0] {
+    ITEM_NONE,
+    ITEM_START,
+    ITEM_DATA,
+    ITEM_END
+  } item_kind_e;
+
+  typedef enum logic [1:0] {
+    CHAR_TERM,
+    CHAR_START,
+    CHAR_OTHER
+  } char_class_e;
+
+  typedef enum logic [1:0] {
+    RX_IDLE,
+    RX_FRAME,
+    RX_DISCARD,
+    RX_END_EMPTY
+  } rx_state_e;
+
+  typedef struct packed {
+    item_kind_e            kind;
+    logic [63:0]           data;
+    logic [BYTE_CNT_W-1:0] bytes;
+    logic [INDEX_W-1:0]    index;
+    logic                  last;
+    logic                  terminated;
+    logic [LEN_W-1:0]      length;
+    gsb_frame_err_t        errors;
+    logic                  gap;
+  } item_t;
+
+  // --------------------------------------------------------------------------
+  // Input register
+  // --------------------------------------------------------------------------
+  logic    [XGMII_DATA_W-1:0] rxd_a;
+  logic    [XGMII_CTRL_W-1:0] rxc_a;
+  gsb_ts_t                    now_a;
+
+  always_ff @(posedge clk) begin
+    rxd_a <= xgmii_rxd;
+    rxc_a <= xgmii_rxc;
+    now_a <= now;
+  end
+
+  // --------------------------------------------------------------------------
+  // Raw lane walk: frame spans, start lane and gap errors
+  // --------------------------------------------------------------------------
+  logic                       inside_q;
+  logic                       walk_inside;
+  logic                       walk_start;
+  logic    [      LANE_W-1:0] walk_lane;
+  logic                       walk_gap;
+  logic                       walk_term;
+  logic    [XGMII_DATA_W-1:0] rxd_b;
+  logic    [XGMII_CTRL_W-1:0] rxc_b;
+  gsb_ts_t                    now_b;
+  logic                       start_b;
+  logic    [      LANE_W-1:0] lane_b;
+  logic                       gap_b;
+
+  always_comb begin
+    logic [7:0] lane_char;
+    walk_inside = inside_q;
+    walk_start  = 1'b0;
+    walk_lane   = '0;
+    walk_gap    = 1'b0;
+    walk_term   = 1'b0;
+    for (int i = 0; i < LANES; i++) begin
+      lane_char = rxd_a[8*i+:8];
+      if (!walk_inside) begin
+        if (rxc_a[i] && lane_char == XGMII_START && !walk_term) begin
+          walk_start  = 1'b1;
+          walk_lane   = LANE_W'(i);
+          walk_inside = 1'b1;
+        end else if (!rxc_a[i] || lane_char == XGMII_ERROR || lane_char == XGMII_TERM ||
+                     lane_char == XGMII_START) begin
+          walk_gap = 1'b1;
+        end
+      end else if (rxc_a[i] && lane_char == XGMII_TERM) begin
+        walk_inside = 1'b0;
+        walk_term   = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inside_q <= 1'b0;
+      start_b  <= 1'b0;
+      gap_b    <= 1'b0;
+    end else begin
+      inside_q <= walk_inside;
+      start_b  <= walk_start;
+      gap_b    <= walk_gap;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rxd_b  <= rxd_a;
+    rxc_b  <= rxc_a;
+    now_b  <= now_a;
+    lane_b <= walk_lane;
+  end
+
+  // --------------------------------------------------------------------------
+  // Realignment: byte s of the start word moves to lane 0
+  // --------------------------------------------------------------------------
+  logic        [XGMII_DATA_W-1:0] rxd_c;
+  logic        [XGMII_CTRL_W-1:0] rxc_c;
+  gsb_ts_t                        now_c;
+  logic                           pre_c;
+  logic                           gap_c;
+  logic        [      LANE_W-1:0] shift_q;
+  logic        [XGMII_DATA_W-1:0] align_data;
+  logic        [XGMII_CTRL_W-1:0] align_ctrl;
+  logic        [         J_W-1:0] align_first;
+  char_class_e                    align_class;
+  logic                           align_term;
+  logic                           align_pre_ok;
+  logic                           align_pre_term;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_c   <= 1'b0;
+      gap_c   <= 1'b0;
+      shift_q <= '0;
+    end else begin
+      pre_c <= start_b;
+      gap_c <= gap_b;
+      if (start_b) begin
+        shift_q <= lane_b;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rxd_c <= rxd_b;
+    rxc_c <= rxc_b;
+    now_c <= now_b;
+  end
+
+  assign align_data = XGMII_DATA_W'({rxd_b, rxd_c} >> (8 * shift_q));
+  assign align_ctrl = XGMII_CTRL_W'({rxc_b, rxc_c} >> shift_q);
+
+  always_comb begin
+    logic [7:0] lane_char;
+    align_first    = J_W'(LANES);
+    align_class    = CHAR_OTHER;
+    align_term     = 1'b0;
+    align_pre_ok   = 1'b1;
+    align_pre_term = 1'b0;
+    for (int i = LANES - 1; i >= 0; i--) begin
+      lane_char = align_data[8*i+:8];
+      if (align_ctrl[i]) begin
+        align_first = J_W'(i);
+        if (lane_char == XGMII_TERM) begin
+          align_class = CHAR_TERM;
+        end else if (lane_char == XGMII_START) begin
+          align_class = CHAR_START;
+        end else begin
+          align_class = CHAR_OTHER;
+        end
+      end
+      if (align_ctrl[i] && lane_char == XGMII_TERM) begin
+        align_term = 1'b1;
+        if (i > 0) begin
+          align_pre_term = 1'b1;
+        end
+      end
+      if (i > 0) begin
+        if (align_ctrl[i] || lane_char != ((i == LANES - 1) ? SFD : PREAMBLE)) begin
+          align_pre_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Registered realigned word
+  logic        [XGMII_DATA_W-1:0] data_r;
+  logic        [         J_W-1:0] first_r;
+  char_class_e                    class_r;
+  logic                           term_r;
+  logic                           pre_ok_r;
+  logic                           pre_term_r;
+  logic                           pre_r;
+  logic                           gap_r;
+  gsb_ts_t                        now_r;
+  logic        [      LANE_W-1:0] lane_r;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_r <= 1'b0;
+      gap_r <= 1'b0;
+    end else begin
+      pre_r <= pre_c;
+      gap_r <= gap_c;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LANES; i++) begin
+      data_r[8*i+:8] <= (J_W'(i) < align_first) ? align_data[8*i+:8] : 8'h00;
+    end
+    first_r    <= align_first;
+    class_r    <= align_class;
+    term_r     <= align_term;
+    pre_ok_r   <= align_pre_ok;
+    pre_term_r <= align_pre_term;
+    now_r      <= now_c;
+    lane_r     <= shift_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Frame state machine
+  // --------------------------------------------------------------------------
+  rx_state_e               state_q;
+  rx_state_e               state_next;
+  logic      [INDEX_W-1:0] index_q;
+  logic      [INDEX_W-1:0] index_next;
+  logic      [  LEN_W-1:0] length_q;
+  logic      [  LEN_W-1:0] length_next;
+  logic                    pre_error_q;
+  logic                    pre_error_next;
+  logic                    synced_q;
+  item_t                   item_next;
+  logic                    mark_previous;
+  item_t                   end_fields;
+
+  always_comb begin
+    logic [     LEN_W-1:0] sum;
+    logic                  oversize;
+    logic                  end_here;
+    logic [BYTE_CNT_W-1:0] count;
+
+    state_next                       = state_q;
+    index_next                       = index_q;
+    length_next                      = length_q;
+    pre_error_next                   = pre_error_q;
+    item_next                        = '0;
+    item_next.gap                    = gap_r;
+    mark_previous                    = 1'b0;
+    end_fields                       = '0;
+
+    count                            = BYTE_CNT_W'(first_r);
+    sum                              = length_q + LEN_W'(count);
+    oversize                         = sum > max_length;
+    end_here                         = (first_r != J_W'(LANES)) || oversize;
+
+    end_fields.last                  = end_here;
+    end_fields.terminated            = (first_r != J_W'(LANES)) && class_r == CHAR_TERM;
+    end_fields.length                = sum;
+    end_fields.errors.runt           = end_fields.terminated && sum < LEN_W'(MIN_FRAME);
+    end_fields.errors.oversize       = oversize;
+    end_fields.errors.code_error     = (first_r != J_W'(LANES)) && class_r == CHAR_OTHER;
+    end_fields.errors.start_in_frame = (first_r != J_W'(LANES)) && class_r == CHAR_START;
+    end_fields.errors.bad_preamble   = pre_error_q;
+
+    if (state_q == RX_END_EMPTY) begin
+      // Preamble cut by a terminate: the end entry takes this slot
+      item_next.kind                = ITEM_END;
+      item_next.last                = 1'b1;
+      item_next.terminated          = 1'b1;
+      item_next.errors.runt         = 1'b1;
+      item_next.errors.bad_preamble = 1'b1;
+      if (pre_r) begin
+        state_next = pre_term_r ? RX_IDLE : RX_DISCARD;
+      end else begin
+        state_next = RX_IDLE;
+      end
+    end else if (pre_r) begin
+      if (rx_enable && synced_q) begin
+        item_next.kind = ITEM_START;
+        index_next     = '0;
+        length_next    = '0;
+        pre_error_next = !pre_ok_r;
+        state_next     = pre_term_r ? RX_END_EMPTY : RX_FRAME;
+      end else begin
+        state_next = pre_term_r ? RX_IDLE : RX_DISCARD;
+      end
+    end else begin
+      unique case (state_q)
+        RX_FRAME: begin
+          if (count != '0) begin
+            item_next       = end_fields;
+            item_next.kind  = ITEM_DATA;
+            item_next.data  = data_r;
+            item_next.bytes = count;
+            item_next.index = index_q;
+            item_next.gap   = gap_r;
+            index_next      = (index_q == INDEX_W'(WIN_WORDS)) ? index_q : index_q + 1'b1;
+            length_next     = sum;
+          end else if (index_q == '0) begin
+            item_next      = end_fields;
+            item_next.kind = ITEM_END;
+            item_next.gap  = gap_r;
+          end else begin
+            mark_previous = 1'b1;
+          end
+          if (end_here) begin
+            state_next = term_r ? RX_IDLE : RX_DISCARD;
+          end
+        end
+        RX_DISCARD: begin
+          if (term_r) begin
+            state_next = RX_IDLE;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q     <= RX_IDLE;
+      index_q     <= '0;
+      length_q    <= '0;
+      pre_error_q <= 1'b0;
+    end else begin
+      state_q     <= state_next;
+      index_q     <= index_next;
+      length_q    <= length_next;
+      pre_error_q <= pre_error_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Item pipeline: end resolution, CRC and timestamp
+  // --------------------------------------------------------------------------
+  item_t                      item_d;
+  item_t                      item_e;
+  item_t                      item_f;
+  item_t                      item_g;
+  item_t                      item_d_resolved;
+  logic    [         LOW_W:0] ts_low_d;
+  logic    [TIME_W-LOW_W-1:0] ts_high_d;
+  logic    [     EPOCH_W-1:0] ts_epoch_d;
+  logic                       ts_locked_d;
+  gsb_ts_t                    ts_e;
+  gsb_ts_t                    ts_f;
+  gsb_ts_t                    ts_g;
+  logic                       crc_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the residue check is needed on receive
+  logic    [            31:0] crc_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       crc_residue_ok;
+  logic                       residue_ok_g;
+  logic                       bad_fcs_g;
+
+  always_comb begin
+    item_d_resolved = item_d;
+    if (mark_previous) begin
+      item_d_resolved.last       = 1'b1;
+      item_d_resolved.terminated = end_fields.terminated;
+      item_d_resolved.length     = end_fields.length;
+      item_d_resolved.errors     = end_fields.errors;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_d <= '0;
+      item_e <= '0;
+      item_f <= '0;
+      item_g <= '0;
+    end else begin
+      item_d <= item_next;
+      item_e <= item_d_resolved;
+      item_f <= item_e;
+      item_g <= item_f;
+    end
+  end
+
+  gsb_crc32 u_crc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (item_d.kind == ITEM_DATA),
+      .in_sof        (item_d.index == '0),
+      .in_data       (item_d.data),
+      .in_bytes      (item_d.bytes),
+      .out_valid     (crc_valid),
+      .out_crc       (crc_value),
+      .out_residue_ok(crc_residue_ok)
+  );
+
+  // SOF time: low half add, then carry into the high half
+  always_ff @(posedge clk) begin
+    ts_low_d     <= {1'b0, now_r.u[LOW_W-1:0]} + (LOW_W + 1)'(LANE_OFFSET[lane_r]);
+    ts_high_d    <= now_r.u[TIME_W-1:LOW_W];
+    ts_epoch_d   <= now_r.epoch;
+    ts_locked_d  <= now_r.locked;
+
+    ts_e.u       <= {ts_high_d + (TIME_W - LOW_W)'(ts_low_d[LOW_W]), ts_low_d[LOW_W-1:0]};
+    ts_e.epoch   <= ts_epoch_d;
+    ts_e.locked  <= ts_locked_d;
+
+    ts_f         <= ts_e;
+    ts_g         <= ts_f;
+    residue_ok_g <= crc_residue_ok;
+  end
+
+  // --------------------------------------------------------------------------
+  // Generation: pending commit and T_c compares
+  // --------------------------------------------------------------------------
+  logic      [GEN_W-1:0] current_gen_q;
+  logic                  pending_q;
+  logic      [GEN_W-1:0] pending_gen_q;
+  gsb_time_t             pending_time_q;
+  logic                  commit_load;
+  logic                  consume_pending;
+  logic                  cmp_valid_f;
+  logic                  cmp_high_gt_f;
+  logic                  cmp_high_eq_f;
+  logic                  cmp_low_ge_f;
+  logic                  sof_new_g;
+  logic                  reach_valid_q;
+  logic                  reach_high_gt_q;
+  logic                  reach_high_eq_q;
+  logic                  reach_low_ge_q;
+  logic                  reached_q;
+
+  assign commit_ready = !pending_q;
+  assign commit_load  = commit_valid && !pending_q;
+  assign synced       = synced_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_valid_f   <= 1'b0;
+      sof_new_g     <= 1'b0;
+      reach_valid_q <= 1'b0;
+      reached_q     <= 1'b0;
+    end else begin
+      cmp_valid_f <= pending_q && !commit_load && !consume_pending;
+      sof_new_g     <= cmp_valid_f && pending_q && !consume_pending &&
+                       (cmp_high_gt_f || (cmp_high_eq_f && cmp_low_ge_f));
+      reach_valid_q <= pending_q && !commit_load && !consume_pending;
+      reached_q     <= reach_valid_q && pending_q && !consume_pending &&
+                       (reach_high_gt_q || (reach_high_eq_q && reach_low_ge_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmp_high_gt_f   <= ts_e.u[TIME_W-1:HALF_W] > pending_time_q[TIME_W-1:HALF_W];
+    cmp_high_eq_f   <= ts_e.u[TIME_W-1:HALF_W] == pending_time_q[TIME_W-1:HALF_W];
+    cmp_low_ge_f    <= ts_e.u[HALF_W-1:0] >= pending_time_q[HALF_W-1:0];
+    reach_high_gt_q <= now_b.u[TIME_W-1:HALF_W] > pending_time_q[TIME_W-1:HALF_W];
+    reach_high_eq_q <= now_b.u[TIME_W-1:HALF_W] == pending_time_q[TIME_W-1:HALF_W];
+    reach_low_ge_q  <= now_b.u[HALF_W-1:0] >= pending_time_q[HALF_W-1:0];
+  end
+
+  // --------------------------------------------------------------------------
+  // Record push
+  // --------------------------------------------------------------------------
+  logic                 frame_active_q;
+  logic                 frame_drop_q;
+  logic                 frame_probe_q;
+  logic                 frame_window_done_q;
+  logic [GAP_ERR_W-1:0] frame_gap_q;
+  logic [GAP_ERR_W-1:0] gap_count_q;
+  logic [GAP_ERR_W-1:0] gap_total;
+  logic [    OVR_W-1:0] overrun_q;
+  logic [    TAG_W-1:0] tag_q;
+  logic                 probe_e;
+  logic                 room;
+  logic                 start_push;
+  logic                 data_push;
+  logic                 marker_push;
+  logic                 upstream_start;
+  logic                 window_open;
+  logic [    GEN_W-1:0] frame_gen;
+
+  assign bad_fcs_g = item_g.kind == ITEM_DATA && item_g.terminated && !residue_ok_g;
+
+  assign probe_e = item_e.kind == ITEM_DATA && item_e.index == INDEX_W'(1) &&
+                   item_e.bytes >= BYTE_CNT_W'(6) &&
+                   {item_e.data[39:32], item_e.data[47:40]} == probe_type;
+
+  assign gap_total = (gap_count_q == '1) ? gap_count_q : gap_count_q + GAP_ERR_W'(item_g.gap);
+  assign room = rec_free >= REC_CW'(ROOM);
+  assign frame_gen = sof_new_g ? pending_gen_q : current_gen_q;
+
+  assign start_push = item_g.kind == ITEM_START && room;
+  assign data_push  = frame_active_q && !frame_drop_q &&
+                      ((item_g.kind == ITEM_END) ||
+                       (item_g.kind == ITEM_DATA &&
+                        (item_g.index < INDEX_W'(WIN_WORDS) || frame_probe_q || item_g.last)));
+
+  // A frame still short of its window end, or a start anywhere upstream, may
+  // be of the older generation, so the marker waits for it.
+  assign upstream_start = start_b || pre_c || pre_r || item_d.kind == ITEM_START ||
+                          item_e.kind == ITEM_START || item_f.kind == ITEM_START ||
+                          item_g.kind == ITEM_START || state_q == RX_END_EMPTY;
+  assign window_open = frame_active_q && !frame_drop_q && !frame_window_done_q;
+  assign marker_push    = pending_q && (reached_q || !synced_q) && !upstream_start &&
+                          !window_open && !data_push && !rec_full && !sync_valid;
+
+  assign consume_pending = (start_push && sof_new_g) || marker_push;
+
+  always_comb begin
+    rec_push = start_push || data_push || marker_push;
+    rec_data = '0;
+    if (start_push) begin
+      rec_data.kind                 = FREC_START;
+      rec_data.start.tag            = tag_q;
+      rec_data.start.ts             = ts_g;
+      rec_data.start.gen            = frame_gen;
+      rec_data.data[PROBE_BIT]      = probe_e;
+      rec_data.data[MARK_BIT]       = sof_new_g;
+      rec_data.data[OVR_LSB+:OVR_W] = overrun_q;
+    end else if (data_push) begin
+      rec_data.kind                = (item_g.kind == ITEM_END) ? FREC_END : FREC_DATA;
+      rec_data.data                = item_g.data;
+      rec_data.bytes               = item_g.bytes;
+      rec_data.end_valid           = item_g.last;
+      rec_data.fend.length         = item_g.length;
+      rec_data.fend.errors         = item_g.errors;
+      rec_data.fend.errors.bad_fcs = bad_fcs_g;
+      rec_data.fend.gap_errors     = frame_gap_q;
+      rec_data.fend.good           = !bad_fcs_g && item_g.errors == '0;
+    end else if (marker_push) begin
+      rec_data.kind      = FREC_MARKER;
+      rec_data.start.gen = pending_gen_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_active_q      <= 1'b0;
+      frame_drop_q        <= 1'b0;
+      frame_probe_q       <= 1'b0;
+      frame_window_done_q <= 1'b0;
+      frame_gap_q         <= '0;
+      gap_count_q         <= '0;
+      overrun_q           <= '0;
+      tag_q               <= '0;
+      current_gen_q       <= '0;
+      pending_q           <= 1'b0;
+      pending_gen_q       <= '0;
+      pending_time_q      <= '0;
+      synced_q            <= 1'b0;
+    end else begin
+      // Frame state at the push stage
+      if (item_g.kind == ITEM_START) begin
+        frame_active_q      <= 1'b1;
+        frame_drop_q        <= !room;
+        frame_probe_q       <= probe_e;
+        frame_window_done_q <= 1'b0;
+      end else if (item_g.kind == ITEM_DATA || item_g.kind == ITEM_END) begin
+        if (item_g.last) begin
+          frame_active_q <= 1'b0;
+        end
+        if (item_g.last || item_g.index == INDEX_W'(WIN_WORDS - 1)) begin
+          frame_window_done_q <= 1'b1;
+        end
+      end
+
+      // Gap errors move to the next accepted frame
+      if (start_push) begin
+        frame_gap_q <= gap_total;
+        gap_count_q <= '0;
+      end else begin
+        gap_count_q <= gap_total;
+      end
+
+      // Ingress overruns ride on the next start entry
+      if (start_push) begin
+        overrun_q <= '0;
+        tag_q     <= tag_q + 1'b1;
+      end else if (item_g.kind == ITEM_START && overrun_q != '1) begin
+        overrun_q <= overrun_q + 1'b1;
+      end
+
+      // Generation state
+      if (sync_valid) begin
+        synced_q      <= 1'b1;
+        current_gen_q <= sync_gen;
+        pending_q     <= 1'b0;
+      end else if (commit_load) begin
+        pending_q      <= 1'b1;
+        pending_gen_q  <= commit_gen;
+        pending_time_q <= commit_time;
+      end else if (consume_pending) begin
+        pending_q     <= 1'b0;
+        current_gen_q <= pending_gen_q;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> !rec_full);
+
+  a_start_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_r |-> state_q inside {RX_IDLE, RX_END_EMPTY});
+
+  a_frame_ends_before_next_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_g.kind == ITEM_START |-> !frame_active_q);
+
+  a_commit_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_ready);
+
+  a_crc_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) item_f.kind == ITEM_DATA |-> crc_valid);
+`endif
+
+endmodule

@@ -1,0 +1,8 @@
+// ============================================================================
+// port.f : port front end
+// ============================================================================
+rtl/port/gsb_port_rx.sv
+rtl/port/gsb_port_tx.sv
+rtl/port/gsb_port_asm.sv
+rtl/port/gsb_port_regs.sv
+rtl/port/gsb_port.sv
