@@ -1,0 +1,577 @@
+// ============================================================================
+// gsb_classifier.sv : window arbiter, commit barrier and classifier pipeline
+// ============================================================================
+
+module gsb_classifier
+  import gsb_pkg::*;
+  import gsb_cls_pkg::*;
+#(
+    parameter  gsb_cfg_t    CFG       = GSB_CFG_FULL,
+    parameter  type         reg_req_t = gsb_reg_req_t,
+    parameter  type         reg_rsp_t = gsb_reg_rsp_t,
+    localparam int unsigned NP        = CFG.num_ports
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  reg_req_t reg_req,
+    output reg_rsp_t reg_rsp,
+
+    input  gsb_commit_t commit,
+    output logic        barrier_done,
+
+    // Ports
+    input  logic                  win_valid    [NP],
+    input  gsb_window_t           win          [NP],
+    output logic                  win_ready    [NP],
+    input  logic                  vrd_valid    [NP],
+    input  gsb_verdict_t          vrd          [NP],
+    output logic                  vrd_ready    [NP],
+    input  logic         [NP-1:0] port_in_reset,
+
+    // Tick and order frames
+    output logic         cdesc_valid,
+    output gsb_desc_t    cdesc,
+    input  logic         cdesc_ready,
+    output logic         cvrd_valid,
+    output gsb_verdict_t cvrd,
+    input  logic         cvrd_ready,
+
+    // Probe frames
+    output logic         pdesc_valid,
+    output gsb_desc_t    pdesc,
+    input  logic         pdesc_ready,
+    output logic         pvrd_valid,
+    output gsb_verdict_t pvrd,
+    input  logic         pvrd_ready,
+
+    output logic         [NUM_SLOTS-1:0] busy_slot,
+    output gsb_irq_src_t                 irq_src
+);
+
+  localparam int unsigned NR = CFG.num_rules;
+  localparam int unsigned NPROF = CFG.num_profiles;
+  localparam int unsigned IW = (NP > 1) ? $clog2(NP) : 1;
+  localparam int unsigned DESC_DEPTH = 16;
+  localparam int unsigned DESC_CW = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned PIPE_W = 5;  // windows between accept and exit, at most 12
+  localparam int unsigned HELD_W = 6;  // pipeline plus both descriptor queues
+  localparam int unsigned FLUSH_CNT_W = 3;  // flush tokens inside the verdict lane
+
+  typedef struct packed {
+    cls_meta_t           meta;
+    logic [WIN_W-1:0]    data;
+    logic [OFFSET_W-1:0] payload;
+  } match_side_t;
+
+  // --------------------------------------------------------------------------
+  // Barrier state
+  // --------------------------------------------------------------------------
+  logic                          pending_q;
+  logic        [      GEN_W-1:0] barrier_gen_q;
+  logic        [      GEN_W-1:0] active_gen_q;
+  logic        [         NP-1:0] arrived_q;
+  logic                          copy_q;
+  logic                          copy_start;
+  logic        [         NP-1:0] in_reset_q;
+  logic        [         NP-1:0] flush_block_q;
+  logic        [         NP-1:0] flush_new_q;
+  logic        [FLUSH_CNT_W-1:0] flush_inside_c_q[NP];
+  logic        [FLUSH_CNT_W-1:0] flush_inside_p_q[NP];
+  logic        [     PIPE_W-1:0] pipe_count_q;
+
+  // --------------------------------------------------------------------------
+  // Window arbiter
+  // --------------------------------------------------------------------------
+  logic        [    DESC_CW-1:0] c_count;
+  logic        [    DESC_CW-1:0] p_count;
+  logic                          credit_ok;
+  logic        [         NP-1:0] stale_marker;
+  logic        [         NP-1:0] barrier_marker;
+  logic        [         NP-1:0] req;
+  logic        [         NP-1:0] grant;
+  logic        [         IW-1:0] grant_index;
+  logic                          grant_valid;
+  gsb_window_t                   chosen;
+  logic                          take_window;
+  logic                          take_marker;
+  logic                          take_stale;
+
+  // A window is taken only when both descriptor queues can hold every
+  // window in flight, so the pipeline never stalls.
+  assign credit_ok = (32'(pipe_count_q) + 32'(c_count) < DESC_DEPTH) &&
+      (32'(pipe_count_q) + 32'(p_count) < DESC_DEPTH);
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      stale_marker[p] = win[p].marker && !gen_older(active_gen_q, win[p].gen);
+      barrier_marker[p] = win[p].marker && pending_q && (win[p].gen == barrier_gen_q);
+      req[p] = win_valid[p] && !arrived_q[p] && !flush_block_q[p] && !port_in_reset[p] &&
+          (win[p].marker ? (stale_marker[p] || barrier_marker[p]) : credit_ok);
+    end
+  end
+
+  gsb_rr_arbiter #(
+      .N(NP)
+  ) u_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (req),
+      .accept     (grant_valid),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
+  );
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      win_ready[p] = grant[p];
+    end
+  end
+
+  // The map_swap flag concerns the router only
+  logic unused_map_swap;
+  assign unused_map_swap = commit.map_swap;
+
+  assign chosen          = win[grant_index];
+  assign take_window     = grant_valid && !chosen.marker;
+  assign take_marker     = grant_valid && chosen.marker && barrier_marker[grant_index];
+  assign take_stale      = grant_valid && chosen.marker && !barrier_marker[grant_index];
+
+  // --------------------------------------------------------------------------
+  // Commit barrier
+  // --------------------------------------------------------------------------
+  assign copy_start      = pending_q && (&arrived_q) && (pipe_count_q == '0) && !copy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q     <= 1'b0;
+      barrier_gen_q <= '0;
+      active_gen_q  <= '0;
+      arrived_q     <= '0;
+      copy_q        <= 1'b0;
+      barrier_done  <= 1'b0;
+    end else begin
+      copy_q       <= copy_start;
+      barrier_done <= copy_q;
+
+      if (commit.valid) begin
+        pending_q     <= 1'b1;
+        barrier_gen_q <= commit.gen;
+        arrived_q     <= port_in_reset;
+      end else if (copy_q) begin
+        pending_q    <= 1'b0;
+        active_gen_q <= barrier_gen_q;
+        arrived_q    <= '0;
+      end else if (pending_q) begin
+        arrived_q <= arrived_q | port_in_reset | (take_marker ? grant : '0);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pipeline entry
+  // --------------------------------------------------------------------------
+  logic                      s0_valid_q;
+  cls_meta_t                 s0_meta_q;
+  logic      [    WIN_W-1:0] s0_data_q;
+  logic      [WIN_CNT_W-1:0] s0_bytes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+    end else begin
+      s0_valid_q <= take_window;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_window) begin
+      s0_meta_q        <= '0;
+      s0_meta_q.port   <= PORT_W'(grant_index);
+      s0_meta_q.tag    <= chosen.tag;
+      s0_meta_q.ts     <= chosen.ts;
+      s0_meta_q.gen    <= chosen.gen;
+      s0_meta_q.ended  <= chosen.ended;
+      s0_meta_q.length <= chosen.length;
+      s0_data_q        <= chosen.data;
+      s0_bytes_q       <= chosen.bytes;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Registers and rule sets
+  // --------------------------------------------------------------------------
+  logic         [              NR-1:0][RULE_KEY_W-1:0] rule_value;
+  logic         [              NR-1:0][RULE_KEY_W-1:0] rule_mask;
+  logic         [              NR-1:0]                 rule_valid;
+  cls_result_t  [              NR-1:0]                 rule_result;
+  cls_profile_t [           NPROF-1:0]                 profile;
+  logic         [CLS_NUM_COUNTERS-1:0]                 count_event;
+  logic         [       MAX_PORTS-1:0]                 arrived_status;
+
+  assign arrived_status = MAX_PORTS'(arrived_q);
+
+  gsb_cls_regs #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_req        (reg_req),
+      .reg_rsp        (reg_rsp),
+      .copy           (copy_q),
+      .barrier_pending(pending_q),
+      .arrived        (arrived_status),
+      .barrier_gen    (barrier_gen_q),
+      .active_gen     (active_gen_q),
+      .count_event    (count_event),
+      .rule_value     (rule_value),
+      .rule_mask      (rule_mask),
+      .rule_valid     (rule_valid),
+      .rule_result    (rule_result),
+      .profile        (profile)
+  );
+
+  // --------------------------------------------------------------------------
+  // Parse, match, key
+  // --------------------------------------------------------------------------
+  logic                         parse_valid;
+  cls_meta_t                    parse_meta;
+  logic          [   WIN_W-1:0] parse_data;
+  cls_rule_key_t                parse_key;
+  logic          [OFFSET_W-1:0] parse_payload;
+  match_side_t                  parse_side;
+
+  gsb_cls_parse u_parse (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (s0_valid_q),
+      .in_meta    (s0_meta_q),
+      .in_data    (s0_data_q),
+      .in_bytes   (s0_bytes_q),
+      .out_valid  (parse_valid),
+      .out_meta   (parse_meta),
+      .out_data   (parse_data),
+      .out_key    (parse_key),
+      .out_payload(parse_payload)
+  );
+
+  assign parse_side = '{meta: parse_meta, data: parse_data, payload: parse_payload};
+
+  logic                         match_valid;
+  match_side_t                  match_side;
+  logic                         match_hit;
+  logic        [RULE_IDX_W-1:0] match_rule;
+  cls_result_t                  match_result;
+
+  gsb_cls_match #(
+      .NUM_RULES(NR),
+      .side_t   (match_side_t)
+  ) u_match (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rule_value (rule_value),
+      .rule_mask  (rule_mask),
+      .rule_valid (rule_valid),
+      .rule_result(rule_result),
+      .in_valid   (parse_valid),
+      .in_key     (parse_key),
+      .in_side    (parse_side),
+      .out_valid  (match_valid),
+      .out_side   (match_side),
+      .out_hit    (match_hit),
+      .out_rule   (match_rule),
+      .out_result (match_result)
+  );
+
+  logic      exit_valid;
+  gsb_desc_t exit_desc;
+  logic      exit_miss;
+  logic      exit_demote;
+
+  gsb_cls_key #(
+      .NUM_PROFILES(NPROF)
+  ) u_key (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .profile   (profile),
+      .in_valid  (match_valid),
+      .in_meta   (match_side.meta),
+      .in_data   (match_side.data),
+      .in_payload(match_side.payload),
+      .in_hit    (match_hit),
+      .in_rule   (match_rule),
+      .in_result (match_result),
+      .out_valid (exit_valid),
+      .out_desc  (exit_desc),
+      .out_miss  (exit_miss),
+      .out_demote(exit_demote)
+  );
+
+  // --------------------------------------------------------------------------
+  // Descriptor queues
+  // --------------------------------------------------------------------------
+  logic push_c;
+  logic push_p;
+  logic c_full;
+  logic p_full;
+  logic c_empty;
+  logic p_empty;
+  logic exit_ignore;
+
+  assign push_c      = exit_valid && (exit_desc.role == ROLE_TICK || exit_desc.role == ROLE_ORDER);
+  assign push_p      = exit_valid && (exit_desc.role == ROLE_PROBE);
+  assign exit_ignore = exit_valid && (exit_desc.role == ROLE_IGNORE);
+
+  gsb_fifo #(
+      .T    (gsb_desc_t),
+      .DEPTH(DESC_DEPTH)
+  ) u_cdesc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (push_c),
+      .wdata(exit_desc),
+      .full (c_full),
+      .pop  (cdesc_ready),
+      .rdata(cdesc),
+      .empty(c_empty),
+      .count(c_count)
+  );
+
+  gsb_fifo #(
+      .T    (gsb_desc_t),
+      .DEPTH(DESC_DEPTH)
+  ) u_pdesc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (push_p),
+      .wdata(exit_desc),
+      .full (p_full),
+      .pop  (pdesc_ready),
+      .rdata(pdesc),
+      .empty(p_empty),
+      .count(p_count)
+  );
+
+  assign cdesc_valid = !c_empty;
+  assign pdesc_valid = !p_empty;
+
+  // --------------------------------------------------------------------------
+  // In-flight counts by port and by generation slot
+  // --------------------------------------------------------------------------
+  logic              c_taken;
+  logic              p_taken;
+  logic [HELD_W-1:0] port_held_q[       NP];
+  logic [HELD_W-1:0] slot_held_q[NUM_SLOTS];
+  logic [    NP-1:0] port_idle;
+
+  assign c_taken = cdesc_valid && cdesc_ready;
+  assign p_taken = pdesc_valid && pdesc_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_count_q <= '0;
+      for (int p = 0; p < NP; p++) port_held_q[p] <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) slot_held_q[s] <= '0;
+    end else begin
+      pipe_count_q <= pipe_count_q + PIPE_W'(take_window) - PIPE_W'(exit_valid);
+      for (int p = 0; p < NP; p++) begin
+        port_held_q[p] <= port_held_q[p]
+            + HELD_W'(take_window && int'(grant_index) == p)
+            - HELD_W'(exit_ignore && int'(exit_desc.port) == p)
+            - HELD_W'(c_taken && int'(cdesc.port) == p)
+            - HELD_W'(p_taken && int'(pdesc.port) == p);
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        slot_held_q[s] <= slot_held_q[s] + HELD_W'(take_window && int'(gen_slot(chosen.gen)) == s) -
+            HELD_W'(exit_ignore && int'(gen_slot(exit_desc.gen)) == s) -
+            HELD_W'(c_taken && int'(gen_slot(cdesc.gen)) == s) -
+            HELD_W'(p_taken && int'(gen_slot(pdesc.gen)) == s);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) port_idle[p] = (port_held_q[p] == '0);
+    for (int s = 0; s < NUM_SLOTS; s++) busy_slot[s] = (slot_held_q[s] != '0);
+  end
+
+  // --------------------------------------------------------------------------
+  // Verdict lane
+  // --------------------------------------------------------------------------
+  gsb_cls_verdict #(
+      .NP(NP)
+  ) u_verdict (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .vrd_valid   (vrd_valid),
+      .vrd         (vrd),
+      .vrd_ready   (vrd_ready),
+      .accept_valid(take_window),
+      .accept_port (PORT_W'(grant_index)),
+      .accept_tag  (chosen.tag),
+      .exit_valid  (exit_valid),
+      .exit_port   (exit_desc.port),
+      .exit_tag    (exit_desc.tag),
+      .exit_role   (exit_desc.role),
+      .cdesc_done  (c_taken),
+      .cdesc_port  (cdesc.port),
+      .cdesc_tag   (cdesc.tag),
+      .pdesc_done  (p_taken),
+      .pdesc_port  (pdesc.port),
+      .pdesc_tag   (pdesc.tag),
+      .port_idle   (port_idle),
+      .cvrd_valid  (cvrd_valid),
+      .cvrd        (cvrd),
+      .cvrd_ready  (cvrd_ready),
+      .pvrd_valid  (pvrd_valid),
+      .pvrd        (pvrd),
+      .pvrd_ready  (pvrd_ready)
+  );
+
+  // --------------------------------------------------------------------------
+  // Flush hold
+  // --------------------------------------------------------------------------
+  // A port that went into reset owes a flush token. Its later windows wait
+  // until a token taken after the reset, and every token before it, has left
+  // on both verdict outputs, because a consumer retracts every frame of the
+  // port it holds when a token arrives. A second reset can drop a token that
+  // the port had not yet delivered, so tokens are not counted against resets.
+  logic [NP-1:0] flush_in;
+  logic [NP-1:0] flush_left_c;
+  logic [NP-1:0] flush_left_p;
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      flush_in[p] = vrd_valid[p] && vrd_ready[p] && vrd[p].kind == VERDICT_FLUSH;
+      flush_left_c[p] = cvrd_valid && cvrd_ready && cvrd.kind == VERDICT_FLUSH &&
+          int'(cvrd.port) == p;
+      flush_left_p[p] = pvrd_valid && pvrd_ready && pvrd.kind == VERDICT_FLUSH &&
+          int'(pvrd.port) == p;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset_q    <= '1;
+      flush_block_q <= '0;
+      flush_new_q   <= '0;
+      for (int p = 0; p < NP; p++) begin
+        flush_inside_c_q[p] <= '0;
+        flush_inside_p_q[p] <= '0;
+      end
+    end else begin
+      in_reset_q <= port_in_reset;
+      for (int p = 0; p < NP; p++) begin
+        flush_inside_c_q[p] <= flush_inside_c_q[p] + FLUSH_CNT_W'(flush_in[p]) -
+            FLUSH_CNT_W'(flush_left_c[p]);
+        flush_inside_p_q[p] <= flush_inside_p_q[p] + FLUSH_CNT_W'(flush_in[p]) -
+            FLUSH_CNT_W'(flush_left_p[p]);
+        if (port_in_reset[p] && !in_reset_q[p]) begin
+          flush_block_q[p] <= 1'b1;
+          flush_new_q[p]   <= 1'b0;
+        end else if (flush_block_q[p]) begin
+          if (flush_in[p]) begin
+            flush_new_q[p] <= 1'b1;
+          end else if (flush_new_q[p] && flush_inside_c_q[p] == '0 &&
+                       flush_inside_p_q[p] == '0) begin
+            flush_block_q[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Counter events and interrupt sources
+  // --------------------------------------------------------------------------
+  logic stale_q;
+
+  always_comb begin
+    count_event              = '0;
+    count_event[CNT_TICK]    = exit_valid && exit_desc.role == ROLE_TICK;
+    count_event[CNT_ORDER]   = exit_valid && exit_desc.role == ROLE_ORDER;
+    count_event[CNT_PROBE]   = push_p;
+    count_event[CNT_IGNORE]  = exit_ignore;
+    count_event[CNT_MISS]    = exit_valid && exit_miss;
+    count_event[CNT_DEMOTE]  = exit_valid && exit_demote;
+    count_event[CNT_STALE]   = take_stale;
+    count_event[CNT_BARRIER] = copy_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else begin
+      stale_q <= take_stale;
+    end
+  end
+
+  always_comb begin
+    irq_src             = '0;
+    irq_src.commit_done = barrier_done;
+    irq_src.error       = stale_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_commit_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> !pending_q);
+
+  a_cdesc_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push_c |-> !c_full);
+
+  a_pdesc_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push_p |-> !p_full);
+
+  a_cdesc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cdesc_valid && !cdesc_ready |=> cdesc_valid && $stable(
+      cdesc
+  ));
+
+  a_pdesc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pdesc_valid && !pdesc_ready |=> pdesc_valid && $stable(
+      pdesc
+  ));
+
+  a_window_port :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> chosen.port == PORT_W'(grant_index));
+
+  a_window_generation :
+  assert property (@(posedge clk) disable iff (!rst_n) take_window |-> chosen.gen == active_gen_q);
+
+  a_pipe_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_count_q <= PIPE_W'(12));
+
+  a_copy_pipeline_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_q |-> pipe_count_q == '0 && !take_window);
+
+  a_barrier_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) barrier_done |=> !barrier_done);
+
+  for (genvar p = 0; p < NP; p++) begin : g_port_checks
+    // Registered copy instead of $stable, which misreads this wide struct
+    logic        held_q;
+    gsb_window_t offered_q;
+
+    always_ff @(posedge clk) begin
+      held_q    <= win_valid[p] && !win_ready[p] && !port_in_reset[p];
+      offered_q <= win[p];
+    end
+
+    a_win_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_q && !port_in_reset[p] |-> win_valid[p] && win[p] == offered_q);
+
+    a_no_window_after_arrival :
+    assert property (@(posedge clk) disable iff (!rst_n) arrived_q[p] |-> !win_ready[p]);
+  end
+`endif
+
+endmodule
