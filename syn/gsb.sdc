@@ -1,0 +1,147 @@
+# ============================================================================
+# gsb.sdc : clocks, port delays and exceptions for ASAP7
+# ============================================================================
+# Units are picoseconds and femtofarads, taken from the standard cell library.
+# The same file constrains gsb_top and every unit top, so each clock is
+# created only where its port exists (units name the core clock clk).
+
+# ----------------------------------------------------------------------------
+# Clocks
+# ----------------------------------------------------------------------------
+set core_period 2083
+set port_period 2560
+
+set core_clock_port [get_ports -quiet clk_core]
+if {[llength $core_clock_port] == 0} {
+  set core_clock_port [get_ports -quiet clk]
+}
+if {[llength $core_clock_port] > 0} {
+  create_clock -name clk_core -period $core_period $core_clock_port
+}
+
+set port_clocks {}
+set port_clock_ports [get_ports -quiet clk_port*]
+if {[llength $port_clock_ports] == 1} {
+  create_clock -name clk_port -period $port_period $port_clock_ports
+  lappend port_clocks clk_port
+} else {
+  foreach clock_port $port_clock_ports {
+    regexp {\[([0-9]+)\]$} [get_full_name $clock_port] match index
+    create_clock -name clk_port_$index -period $port_period $clock_port
+    lappend port_clocks clk_port_$index
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Clock groups
+# ----------------------------------------------------------------------------
+# The core and every port clock come from independent oscillators. Data
+# crosses only through gsb_async_fifo and gsb_sync, whose first stage is a
+# metastability flop, so no path between two domains has a setup or hold
+# relation to time.
+if {[llength $port_clocks] > 0} {
+  set group_args {}
+  if {[llength $core_clock_port] > 0} {
+    lappend group_args -group [get_clocks clk_core]
+  }
+  foreach clock $port_clocks {
+    lappend group_args -group [get_clocks $clock]
+  }
+  if {[llength $group_args] > 2} {
+    set_clock_groups -name core_and_ports -asynchronous {*}$group_args
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+# Neighbouring blocks launch and capture at register boundaries, so 30% of
+# the period is left outside the block on each side at the slow corner. The
+# minimum delays give 3% of the period as hold margin on both sides.
+set max_share 0.30
+set min_share 0.03
+
+set clock_ports {}
+foreach clock_port [get_ports -quiet {clk clk_core clk_port*}] {
+  lappend clock_ports [get_full_name $clock_port]
+}
+
+set port_inputs  {}
+set port_outputs {}
+foreach port [get_ports -quiet {xgmii_rx*}] {
+  lappend port_inputs [get_full_name $port]
+}
+foreach port [get_ports -quiet {xgmii_tx*}] {
+  lappend port_outputs [get_full_name $port]
+}
+
+# XGMII bit b of a bus belongs to port b / (bus width / number of ports)
+proc gsb_port_clock {port_name port_clocks} {
+  if {[llength $port_clocks] == 1} {
+    return [lindex $port_clocks 0]
+  }
+  if {![regexp {^(.*)\[([0-9]+)\]$} $port_name match bus bit]} {
+    error "gsb.sdc: cannot place $port_name in a port domain"
+  }
+  set width [expr {[llength [get_ports "${bus}\[*\]"]] / [llength $port_clocks]}]
+  return clk_port_[expr {$bit / $width}]
+}
+
+foreach name $port_inputs {
+  set clock [gsb_port_clock $name $port_clocks]
+  set_input_delay -max [expr {$max_share * $port_period}] -clock $clock [get_ports $name]
+  set_input_delay -min [expr {$min_share * $port_period}] -clock $clock [get_ports $name]
+}
+foreach name $port_outputs {
+  set clock [gsb_port_clock $name $port_clocks]
+  set_output_delay -max [expr {$max_share * $port_period}] -clock $clock [get_ports $name]
+  set_output_delay -min [expr {-$min_share * $port_period}] -clock $clock [get_ports $name]
+}
+
+set core_inputs {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $clock_ports $name] < 0 && [lsearch -exact $port_inputs $name] < 0} {
+    lappend core_inputs $name
+  }
+}
+set core_outputs {}
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $port_outputs $name] < 0} {
+    lappend core_outputs $name
+  }
+}
+
+if {[llength $core_clock_port] > 0} {
+  if {[llength $core_inputs] > 0} {
+    set_input_delay -max [expr {$max_share * $core_period}] -clock clk_core [get_ports $core_inputs]
+    set_input_delay -min [expr {$min_share * $core_period}] -clock clk_core [get_ports $core_inputs]
+  }
+  if {[llength $core_outputs] > 0} {
+    set_output_delay -max [expr {$max_share * $core_period}] -clock clk_core [get_ports $core_outputs]
+    set_output_delay -min [expr {-$min_share * $core_period}] -clock clk_core [get_ports $core_outputs]
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Drive and load
+# ----------------------------------------------------------------------------
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
+set_load 3.9 [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+# Reset inputs are asynchronous by definition. Each domain releases its reset
+# through gsb_reset_sync, and recovery from that flop is checked in layout.
+set reset_ports [get_ports -quiet {rst_n rst_core_n rst_port_n*}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+
+# The PPS input is sampled through gsb_sync and has no clock of its own.
+set pps_port [get_ports -quiet pps_in]
+if {[llength $pps_port] > 0} {
+  set_false_path -from $pps_port
+}

@@ -1,0 +1,101 @@
+# ============================================================================
+# sta.tcl : slow-corner setup timing of the synthesized netlist
+# ============================================================================
+set top     $::env(SYNTH_TOP)
+set out_dir $::env(SYNTH_DIR)
+set lib_dir $::env(SYNTH_LIB_DIR)
+
+# ----------------------------------------------------------------------------
+# Libraries and design
+# ----------------------------------------------------------------------------
+# Standard cells come first, so the SDC is read in picoseconds although the
+# macro libraries are written in nanoseconds.
+foreach group {AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
+               SEQ_RVT_SS_nldm_220123 SIMPLE_RVT_SS_nldm_211120} {
+  read_liberty $lib_dir/asap7sc7p5t_$group.lib
+}
+# Timing groups on output pins of the ASAP7 cells are known and harmless
+suppress_msg 1212
+foreach macro {fakeram7_256x256 fakeregfile_128x64} {
+  read_liberty $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/$macro.lib
+}
+
+read_verilog $out_dir/$top.v
+link_design $top
+read_sdc $::env(SYNTH_SDC)
+
+# Reset nets are not buffered before placement, so recovery and removal are
+# left to the layout flow and only data pins are timed here.
+set sta_recovery_removal_checks_enabled 0
+
+# ----------------------------------------------------------------------------
+# Path groups
+# ----------------------------------------------------------------------------
+# Paths through a block port go to their own groups, so the clock groups
+# hold the paths inside the block (macro pins stay in the clock groups).
+set inputs    [all_inputs -no_clocks]
+set outputs   [all_outputs]
+set launches  [all_registers -clock_pins]
+set captures  [all_registers -data_pins]
+if {[llength $inputs] > 0 && [llength $captures] > 0} {
+  group_path -name in_to_reg -from $inputs -to $captures
+}
+if {[llength $launches] > 0 && [llength $outputs] > 0} {
+  group_path -name reg_to_out -from $launches -to $outputs
+}
+if {[llength $inputs] > 0 && [llength $outputs] > 0} {
+  group_path -name in_to_out -from $inputs -to $outputs
+}
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+set summary [open $out_dir/timing_summary.txt w]
+puts $summary "design $top, ASAP7 RVT SS corner, ideal clocks, no wire load"
+puts $summary [format "%-12s %10s %10s %10s" group wns_ps tns_ps failing]
+set worst_all ""
+foreach group [lsort [sta::path_group_names]] {
+  if {[llength $group] > 1} {
+    continue
+  }
+  set paths [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
+  if {[llength $paths] == 0} {
+    continue
+  }
+  set worst [[lindex $paths 0] slack]
+  set failing [find_timing_paths -path_delay max -path_group $group \
+    -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
+  set total 0.0
+  foreach path $failing {
+    set total [expr {$total + [$path slack]}]
+  }
+  puts $summary [format "%-12s %10s %10s %10d" $group [sta::format_time $worst 1] \
+    [sta::format_time $total 1] [llength $failing]]
+  if {$worst_all eq "" || $worst < $worst_all} {
+    set worst_all $worst
+  }
+}
+if {$worst_all eq ""} {
+  puts $summary "setup_wns none: no constrained path"
+} else {
+  puts $summary "setup_wns [sta::format_time $worst_all 1]"
+}
+close $summary
+
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -slack_max 0 -sort_by_slack -fields {fanout} -digits 1 > $out_dir/failing_paths.txt
+report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1 \
+  > $out_dir/worst_paths.txt
+report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
+  -slack_max 0 -sort_by_slack -format end > $out_dir/failing_endpoints.txt
+report_checks -path_delay min -group_path_count 1 -digits 1 > $out_dir/hold_paths.txt
+check_setup -verbose > $out_dir/check_setup.txt
+
+# Every failing endpoint with its startpoint, worst first
+set pairs [open $out_dir/failing_pairs.txt w]
+foreach path [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
+  -slack_max 0 -sort_by_slack] {
+  puts $pairs [format "%9.1f %s %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+close $pairs
