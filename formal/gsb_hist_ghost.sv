@@ -85,8 +85,9 @@ module gsb_hist_ghost #(
       .busy       (busy)
   );
 
-  // The watched word is read whenever the pipeline is empty and no request
-  // holds the read port of its bank.
+  // The watched word is read whenever no write is pending for it and no
+  // request holds the read port of its bank. The read reaches the bank pins
+  // one cycle later and returns its data one cycle after that.
   logic          watch_bank_q;
   logic [AW-1:0] watch_addr_q;
 
@@ -104,6 +105,7 @@ module gsb_hist_ghost #(
   // Ghost counter
   // --------------------------------------------------------------------------
 
+  logic                    probe_q;
   logic                    ghost_valid_q;
   logic  [COUNT_WIDTH-1:0] ghost_count_q;
   logic  [EPOCH_WIDTH-1:0] ghost_epoch_q;
@@ -125,9 +127,11 @@ module gsb_hist_ghost #(
       ghost_valid_q <= 1'b0;
       ghost_count_q <= '0;
       ghost_epoch_q <= '0;
+      probe_q       <= 1'b0;
       check_valid   <= 1'b0;
     end else begin
-      check_valid <= probe;
+      probe_q     <= probe;
+      check_valid <= probe_q;
       if (hit) begin
         ghost_valid_q <= 1'b1;
         ghost_epoch_q <= in_interval;
@@ -140,16 +144,22 @@ module gsb_hist_ghost #(
     end
   end
 
-  // Data read last cycle against the ghost as it was then: a hit in the
+  // Data read against the ghost as it was in the probe cycle: a hit in the
   // probe cycle itself has not reached the bank yet.
+  logic                   ghost_valid_p_q;
+  logic [COUNT_WIDTH-1:0] ghost_count_p_q;
+  logic [EPOCH_WIDTH-1:0] ghost_epoch_p_q;
   logic                   ghost_valid_d_q;
   logic [COUNT_WIDTH-1:0] ghost_count_d_q;
   logic [EPOCH_WIDTH-1:0] ghost_epoch_d_q;
 
   always_ff @(posedge clk) begin
-    ghost_valid_d_q <= ghost_valid_q;
-    ghost_count_d_q <= ghost_count_q;
-    ghost_epoch_d_q <= ghost_epoch_q;
+    ghost_valid_p_q <= ghost_valid_q;
+    ghost_count_p_q <= ghost_count_q;
+    ghost_epoch_p_q <= ghost_epoch_q;
+    ghost_valid_d_q <= ghost_valid_p_q;
+    ghost_count_d_q <= ghost_count_p_q;
+    ghost_epoch_d_q <= ghost_epoch_p_q;
   end
 
   assign word = ext_rdata[watch_bank_q];

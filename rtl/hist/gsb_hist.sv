@@ -28,7 +28,7 @@ module gsb_hist
   localparam int unsigned BW = $clog2(NB);
   localparam int unsigned AW = HW + BW;
   localparam int unsigned WORDS = NH * NB;
-  localparam int unsigned FRONT = 6;  // input register and five map stages
+  localparam int unsigned FRONT = 6;  // input, settings, three map stages, bank pins
   localparam int unsigned TAIL = 3;  // read data, update and write stages
   localparam int unsigned FREEZE_LAG = 3;  // last write visible to a new read
 
@@ -189,8 +189,12 @@ module gsb_hist
   // Bins and statistics
   // --------------------------------------------------------------------------
 
+  // Bins and statistics take the request one stage before LAST and register
+  // it into their bank pins, so the last map stage feeds those registers.
   localparam int unsigned LAST = FRONT - 1;
+  localparam int unsigned REQUEST = LAST - 1;
 
+  logic                 request_valid;
   logic                 sample_valid;
   logic                 bins_busy;
   logic                 stats_busy;
@@ -207,7 +211,8 @@ module gsb_hist
   logic        [HW-1:0] stats_ext_waddr[2];
   stats_word_t          stats_ext_wdata[2];
 
-  assign sample_valid = item_valid_q[LAST] && (item_q[LAST].kind == HIST_SAMPLE);
+  assign request_valid = item_valid_q[REQUEST] && (item_q[REQUEST].kind == HIST_SAMPLE);
+  assign sample_valid  = item_valid_q[LAST] && (item_q[LAST].kind == HIST_SAMPLE);
 
   gsb_hist_bins #(
       .WORDS      (WORDS),
@@ -216,10 +221,10 @@ module gsb_hist
   ) u_bins (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (sample_valid),
-      .in_bank    (item_q[LAST].bank),
-      .in_addr    ({item_q[LAST].hist, item_bin}),
-      .in_interval(item_q[LAST].interval),
+      .in_valid   (request_valid),
+      .in_bank    (item_q[REQUEST].bank),
+      .in_addr    ({item_q[REQUEST].hist, item_bin}),
+      .in_interval(item_q[REQUEST].interval),
       .ext_ren    (bin_ext_ren),
       .ext_raddr  (bin_ext_raddr),
       .ext_rdata  (bin_ext_rdata),
@@ -234,10 +239,10 @@ module gsb_hist
   ) u_stats (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (sample_valid),
-      .in_bank    (item_q[LAST].bank),
-      .in_hist    (item_q[LAST].hist),
-      .in_interval(item_q[LAST].interval),
+      .in_valid   (request_valid),
+      .in_bank    (item_q[REQUEST].bank),
+      .in_hist    (item_q[REQUEST].hist),
+      .in_interval(item_q[REQUEST].interval),
       .in_value   (item_q[LAST].value),
       .in_square  (item_square),
       .ext_ren    (stats_ext_ren),

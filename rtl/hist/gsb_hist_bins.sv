@@ -12,13 +12,14 @@ module gsb_hist_bins #(
     input logic clk,
     input logic rst_n,
 
-    // Increment requests
+    // Increment requests, one cycle ahead of the bank read
     input logic                   in_valid,
     input logic                   in_bank,
     input logic [         AW-1:0] in_addr,
     input logic [EPOCH_WIDTH-1:0] in_interval,
 
-    // Scanner, host and clear access to a bank the pipeline does not use
+    // Scanner, host and clear access to a bank the pipeline does not use.
+    // Read data returns two cycles after ext_ren.
     input  logic              ext_ren  [2],
     input  logic [    AW-1:0] ext_raddr[2],
     output logic [WORD_W-1:0] ext_rdata[2],
@@ -52,9 +53,13 @@ module gsb_hist_bins #(
   // Pipeline registers
   // --------------------------------------------------------------------------
 
-  // Stage RD registers the read data, UP adds one, WR writes the bank. The
-  // holds H1 and H2 keep the words written one and two cycles ago, because a
-  // read issued in those cycles returned the older data.
+  // Stage EN drives the bank read, RD registers the read data, UP adds one,
+  // WR writes the bank. The holds H1 and H2 keep the words written one and
+  // two cycles ago, because a read issued in those cycles returned the older
+  // data.
+  logic                      en_valid_q;
+  key_t                      en_key_q;
+  logic    [EPOCH_WIDTH-1:0] en_interval_q;
   logic                      rd_valid_q;
   key_t                      rd_key_q;
   logic    [EPOCH_WIDTH-1:0] rd_interval_q;
@@ -78,6 +83,7 @@ module gsb_hist_bins #(
 
   key_t                      in_key;
   word_t                     bank_rdata      [2];
+  word_t                     up_new_word;
 
   assign in_key = '{bank: in_bank, addr: in_addr};
 
@@ -85,35 +91,50 @@ module gsb_hist_bins #(
   // Banks
   // --------------------------------------------------------------------------
 
+  // Every bank pin comes straight from a register, because each one fans out
+  // to all tiles of the bank. The owner is chosen a cycle ahead: the request
+  // stage for reads, UP for writes, so the pipeline reads in EN and writes in
+  // WR. External accesses reach the pins one cycle after they are presented.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic              own_read;
     logic              own_write;
-    logic              ren;
-    logic [    AW-1:0] raddr;
-    logic              wen;
-    logic [    AW-1:0] waddr;
-    logic [WORD_W-1:0] wdata;
+    logic              ren_q;
+    logic [    AW-1:0] raddr_q;
+    logic              wen_q;
+    logic [    AW-1:0] waddr_q;
+    logic [WORD_W-1:0] wdata_q;
     logic [WORD_W-1:0] rdata;
 
     assign own_read  = in_valid && (in_bank == 1'(b));
-    assign own_write = wr_valid_q && (wr_key_q.bank == 1'(b));
-    assign ren       = own_read || ext_ren[b];
-    assign raddr     = own_read ? in_addr : ext_raddr[b];
-    assign wen       = own_write || ext_wen[b];
-    assign waddr     = own_write ? wr_key_q.addr : ext_waddr[b];
-    assign wdata     = own_write ? wr_word_q : ext_wdata[b];
+    assign own_write = up_valid_q && (up_key_q.bank == 1'(b));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ren_q <= 1'b0;
+        wen_q <= 1'b0;
+      end else begin
+        ren_q <= own_read || ext_ren[b];
+        wen_q <= own_write || ext_wen[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      raddr_q <= own_read ? in_addr : ext_raddr[b];
+      waddr_q <= own_write ? up_key_q.addr : ext_waddr[b];
+      wdata_q <= own_write ? up_new_word : ext_wdata[b];
+    end
 
     gsb_sram_1r1w #(
         .WORDS(WORDS),
         .WIDTH(WORD_W)
     ) u_ram (
         .clk  (clk),
-        .ren  (ren),
-        .raddr(raddr),
+        .ren  (ren_q),
+        .raddr(raddr_q),
         .rdata(rdata),
-        .wen  (wen),
-        .waddr(waddr),
-        .wdata(wdata)
+        .wen  (wen_q),
+        .waddr(waddr_q),
+        .wdata(wdata_q)
     );
 
     assign bank_rdata[b] = rdata;
@@ -125,6 +146,11 @@ module gsb_hist_bins #(
 
     a_write_port_owner :
     assert property (@(posedge clk) disable iff (!rst_n) !(own_write && ext_wen[b]));
+
+    a_own_write_pins :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid_q && (wr_key_q.bank == 1'(b))
+      |-> wen_q && (waddr_q == wr_key_q.addr) && (wdata_q == wr_word_q));
 `endif
   end
 
@@ -132,15 +158,14 @@ module gsb_hist_bins #(
   // Read-modify-write pipeline
   // --------------------------------------------------------------------------
 
-  // Matches are taken on entry against the three requests ahead, which sit
-  // in WR, H1 and H2 when this one reaches UP. The nearest one wins. The
+  // Matches are taken in EN against the three requests ahead, which sit in
+  // WR, H1 and H2 when this one reaches UP. The nearest one wins. The
   // source and the interval rule are settled in RD, so UP only selects and
   // adds.
   word_t   rd_bank_word;
   source_e rd_source;
   logic    rd_fresh;
   logic [COUNT_WIDTH-1:0] up_old_count;
-  word_t   up_new_word;
 
   assign rd_bank_word = bank_rdata[rd_key_q.bank];
 
@@ -168,13 +193,15 @@ module gsb_hist_bins #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      en_valid_q <= 1'b0;
       rd_valid_q <= 1'b0;
       up_valid_q <= 1'b0;
       wr_valid_q <= 1'b0;
       h1_valid_q <= 1'b0;
       h2_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= in_valid;
+      en_valid_q <= in_valid;
+      rd_valid_q <= en_valid_q;
       up_valid_q <= rd_valid_q;
       wr_valid_q <= up_valid_q;
       h1_valid_q <= wr_valid_q;
@@ -183,14 +210,17 @@ module gsb_hist_bins #(
   end
 
   always_ff @(posedge clk) begin
-    rd_key_q        <= in_key;
-    rd_interval_q   <= in_interval;
-    rd_match_q[0]   <= rd_valid_q && (rd_key_q == in_key);
-    rd_match_q[1]   <= up_valid_q && (up_key_q == in_key);
-    rd_match_q[2]   <= wr_valid_q && (wr_key_q == in_key);
-    rd_same_q[0]    <= rd_interval_q == in_interval;
-    rd_same_q[1]    <= up_interval_q == in_interval;
-    rd_same_q[2]    <= wr_word_q.epoch == in_interval;
+    en_key_q        <= in_key;
+    en_interval_q   <= in_interval;
+
+    rd_key_q        <= en_key_q;
+    rd_interval_q   <= en_interval_q;
+    rd_match_q[0]   <= rd_valid_q && (rd_key_q == en_key_q);
+    rd_match_q[1]   <= up_valid_q && (up_key_q == en_key_q);
+    rd_match_q[2]   <= wr_valid_q && (wr_key_q == en_key_q);
+    rd_same_q[0]    <= rd_interval_q == en_interval_q;
+    rd_same_q[1]    <= up_interval_q == en_interval_q;
+    rd_same_q[2]    <= wr_word_q.epoch == en_interval_q;
 
     up_key_q        <= rd_key_q;
     up_interval_q   <= rd_interval_q;
@@ -206,7 +236,9 @@ module gsb_hist_bins #(
     h2_count_q      <= h1_count_q;
   end
 
-  assign busy = rd_valid_q || up_valid_q || wr_valid_q;
+  // An external read presented now reaches the pins next cycle and misses
+  // the writes of EN, RD and UP.
+  assign busy = en_valid_q || rd_valid_q || up_valid_q;
 
   // --------------------------------------------------------------------------
   // Assertions

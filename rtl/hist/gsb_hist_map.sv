@@ -1,5 +1,5 @@
 // ============================================================================
-// gsb_hist_map.sv : latency to bin map, four stages
+// gsb_hist_map.sv : latency to bin map, three stages
 // ============================================================================
 
 module gsb_hist_map
@@ -85,14 +85,16 @@ module gsb_hist_map
   end
 
   // --------------------------------------------------------------------------
-  // Stage 4: bin
+  // Bin
   // --------------------------------------------------------------------------
+
+  // The bin leaves unregistered, because the bank address registers of the
+  // caller take it.
 
   logic [     E_W-1:0] mantissa_shift;
   logic [SUB_BITS-1:0] mantissa;
   logic [     R_W-1:0] log_index;
   logic                log_over;
-  logic [      BW-1:0] bin;
 
   always_comb begin
     mantissa_shift = s3_octave_q - E_W'(SUB_BITS);
@@ -105,16 +107,12 @@ module gsb_hist_map
     log_over = log_index >= R_W'(REGULAR);
 
     if (s3_under_q) begin
-      bin = UNDERFLOW;
+      out_bin = UNDERFLOW;
     end else if (s3_mode_q == MAP_LINEAR) begin
-      bin = s3_linear_over_q ? OVERFLOW : BW'(s3_y_q) + 1'b1;
+      out_bin = s3_linear_over_q ? OVERFLOW : BW'(s3_y_q) + 1'b1;
     end else begin
-      bin = log_over ? OVERFLOW : BW'(log_index) + 1'b1;
+      out_bin = log_over ? OVERFLOW : BW'(log_index) + 1'b1;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    out_bin <= bin;
   end
 
 endmodule

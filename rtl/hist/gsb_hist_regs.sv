@@ -76,11 +76,13 @@ module gsb_hist_regs
     STAT_SUMSQ_2  = 4'd8
   } stat_field_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     REG_IDLE,
     REG_BIN_READ,
+    REG_BIN_WAIT,
     REG_BIN_DATA,
     REG_STATS_READ,
+    REG_STATS_WAIT,
     REG_STATS_DATA,
     REG_STATS_RESOLVE,
     REG_RESPOND,
@@ -312,8 +314,9 @@ module gsb_hist_regs
         end
         REG_BIN_READ: begin
           read_live_q <= frozen_valid;
-          state_q     <= REG_BIN_DATA;
+          state_q     <= REG_BIN_WAIT;
         end
+        REG_BIN_WAIT:   state_q <= REG_BIN_DATA;
         REG_BIN_DATA: begin
           rdata_q <= '0;
           if (read_live_q && (bin_rdata.epoch == frozen_interval)) begin
@@ -325,9 +328,10 @@ module gsb_hist_regs
         REG_STATS_READ: begin
           if (stats_grant) begin
             read_live_q <= frozen_valid;
-            state_q     <= REG_STATS_DATA;
+            state_q     <= REG_STATS_WAIT;
           end
         end
+        REG_STATS_WAIT: state_q <= REG_STATS_DATA;
         REG_STATS_DATA: begin
           chunk_q <= '0;
           state_q <= REG_STATS_RESOLVE;
@@ -339,9 +343,9 @@ module gsb_hist_regs
             state_q <= REG_RESPOND;
           end
         end
-        REG_RESPOND: state_q <= REG_GAP;
-        REG_GAP:     state_q <= REG_IDLE;
-        default:     state_q <= REG_IDLE;
+        REG_RESPOND:    state_q <= REG_GAP;
+        REG_GAP:        state_q <= REG_IDLE;
+        default:        state_q <= REG_IDLE;
       endcase
     end
   end

@@ -53,6 +53,7 @@ module gsb_hist_scan
   typedef enum logic [2:0] {
     SCAN_IDLE,
     SCAN_READ,
+    SCAN_WAIT,
     SCAN_COUNT,
     SCAN_TARGET,
     SCAN_WALK,
@@ -97,7 +98,8 @@ module gsb_hist_scan
             fraction_q <= fraction;
           end
         end
-        SCAN_READ: state_q <= SCAN_COUNT;
+        SCAN_READ: state_q <= SCAN_WAIT;
+        SCAN_WAIT: state_q <= SCAN_COUNT;
         SCAN_COUNT: begin
           count_q <= (stats_epoch == interval_q) ? stats_count : '0;
           step_q  <= '0;
@@ -219,6 +221,9 @@ module gsb_hist_scan
   // Walk pipeline
   // --------------------------------------------------------------------------
 
+  // A read reaches the bank pins in stage P and its data arrives in A
+  logic                 p_valid_q;
+  logic [       BW-1:0] p_bin_q;
   logic                 a_valid_q;
   logic [       BW-1:0] a_bin_q;
   logic                 b_valid_q;
@@ -245,7 +250,7 @@ module gsb_hist_scan
   assign stale     = bin_rdata.epoch != interval_q;
   assign low_sum   = {1'b0, sum_low_q} + {1'b0, b_count_q[HALF_W-1:0]};
   assign high_sum  = sum_high_q + c_high_add_q + HALF_W'(c_carry_q);
-  assign pipe_busy = a_valid_q || b_valid_q || c_valid_q || d_valid_q;
+  assign pipe_busy = p_valid_q || a_valid_q || b_valid_q || c_valid_q || d_valid_q;
 
   // Stale words are rewritten as empty words of the frozen interval, so that
   // an interval number reused many swaps later never revives an old count.
@@ -262,12 +267,14 @@ module gsb_hist_scan
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      p_valid_q <= 1'b0;
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
       c_valid_q <= 1'b0;
       d_valid_q <= 1'b0;
     end else begin
-      a_valid_q <= (state_q == SCAN_WALK) && bin_grant;
+      p_valid_q <= (state_q == SCAN_WALK) && bin_grant;
+      a_valid_q <= p_valid_q;
       b_valid_q <= a_valid_q;
       c_valid_q <= b_valid_q;
       d_valid_q <= c_valid_q;
@@ -275,7 +282,8 @@ module gsb_hist_scan
   end
 
   always_ff @(posedge clk) begin
-    a_bin_q      <= bin_q;
+    p_bin_q      <= bin_q;
+    a_bin_q      <= p_bin_q;
     b_bin_q      <= a_bin_q;
     b_count_q    <= stale ? '0 : bin_rdata.count;
     b_stale_q    <= stale;

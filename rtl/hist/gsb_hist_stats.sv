@@ -12,7 +12,8 @@ module gsb_hist_stats
     input logic clk,
     input logic rst_n,
 
-    // Sample updates
+    // Sample updates, one cycle ahead of the bank read. The value and its
+    // square follow one cycle later.
     input logic                         in_valid,
     input logic                         in_bank,
     input logic        [        HW-1:0] in_hist,
@@ -20,7 +21,8 @@ module gsb_hist_stats
     input logic signed [ LATENCY_W-1:0] in_value,
     input logic        [  SQUARE_W-1:0] in_square,
 
-    // Scanner, host and clear access to a bank the pipeline does not use
+    // Scanner, host and clear access to a bank the pipeline does not use.
+    // Read data returns two cycles after ext_ren.
     input  logic                 ext_ren  [2],
     input  logic        [HW-1:0] ext_raddr[2],
     output stats_word_t          ext_rdata[2],
@@ -49,8 +51,12 @@ module gsb_hist_stats
   // Pipeline registers
   // --------------------------------------------------------------------------
 
-  // Same stages as the bin pipeline: RD registers the read data, UP updates,
-  // WR writes, and H1 and H2 hold the two words written last.
+  // Same stages as the bin pipeline: EN drives the bank read, RD registers
+  // the read data, UP updates, WR writes, and H1 and H2 hold the two words
+  // written last.
+  logic                         en_valid_q;
+  key_t                         en_key_q;
+  logic        [INTERVAL_W-1:0] en_interval_q;
   logic                         rd_valid_q;
   key_t                         rd_key_q;
   logic        [INTERVAL_W-1:0] rd_interval_q;
@@ -78,6 +84,7 @@ module gsb_hist_stats
 
   key_t                         in_key;
   stats_word_t                  bank_rdata     [2];
+  stats_word_t                  up_new_word;
 
   assign in_key = '{bank: in_bank, hist: in_hist};
 
@@ -85,35 +92,48 @@ module gsb_hist_stats
   // Banks
   // --------------------------------------------------------------------------
 
+  // Bank pins come from registers, with the owner chosen a cycle ahead as in
+  // the bin banks.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic                 own_read;
     logic                 own_write;
-    logic                 ren;
-    logic        [HW-1:0] raddr;
-    logic                 wen;
-    logic        [HW-1:0] waddr;
-    stats_word_t          wdata;
+    logic                 ren_q;
+    logic        [HW-1:0] raddr_q;
+    logic                 wen_q;
+    logic        [HW-1:0] waddr_q;
+    stats_word_t          wdata_q;
     stats_word_t          rdata;
 
     assign own_read  = in_valid && (in_bank == 1'(b));
-    assign own_write = wr_valid_q && (wr_key_q.bank == 1'(b));
-    assign ren       = own_read || ext_ren[b];
-    assign raddr     = own_read ? in_hist : ext_raddr[b];
-    assign wen       = own_write || ext_wen[b];
-    assign waddr     = own_write ? wr_key_q.hist : ext_waddr[b];
-    assign wdata     = own_write ? wr_word_q : ext_wdata[b];
+    assign own_write = up_valid_q && (up_key_q.bank == 1'(b));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ren_q <= 1'b0;
+        wen_q <= 1'b0;
+      end else begin
+        ren_q <= own_read || ext_ren[b];
+        wen_q <= own_write || ext_wen[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      raddr_q <= own_read ? in_hist : ext_raddr[b];
+      waddr_q <= own_write ? up_key_q.hist : ext_waddr[b];
+      wdata_q <= own_write ? up_new_word : ext_wdata[b];
+    end
 
     gsb_sram_1r1w #(
         .WORDS(NUM_HISTS),
         .WIDTH(STATS_W)
     ) u_ram (
         .clk  (clk),
-        .ren  (ren),
-        .raddr(raddr),
+        .ren  (ren_q),
+        .raddr(raddr_q),
         .rdata(rdata),
-        .wen  (wen),
-        .waddr(waddr),
-        .wdata(wdata)
+        .wen  (wen_q),
+        .waddr(waddr_q),
+        .wdata(wdata_q)
     );
 
     assign bank_rdata[b] = rdata;
@@ -125,6 +145,11 @@ module gsb_hist_stats
 
     a_write_port_owner :
     assert property (@(posedge clk) disable iff (!rst_n) !(own_write && ext_wen[b]));
+
+    a_own_write_pins :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid_q && (wr_key_q.bank == 1'(b))
+      |-> wen_q && (waddr_q == wr_key_q.hist) && (wdata_q == wr_word_q));
 `endif
   end
 
@@ -157,7 +182,6 @@ module gsb_hist_stats
   // after reset writes the same identity (count zero, min at the largest and
   // max at the smallest value), so a cleared word needs no special case.
   stats_word_t               up_old_word;
-  stats_word_t               up_new_word;
   logic        [  SUM_W-1:0] sum_delta;
   logic        [SUMSQ_W-1:0] sumsq_delta;
 
@@ -200,13 +224,15 @@ module gsb_hist_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      en_valid_q <= 1'b0;
       rd_valid_q <= 1'b0;
       up_valid_q <= 1'b0;
       wr_valid_q <= 1'b0;
       h1_valid_q <= 1'b0;
       h2_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= in_valid;
+      en_valid_q <= in_valid;
+      rd_valid_q <= en_valid_q;
       up_valid_q <= rd_valid_q;
       wr_valid_q <= up_valid_q;
       h1_valid_q <= wr_valid_q;
@@ -215,16 +241,19 @@ module gsb_hist_stats
   end
 
   always_ff @(posedge clk) begin
-    rd_key_q       <= in_key;
-    rd_interval_q  <= in_interval;
+    en_key_q       <= in_key;
+    en_interval_q  <= in_interval;
+
+    rd_key_q       <= en_key_q;
+    rd_interval_q  <= en_interval_q;
     rd_value_q     <= in_value;
     rd_square_q    <= in_square;
-    rd_match_q[0]  <= rd_valid_q && (rd_key_q == in_key);
-    rd_match_q[1]  <= up_valid_q && (up_key_q == in_key);
-    rd_match_q[2]  <= wr_valid_q && (wr_key_q == in_key);
-    rd_same_q[0]   <= rd_interval_q == in_interval;
-    rd_same_q[1]   <= up_interval_q == in_interval;
-    rd_same_q[2]   <= wr_word_q.epoch == in_interval;
+    rd_match_q[0]  <= rd_valid_q && (rd_key_q == en_key_q);
+    rd_match_q[1]  <= up_valid_q && (up_key_q == en_key_q);
+    rd_match_q[2]  <= wr_valid_q && (wr_key_q == en_key_q);
+    rd_same_q[0]   <= rd_interval_q == en_interval_q;
+    rd_same_q[1]   <= up_interval_q == en_interval_q;
+    rd_same_q[2]   <= wr_word_q.epoch == en_interval_q;
 
     up_key_q       <= rd_key_q;
     up_interval_q  <= rd_interval_q;
@@ -242,7 +271,7 @@ module gsb_hist_stats
     h2_word_q      <= h1_word_q;
   end
 
-  assign busy = rd_valid_q || up_valid_q || wr_valid_q;
+  assign busy = en_valid_q || rd_valid_q || up_valid_q;
 
   // --------------------------------------------------------------------------
   // Assertions
