@@ -1,0 +1,1521 @@
+// ============================================================================
+// corr_env.sv : correlator testbench with a table reference model
+// ============================================================================
+
+module corr_env
+  import gsb_pkg::*;
+#(
+    parameter gsb_cfg_t CFG = GSB_CFG_SMALL
+) ();
+
+  localparam int NP = CFG.num_ports;
+  localparam int NB = CFG.table_banks;
+  localparam int BPH = CFG.buckets_per_half;
+  localparam int LBW = $clog2(BPH);
+  localparam int NS = CFG.stash_depth;
+  localparam int WAYS = CFG.ways;
+  localparam int NG = CFG.num_groups;
+  localparam int WATCHDOG = 20_000_000;
+
+  localparam logic [19:0] CORR_BASE = 20'h40000;
+  localparam logic [15:0] R_CONTROL = 16'h0000;
+  localparam logic [15:0] R_STATUS = 16'h0004;
+  localparam logic [15:0] R_UNMATCHED = 16'h0010;
+  localparam logic [15:0] R_SAMPLES = 16'h0030;
+  localparam logic [15:0] R_CYCLES = 16'h0038;
+  localparam logic [15:0] R_PEAK = 16'h0040;
+  localparam logic [15:0] R_OPS = 16'h0060;
+  localparam logic [15:0] R_ACTIVE = 16'h1000;
+  localparam logic [15:0] R_GROUP = 16'h8000;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // --------------------------------------------------------------------------
+
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  gsb_reg_req_t                 reg_req;
+  gsb_reg_rsp_t                 reg_rsp;
+  gsb_commit_t                  commit;
+  gsb_ts_t                      now;
+  logic                         desc_valid;
+  gsb_desc_t                    desc;
+  logic                         desc_ready;
+  logic                         vrd_valid;
+  gsb_verdict_t                 vrd;
+  logic                         vrd_ready;
+  logic                         smp_valid;
+  gsb_sample_t                  smp;
+  logic                         smp_ready;
+  logic         [NUM_SLOTS-1:0] busy_slot;
+  gsb_irq_src_t                 irq_src;
+
+  always #1.0415 clk = !clk;
+
+  gsb_correlator #(
+      .CFG      (CFG),
+      .reg_req_t(gsb_reg_req_t),
+      .reg_rsp_t(gsb_reg_rsp_t)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reg_req   (reg_req),
+      .reg_rsp   (reg_rsp),
+      .commit    (commit),
+      .now       (now),
+      .desc_valid(desc_valid),
+      .desc      (desc),
+      .desc_ready(desc_ready),
+      .vrd_valid (vrd_valid),
+      .vrd       (vrd),
+      .vrd_ready (vrd_ready),
+      .smp_valid (smp_valid),
+      .smp       (smp),
+      .smp_ready (smp_ready),
+      .busy_slot (busy_slot),
+      .irq_src   (irq_src)
+  );
+
+  // Time in 1/16 ns; the DUT sees it as U with 16 fraction bits
+  longint unsigned now16 = 64'd1_000_000;
+
+  function automatic gsb_time_t u_of(longint unsigned t16);
+    gsb_time_t u;
+    u                       = '0;
+    u[TIME_W-1:TIME_FRAC_W] = t16 >> 4;
+    u[TIME_FRAC_W-1:0]      = 16'(t16[3:0]) << 12;
+    return u;
+  endfunction
+
+  always_comb begin
+    now.u      = u_of(now16);
+    now.epoch  = 2'd0;
+    now.locked = 1'b1;
+  end
+
+  int errors = 0;
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) begin
+      $display("watchdog expired");
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+  function automatic void fail_now(string msg);
+    errors++;
+    $display("ERROR %0t: %s", $time, msg);
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR %0t: %s", $time, msg);
+    if (errors > 20) $fatal(1, "TEST FAILED");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reference model of the table (decisions D2 and D3)
+  // --------------------------------------------------------------------------
+
+  typedef enum int {
+    M_FREE,
+    M_PENDING,
+    M_VALID
+  } m_state_e;
+
+  typedef struct {
+    m_state_e  state;
+    bit        matched;
+    bit [63:0] key;
+    bit [3:0]  group;
+    bit [7:0]  gen;
+    bit [31:0] t16;
+    bit [1:0]  epoch;
+    bit [2:0]  port;
+    bit [7:0]  tag;
+    bit [15:0] deadline;
+  } m_entry_t;
+
+  // Locations: bank, half (0 left, 1 right, 2 stash), bucket, way
+  m_entry_t table_m[int];
+  int       by_key [bit   [63:0]][$];
+
+  function automatic void m_put(int l, m_entry_t e);
+    table_m[l] = e;
+    by_key[e.key].push_back(l);
+  endfunction
+
+  function automatic void m_del(int l);
+    bit [63:0] k;
+    k = table_m[l].key;
+    table_m.delete(l);
+    foreach (by_key[k][i]) begin
+      if (by_key[k][i] == l) begin
+        by_key[k].delete(i);
+        break;
+      end
+    end
+    if (by_key[k].size() == 0) by_key.delete(k);
+  endfunction
+
+  function automatic int loc(int bank, int half, int bucket, int way);
+    return ((bank * 3 + half) * 1024 + bucket) * 16 + way;
+  endfunction
+
+  typedef struct {
+    bit              is_order;
+    bit [2:0]        port;
+    bit [7:0]        tag;
+    bit [63:0]       key;
+    bit [3:0]        group;
+    bit [7:0]        gen;
+    bit [31:0]       t16;
+    longint unsigned sof16;
+    bit [1:0]        epoch;
+    bit              locked;
+    int              verdict;   // 0 none, 1 good, 2 bad
+    bit              lk_wait;
+    bit [2:0]        lk_port;
+    bit [7:0]        lk_tag;
+    bit [7:0]        fvg;
+    bit              first;
+    bit [15:0]       deadline;
+  } m_frame_t;
+
+  typedef struct {
+    m_frame_t frame;
+    bit [2:0] wait_port;
+    bit [7:0] wait_tag;
+  } m_retry_t;
+
+  m_frame_t        ring_m         [NP] [ $];
+  m_retry_t        retry_m        [NP] [ $];
+
+  // Settings per slot and group, and the committed first-valid generation
+  bit       [14:0] age_m          [ 4] [16];
+  bit              first_m        [ 4] [16];
+  bit       [ 7:0] fvg_m          [ 4] [16];
+  bit       [ 7:0] fvg_cur        [16];
+  bit       [14:0] sh_age         [16];
+  bit              sh_all         [16];
+  bit              sh_restart     [16];
+  bit       [ 7:0] gen_now = 8'd0;
+
+  // Expected counters
+  int unsigned c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait;
+  int unsigned c_samples;
+
+  typedef struct {
+    bit [4:0]        source;
+    bit [31:0]       latency;
+    bit [7:0]        gen;
+    bit [7:0]        start_gen;
+    bit              step;
+    bit              end_locked;
+    bit [2:0]        start_port;
+    bit [2:0]        end_port;
+    bit [7:0]        start_tag;
+    bit [7:0]        end_tag;
+    longint unsigned end16;
+  } m_sample_t;
+
+  m_sample_t expected           [int][$];
+  int        expected_count = 0;
+
+  function automatic bit [15:0] d64(bit [31:0] t16);
+    return t16[25:10];
+  endfunction
+
+  function automatic bit passed(bit [15:0] x, bit [15:0] dl);
+    bit [15:0] d;
+    d = x - dl;
+    return d < 16'h8000;
+  endfunction
+
+  function automatic bit older(bit [7:0] gen, bit [7:0] fvg);
+    bit [7:0] d;
+    d = fvg - gen;
+    return d >= 1 && d <= 127;
+  endfunction
+
+  // Free every way whose deadline plus the guard has passed, and every
+  // PENDING entry older than the stale limit
+  bit [15:0] reclaimed_at = 16'hFFFF;
+
+  function automatic void m_reclaim();
+    bit [15:0] n64;
+    int keys[$];
+    n64 = d64(32'(now16));
+    // results only change when the 64 ns count moves
+    if (n64 == reclaimed_at) return;
+    reclaimed_at = n64;
+    foreach (table_m[l]) keys.push_back(l);
+    foreach (keys[i]) begin
+      m_entry_t e;
+      e = table_m[keys[i]];
+      if (e.state == M_VALID && passed(n64, e.deadline + 16'(GUARD64))) begin
+        if (!e.matched) c_expired++;
+        m_del(keys[i]);
+      end else if (e.state == M_PENDING && passed(n64, d64(e.t16) + 16'(2 * GUARD64))) begin
+        c_stale++;
+        m_del(keys[i]);
+      end
+    end
+  endfunction
+
+  function automatic int lb(bit [63:0] key);
+    return int'(key[2+:LBW]);
+  endfunction
+
+  function automatic int rb(bit [63:0] key);
+    return int'(key[12+:LBW]);
+  endfunction
+
+  function automatic void m_insert(m_frame_t f);
+    int bank, l, r, fl, fr, way;
+    m_entry_t e;
+    bank = int'(f.key[1:0]);
+    l = lb(f.key);
+    r = rb(f.key);
+    fl = 0;
+    fr = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (!table_m.exists(loc(bank, 0, l, w))) fl++;
+      if (!table_m.exists(loc(bank, 1, r, w))) fr++;
+    end
+    e = '{
+        state: M_PENDING,
+        matched: 0,
+        key: f.key,
+        group: f.group,
+        gen: f.gen,
+        t16: f.t16,
+        epoch: f.epoch,
+        port: f.port,
+        tag: f.tag,
+        deadline: f.deadline
+    };
+    if (fl > 0 && fl >= fr) begin
+      for (way = 0; table_m.exists(loc(bank, 0, l, way)); way++);
+      m_put(loc(bank, 0, l, way), e);
+    end else if (fr > 0) begin
+      for (way = 0; table_m.exists(loc(bank, 1, r, way)); way++);
+      m_put(loc(bank, 1, r, way), e);
+    end else begin
+      for (way = 0; way < NS; way++) begin
+        if (!table_m.exists(loc(bank, 2, 0, way))) begin
+          m_put(loc(bank, 2, 0, way), e);
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // Earliest entry among those selected by kind: 0 candidates of an order,
+  // 1 duplicate partners of a tick. Ties go to VALID.
+  function automatic int m_earliest(m_frame_t f, int kind);
+    int best;
+    int signed best_rel;
+    bit best_pending;
+    best = -1;
+    if (!by_key.exists(f.key)) return -1;
+    foreach (by_key[f.key][i]) begin
+      m_entry_t e;
+      int signed rel;
+      bit ok;
+      int l;
+      l = by_key[f.key][i];
+      e = table_m[l];
+      rel = int'(e.t16 - f.t16);
+      ok = (e.key == f.key) && (e.group == f.group) && !older(e.gen, f.fvg) &&
+          !passed(d64(f.t16), e.deadline);
+      if (kind == 0) ok = ok && (e.state != M_FREE) && (rel <= 0);
+      else ok = ok && (e.state == M_VALID);
+      if (ok) begin
+        if (best < 0 || rel < best_rel || (rel == best_rel && best_pending && e.state == M_VALID)) begin
+          best = l;
+          best_rel = rel;
+          best_pending = e.state == M_PENDING;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int m_own(m_frame_t f);
+    if (!by_key.exists(f.key)) return -1;
+    foreach (by_key[f.key][i]) begin
+      int l;
+      l = by_key[f.key][i];
+      if (table_m[l].state == M_PENDING && table_m[l].key == f.key && table_m[l].port == f.port &&
+          table_m[l].tag == f.tag)
+        return l;
+    end
+    return -1;
+  endfunction
+
+  function automatic void m_tick_commit(m_frame_t f);
+    int own, partner;
+    own = m_own(f);
+    if (own < 0) begin
+      c_full++;
+      return;
+    end
+    partner = m_earliest(f, 1);
+    if (partner < 0) begin
+      table_m[own].state = M_VALID;
+    end else begin
+      c_dup++;
+      if (int'(table_m[partner].t16 - f.t16) <= 0) begin
+        m_del(own);
+      end else begin
+        table_m[own].state   = M_VALID;
+        table_m[own].matched = table_m[partner].matched;
+        m_del(partner);
+      end
+    end
+  endfunction
+
+  function automatic void m_retract(m_frame_t f);
+    int own;
+    c_retract++;
+    own = m_own(f);
+    if (own >= 0) m_del(own);
+  endfunction
+
+  // Returns 1 when the order must wait, with the tick it waits for
+  function automatic bit m_order_commit(m_frame_t f, output bit [2:0] wp, output bit [7:0] wt);
+    int c;
+    m_sample_t s;
+    wp = 0;
+    wt = 0;
+    c  = m_earliest(f, 0);
+    if (c < 0) begin
+      c_unmatched++;
+      return 0;
+    end
+    if (table_m[c].state == M_PENDING) begin
+      c_wait++;
+      wp = table_m[c].port;
+      wt = table_m[c].tag;
+      return 1;
+    end
+    if (f.first && table_m[c].matched) begin
+      c_repeat++;
+      return 0;
+    end
+    table_m[c].matched = 1;
+    s = '{
+        source: 5'(f.group),
+        latency: f.t16 - table_m[c].t16,
+        gen: f.gen,
+        start_gen: table_m[c].gen,
+        step: table_m[c].epoch != f.epoch,
+        end_locked: f.locked,
+        start_port: table_m[c].port,
+        end_port: f.port,
+        start_tag: table_m[c].tag,
+        end_tag: f.tag,
+        end16: f.sof16
+    };
+    expected[{f.port, f.tag}].push_back(s);
+    expected_count++;
+    c_samples++;
+    return 0;
+  endfunction
+
+  function automatic bit m_in_ring(bit [2:0] p, bit [7:0] t);
+    foreach (ring_m[p][i]) if (!ring_m[p][i].is_order && ring_m[p][i].tag == t) return 1;
+    return 0;
+  endfunction
+
+  // Retire in order per port until nothing moves
+  function automatic void m_retire();
+    bit progress;
+    do begin
+      progress = 0;
+      for (int p = 0; p < NP; p++) begin
+        // waiting order commits, oldest first
+        for (int i = 0; i < retry_m[p].size(); i++) begin
+          if (!m_in_ring(retry_m[p][i].wait_port, retry_m[p][i].wait_tag)) begin
+            bit [2:0] wp;
+            bit [7:0] wt;
+            if (m_order_commit(retry_m[p][i].frame, wp, wt)) begin
+              retry_m[p][i].wait_port = wp;
+              retry_m[p][i].wait_tag  = wt;
+            end else begin
+              retry_m[p].delete(i);
+            end
+            progress = 1;
+            break;
+          end
+        end
+        if (ring_m[p].size() > 0 && ring_m[p][0].verdict != 0) begin
+          m_frame_t f;
+          f = ring_m[p][0];
+          if (!f.is_order) begin
+            if (f.verdict == 1) m_tick_commit(f);
+            else m_retract(f);
+            void'(ring_m[p].pop_front());
+            progress = 1;
+          end else if (f.verdict == 2) begin
+            void'(ring_m[p].pop_front());
+            progress = 1;
+          end else if (!(f.lk_wait && m_in_ring(f.lk_port, f.lk_tag))) begin
+            bit [2:0] wp;
+            bit [7:0] wt;
+            if (m_order_commit(f, wp, wt))
+              retry_m[p].push_back('{frame: f, wait_port: wp, wait_tag: wt});
+            void'(ring_m[p].pop_front());
+            progress = 1;
+          end
+        end
+      end
+    end while (progress);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Drivers
+  // --------------------------------------------------------------------------
+
+  initial begin
+    reg_req    = '0;
+    commit     = '0;
+    desc_valid = 1'b0;
+    desc       = '0;
+    vrd_valid  = 1'b0;
+    vrd        = '0;
+  end
+
+  int smp_ready_pct = 70;
+  always @(posedge clk) smp_ready <= ($urandom_range(99) < smp_ready_pct);
+
+  task automatic reg_access(bit write, bit [15:0] offset, bit [31:0] wdata, output bit [31:0] rdata,
+                            output bit error);
+    @(posedge clk);
+    reg_req.valid <= 1'b1;
+    reg_req.write <= write;
+    reg_req.addr  <= CORR_BASE | 20'(offset);
+    reg_req.wdata <= wdata;
+    do @(posedge clk); while (!reg_rsp.ready);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    reg_req.valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic reg_write(bit [15:0] offset, bit [31:0] wdata);
+    bit [31:0] rdata;
+    bit error;
+    reg_access(1, offset, wdata, rdata, error);
+    if (error) fail($sformatf("write to 0x%h answered with error", offset));
+  endtask
+
+  task automatic reg_read(bit [15:0] offset, output bit [31:0] rdata);
+    bit error;
+    reg_access(0, offset, 0, rdata, error);
+    if (error) fail($sformatf("read of 0x%h answered with error", offset));
+  endtask
+
+  task automatic set_group(int g, bit all, int age, bit restart);
+    reg_write(R_GROUP + 16'(4 * g), {14'd0, restart, all, 1'b0, 15'(age)});
+    sh_age[g] = 15'(age);
+    sh_all[g] = all;
+    sh_restart[g] = restart;
+  endtask
+
+  task automatic do_commit();
+    gen_now++;
+    for (int g = 0; g < 16; g++) begin
+      bit [7:0] lag;
+      lag = gen_now - fvg_cur[g];
+      if (lag >= 128) fvg_cur[g] = gen_now - 8'd127;
+      if (sh_restart[g]) fvg_cur[g] = gen_now;
+      sh_restart[g] = 0;
+      age_m[gen_now[1:0]][g] = sh_age[g];
+      first_m[gen_now[1:0]][g] = !sh_all[g];
+      fvg_m[gen_now[1:0]][g] = fvg_cur[g];
+    end
+    @(posedge clk);
+    commit.valid <= 1'b1;
+    commit.gen   <= gen_now;
+    @(posedge clk);
+    commit.valid <= 1'b0;
+  endtask
+
+  // Wait until the banks and the sample path have been quiet for a while
+  task automatic settle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 24) begin
+      @(posedge clk);
+      if (u_dut.all_idle || (bank_idle_all() && !u_dut.port_grant_valid && !smp_valid)) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  function automatic bit bank_idle_all();
+    bit idle;
+    idle = 1;
+    for (int b = 0; b < NB; b++) idle &= u_dut.bank_idle[b];
+    return idle;
+  endfunction
+
+  task automatic advance_to(longint unsigned t16);
+    if (t16 > now16) now16 = t16;
+  endtask
+
+  bit [7:0] tag_next[NP];
+
+  // Descriptor of a new frame; returns its tag
+  // Model side of a descriptor
+  function automatic m_frame_t model_desc(bit is_order, int port, bit [7:0] tag, bit [63:0] key,
+                                          int group, longint unsigned sof16, bit [1:0] epoch,
+                                          bit locked);
+    m_frame_t f;
+    f          = '{default: 0};
+    f.is_order = is_order;
+    f.port     = 3'(port);
+    f.tag      = tag;
+    f.key      = key;
+    f.group    = 4'(group);
+    f.gen      = gen_now;
+    f.t16      = 32'(sof16);
+    f.sof16    = sof16;
+    f.epoch    = epoch;
+    f.locked   = locked;
+    f.fvg      = fvg_m[gen_now[1:0]][group];
+    f.first    = first_m[gen_now[1:0]][group];
+    f.deadline = d64(f.t16) + 16'(age_m[gen_now[1:0]][group]) + 16'd1;
+
+    m_reclaim();
+    if (is_order) begin
+      int c;
+      c = m_earliest(f, 0);
+      if (c >= 0 && table_m[c].state == M_PENDING) begin
+        f.lk_wait = 1;
+        f.lk_port = table_m[c].port;
+        f.lk_tag  = table_m[c].tag;
+        c_wait++;
+      end
+    end else begin
+      m_insert(f);
+    end
+    ring_m[port].push_back(f);
+    return f;
+  endfunction
+
+  function automatic void drive_desc(bit is_order, int port, bit [7:0] tag, bit [63:0] key,
+                                     int group, longint unsigned sof16, bit [1:0] epoch,
+                                     bit locked);
+    desc_valid     <= 1'b1;
+    desc           <= '0;
+    desc.port      <= 3'(port);
+    desc.tag       <= tag;
+    desc.role      <= is_order ? ROLE_ORDER : ROLE_TICK;
+    desc.group     <= 4'(group);
+    desc.key       <= key;
+    desc.ts.u      <= u_of(sof16);
+    desc.ts.epoch  <= epoch;
+    desc.ts.locked <= locked;
+    desc.gen       <= gen_now;
+  endfunction
+
+  // Descriptor of a new frame; returns its tag
+  task automatic send_desc(bit is_order, int port, bit [63:0] key, int group,
+                           longint unsigned sof16, output bit [7:0] tag, input bit [1:0] epoch = 0,
+                           input bit locked = 1);
+    tag = tag_next[port];
+    tag_next[port]++;
+    void'(model_desc(is_order, port, tag, key, group, sof16, epoch, locked));
+    @(posedge clk);
+    drive_desc(is_order, port, tag, key, group, sof16, epoch, locked);
+    do @(posedge clk); while (!desc_ready);
+    desc_valid <= 1'b0;
+    settle();
+  endtask
+
+  function automatic void model_verdict(int port, bit [7:0] tag, bit good);
+    int found;
+    found = 0;
+    foreach (ring_m[port][i]) begin
+      if (ring_m[port][i].verdict == 0) begin
+        if (ring_m[port][i].tag != tag) fail_now("verdict out of order in the testbench");
+        ring_m[port][i].verdict = good ? 1 : 2;
+        found = 1;
+        break;
+      end
+    end
+    if (found == 0) fail_now("verdict without a frame in the testbench");
+    m_reclaim();
+    m_retire();
+  endfunction
+
+  task automatic send_verdict(int port, bit [7:0] tag, bit good);
+    model_verdict(port, tag, good);
+    @(posedge clk);
+    vrd_valid <= 1'b1;
+    vrd       <= '0;
+    vrd.kind  <= VERDICT_END;
+    vrd.port  <= 3'(port);
+    vrd.tag   <= tag;
+    vrd.good  <= good;
+    do @(posedge clk); while (!vrd_ready);
+    vrd_valid <= 1'b0;
+    settle();
+  endtask
+
+  task automatic send_flush(int port);
+    foreach (ring_m[port][i]) if (ring_m[port][i].verdict == 0) ring_m[port][i].verdict = 2;
+    m_reclaim();
+    m_retire();
+    @(posedge clk);
+    vrd_valid <= 1'b1;
+    vrd       <= '0;
+    vrd.kind  <= VERDICT_FLUSH;
+    vrd.port  <= 3'(port);
+    do @(posedge clk); while (!vrd_ready);
+    vrd_valid <= 1'b0;
+    settle();
+  endtask
+
+  // Let time run with no traffic so that sweeps and reclaim catch up
+  task automatic idle_time(longint unsigned t16);
+    advance_to(now16 + t16);
+    m_reclaim();
+    repeat (BPH * 64 + 200) @(posedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sample checker
+  // --------------------------------------------------------------------------
+
+  int unsigned samples_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && smp_valid && smp_ready) begin
+      int k;
+      m_sample_t s;
+      k = {smp.end_port, smp.end_tag};
+      samples_seen++;
+      if (!expected.exists(k) || expected[k].size() == 0) begin
+        fail($sformatf(
+             "unexpected sample port %0d tag %0d latency %0d from port %0d tag %0d",
+             smp.end_port,
+             smp.end_tag,
+             smp.latency,
+             smp.start_port,
+             smp.start_tag
+             ));
+      end else begin
+        s = expected[k].pop_front();
+        expected_count--;
+        if (smp.source != s.source || smp.latency != s.latency || smp.gen != s.gen ||
+            smp.start_gen != s.start_gen || smp.step != s.step || smp.end_locked != s.end_locked ||
+            smp.start_port != s.start_port || smp.start_tag != s.start_tag ||
+            smp.end_ts.u != u_of(
+                s.end16
+            ) || smp.seq != 0) begin
+          fail($sformatf(
+               "sample port %0d tag %0d: got lat %0d gen %0d/%0d step %0d from %0d/%0d, want lat %0d gen %0d/%0d step %0d from %0d/%0d",
+               smp.end_port,
+               smp.end_tag,
+               $signed(
+                   smp.latency
+               ),
+               smp.gen,
+               smp.start_gen,
+               smp.step,
+               smp.start_port,
+               smp.start_tag,
+               $signed(
+                   s.latency
+               ),
+               s.gen,
+               s.start_gen,
+               s.step,
+               s.start_port,
+               s.start_tag
+               ));
+        end
+      end
+    end
+  end
+
+  task automatic check_samples(string where);
+    settle();
+    if (expected_count != 0)
+      fail($sformatf("%s: %0d expected samples missing", where, expected_count));
+  endtask
+
+  task automatic check_counters(string where);
+    bit [31:0] v;
+    bit [31:0] want[8];
+    string names[8] = '{
+        "unmatched",
+        "expired",
+        "table_full",
+        "duplicates",
+        "repeats",
+        "retracts",
+        "stale",
+        "waits"
+    };
+    want = '{c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait};
+    check_samples(where);
+    // one sweep pass, so that reclaim has caught up with the model
+    repeat (BPH * 64 + 200) @(posedge clk);
+    for (int i = 0; i < 8; i++) begin
+      reg_read(R_UNMATCHED + 16'(4 * i), v);
+      if (v != want[i])
+        fail($sformatf("%s: counter %s = %0d, model %0d", where, names[i], v, want[i]));
+    end
+    reg_read(R_SAMPLES, v);
+    if (v != c_samples) fail($sformatf("%s: samples = %0d, model %0d", where, v, c_samples));
+    $display(
+        "%s: unmatched %0d expired %0d full %0d dup %0d repeat %0d retract %0d stale %0d samples %0d",
+        where, c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_samples);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scenario events
+  // --------------------------------------------------------------------------
+
+  localparam longint unsigned NS16 = 16;  // one ns in 1/16 ns
+  localparam longint unsigned BYTE16 = 5;  // 0.32 ns per byte, rounded to 1/16 ns
+  localparam longint unsigned US16 = 16_000;
+
+  bit [63:0] key_seq = 64'h1234_5678_0000_0000;
+
+  // Keys differ in every index bit range, so each new key lands in its own buckets
+  function automatic bit [63:0] new_key();
+    key_seq = key_seq + 64'h0000_0001_0040_1005;
+    return {key_seq[63:22], 10'(key_seq[21:12]), 10'(key_seq[11:2]), key_seq[1:0]};
+  endfunction
+
+  typedef enum int {
+    EV_DESC,
+    EV_VERDICT,
+    EV_FLUSH,
+    EV_COMMIT,
+    EV_IDLE,
+    EV_SWEEP_SYNC
+  } ev_kind_e;
+
+  typedef struct {
+    longint unsigned t;
+    int              seq;
+    ev_kind_e        kind;
+    int              id;       // frame, or port for a flush
+    longint unsigned amount;   // idle time
+    int              group;    // commit: group setting to change
+    bit              all;
+    int              age;
+    bit              restart;
+    bit [63:0]       key;      // sweep sync
+  } event_t;
+
+  typedef struct {
+    bit              is_order;
+    int              port;
+    bit [63:0]       key;
+    int              group;
+    longint unsigned sof16;
+    int              length;
+    bit              good;
+    bit [1:0]        epoch;
+    bit              locked;
+    bit [7:0]        tag;
+  } frame_t;
+
+  frame_t frames[$];
+  event_t events[$];
+
+  function automatic event_t blank_event();
+    return
+    '{
+        t: 0,
+        seq: 0,
+        kind: EV_DESC,
+        id: 0,
+        amount: 0,
+        group: 0,
+        all: 0,
+        age: 0,
+        restart: 0,
+        key: 0
+    }
+    ;
+  endfunction
+
+  function automatic void add_event(event_t e);
+    e.seq = events.size();
+    events.push_back(e);
+  endfunction
+
+  // A whole frame: descriptor after min(L,128) bytes (or at desc_at when
+  // given) and verdict after L bytes. good is 0 for a bad FCS, 1 for a good
+  // one and 2 for a frame that never ends (port reset).
+  function automatic void add_frame(
+      bit is_order, int port, bit [63:0] key, int group, longint unsigned sof16, int length,
+      int good, longint unsigned desc_at = 0, bit [1:0] epoch = 0, bit locked = 1);
+    frame_t f;
+    event_t e;
+    longint unsigned td, tv;
+    f = '{
+        is_order: is_order,
+        port: port,
+        key: key,
+        group: group,
+        sof16: sof16,
+        length: length,
+        good: good == 1,
+        epoch: epoch,
+        locked: locked,
+        tag: 0
+    };
+    frames.push_back(f);
+    td = (desc_at != 0) ? desc_at : sof16 + BYTE16 * longint'(length < 128 ? length : 128);
+    tv = sof16 + BYTE16 * longint'(length);
+    if (tv < td) tv = td;
+    e = blank_event();
+    e.kind = EV_DESC;
+    e.t = td;
+    e.id = frames.size() - 1;
+    add_event(e);
+    e.kind = EV_VERDICT;
+    e.t = tv;
+    if (good != 2) add_event(e);
+  endfunction
+
+  function automatic void add_simple(ev_kind_e kind, longint unsigned t, int id = 0,
+                                     longint unsigned amount = 0, bit [63:0] key = 0);
+    event_t e;
+    e = blank_event();
+    e.kind = kind;
+    e.t = t;
+    e.id = id;
+    e.amount = amount;
+    e.key = key;
+    add_event(e);
+  endfunction
+
+  function automatic void add_commit(longint unsigned t, int group, bit all, int age, bit restart);
+    event_t e;
+    e = blank_event();
+    e.kind = EV_COMMIT;
+    e.t = t;
+    e.group = group;
+    e.all = all;
+    e.age = age;
+    e.restart = restart;
+    add_event(e);
+  endfunction
+
+  task automatic sweep_sync(bit [63:0] key);
+    int bank, bucket, sb, timer;
+    bank   = int'(key[1:0]);
+    bucket = lb(key);
+    forever begin
+      @(posedge clk);
+      case (bank)
+        0: begin
+          sb = int'(u_dut.g_bank[0].u_bank.sweep_bucket_q);
+          timer = int'(u_dut.g_bank[0].u_bank.sweep_timer_q);
+        end
+        1: begin
+          sb = int'(u_dut.g_bank[1].u_bank.sweep_bucket_q);
+          timer = int'(u_dut.g_bank[1].u_bank.sweep_timer_q);
+        end
+        2: begin
+          sb = int'(u_dut.g_bank[2].u_bank.sweep_bucket_q);
+          timer = int'(u_dut.g_bank[2].u_bank.sweep_timer_q);
+        end
+        default: begin
+          sb = int'(u_dut.g_bank[3].u_bank.sweep_bucket_q);
+          timer = int'(u_dut.g_bank[3].u_bank.sweep_timer_q);
+        end
+      endcase
+      if (sb == bucket && timer == 61) break;
+    end
+  endtask
+
+  // Run the queued events in time order. Per port, descriptors and verdicts
+  // keep frame order because frames of one port do not overlap.
+  task automatic run_events();
+    events.sort() with (item.t * 64'd65536 + longint'(item.seq));
+    foreach (events[i]) begin
+      frame_t f;
+      bit [7:0] tag;
+      advance_to(events[i].t);
+      case (events[i].kind)
+        EV_DESC: begin
+          f = frames[events[i].id];
+          send_desc(f.is_order, f.port, f.key, f.group, f.sof16, tag, f.epoch, f.locked);
+          frames[events[i].id].tag = tag;
+        end
+        EV_VERDICT: begin
+          f = frames[events[i].id];
+          send_verdict(f.port, f.tag, f.good);
+        end
+        EV_FLUSH: send_flush(events[i].id);
+        EV_COMMIT: begin
+          set_group(events[i].group, events[i].all, events[i].age, events[i].restart);
+          do_commit();
+        end
+        EV_IDLE:  idle_time(events[i].amount);
+        default:  sweep_sync(events[i].key);
+      endcase
+    end
+    events.delete();
+    frames.delete();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed cases
+  // --------------------------------------------------------------------------
+
+  localparam int NUM_CASES = 16;
+
+  function automatic string case_name(int c);
+    string names[NUM_CASES] = '{
+        "feed copies",
+        "bad recorded copy",
+        "first match",
+        "all match expiry",
+        "expiry boundary",
+        "full bucket",
+        "flush",
+        "restart",
+        "second pending",
+        "expired partner",
+        "step",
+        "matched or",
+        "sweep collision",
+        "random",
+        "stream",
+        "final"
+    };
+    return names[c];
+  endfunction
+
+  function automatic void build_case(int c, int frames_total);
+    bit [63:0] k1, k2, k3;
+    longint unsigned t0, dl16;
+    t0 = now16 + 10 * NS16;
+    k1 = new_key();
+    k2 = new_key();
+    k3 = new_key();
+    case (c)
+      // A long at t0 and B short 100 ns later, orders after both; then the
+      // reverse, with the order arriving while the long copy is pending
+      0: begin
+        add_frame(0, 0, k1, 1, t0, 1500, 1);
+        add_frame(0, 1, k1, 1, t0 + 100 * NS16, 64, 1);
+        add_frame(1, 4, k1, 1, t0 + 1000 * NS16, 64, 1);
+        add_frame(0, 0, k2, 1, t0 + 2000 * NS16, 64, 1);
+        add_frame(0, 1, k2, 1, t0 + 2050 * NS16, 1500, 1);
+        add_frame(1, 4, k2, 1, t0 + 2200 * NS16, 64, 1);
+      end
+      // Bad FCS on the copy the order recorded; an order between two copies
+      1: begin
+        add_frame(0, 0, k1, 1, t0, 1500, 0);
+        add_frame(0, 1, k1, 1, t0 + 100 * NS16, 1500, 1);
+        add_frame(1, 4, k1, 1, t0 + 200 * NS16, 64, 1);
+        add_frame(0, 2, k2, 2, t0 + 3000 * NS16, 1000, 1);
+        add_frame(1, 5, k2, 2, t0 + 3100 * NS16, 64, 1);
+        add_frame(0, 3, k2, 2, t0 + 3200 * NS16, 64, 1);
+      end
+      // First-match with orders of different lengths: the short later order
+      // commits first and takes the sample
+      2: begin
+        add_frame(0, 0, k1, 1, t0, 64, 1);
+        add_frame(1, 4, k1, 1, t0 + 1000 * NS16, 1500, 1);
+        add_frame(1, 5, k1, 1, t0 + 1300 * NS16, 64, 1);
+        add_frame(1, 6, k1, 1, t0 + 2000 * NS16, 64, 1);
+      end
+      // All-match: three samples from one tick, two unmatched ticks expire
+      3: begin
+        add_frame(0, 0, k1, 2, t0, 64, 1);
+        add_frame(0, 1, k2, 2, t0 + 100 * NS16, 64, 1);
+        add_frame(0, 2, k3, 2, t0 + 200 * NS16, 64, 1);
+        add_frame(1, 4, k1, 2, t0 + 1000 * NS16, 64, 1);
+        add_frame(1, 5, k1, 2, t0 + 1500 * NS16, 64, 1);
+        add_frame(1, 6, k1, 2, t0 + 2000 * NS16, 64, 1);
+        add_simple(EV_IDLE, t0 + 3000 * NS16, 0, 200 * US16);
+      end
+      // Orders one unit before and exactly at the deadline (group 3 has an
+      // age limit of 16 units, so the deadline is d64(t0) + 17)
+      4: begin
+        dl16 = ((t0 >> 10) + 17) << 10;
+        add_frame(0, 0, k1, 3, t0, 64, 1);
+        add_frame(1, 4, k1, 3, dl16 - 1, 64, 1);
+        add_frame(1, 5, k1, 3, dl16, 64, 1);
+        add_simple(EV_IDLE, dl16 + 1000 * NS16, 0, 200 * US16);
+      end
+      // A full bucket pair and stash: two more inserts fail
+      5: begin
+        int n;
+        n = 2 * WAYS + NS + 2;
+        for (int i = 0; i < n; i++) begin
+          bit [63:0] k;
+          k = {k1[63:40] + 24'(i + 1), k1[39:0]};
+          add_frame(0, i % 4, k, 1, t0 + longint'(i) * 100 * NS16, 64, 1);
+          add_frame(1, 4 + (i % 4), k, 1, t0 + 5000 * NS16 + longint'(i) * 100 * NS16, 64, 1);
+        end
+      end
+      // Port reset: the long tick on port 0 never ends, two orders wait on
+      // it; the flush retracts it and both take the committed copy of port 1
+      6: begin
+        add_frame(0, 0, k1, 2, t0, 9000, 2);
+        add_frame(0, 1, k1, 2, t0 + 200 * NS16, 64, 1);
+        add_frame(1, 4, k1, 2, t0 + 500 * NS16, 64, 1);
+        add_frame(1, 5, k1, 2, t0 + 520 * NS16, 64, 1);
+        add_simple(EV_FLUSH, t0 + 1000 * NS16, 0);
+      end
+      // RESTART hides the old flow's tick from orders and from duplicates
+      7: begin
+        add_frame(0, 0, k1, 5, t0, 64, 1);
+        add_commit(t0 + 500 * NS16, 5, 0, 1600, 1);
+        add_frame(1, 4, k1, 5, t0 + 1000 * NS16, 64, 1);
+        add_frame(0, 1, k1, 5, t0 + 2000 * NS16, 64, 1);
+        add_frame(1, 5, k1, 5, t0 + 3000 * NS16, 64, 1);
+      end
+      // The recorded copy is retracted; the order then waits for the second
+      // PENDING copy and samples it
+      8: begin
+        add_frame(0, 0, k1, 1, t0, 1500, 0);
+        add_frame(0, 1, k1, 1, t0 + 100 * NS16, 1500, 1);
+        add_frame(1, 4, k1, 1, t0 + 200 * NS16, 64, 1);
+      end
+      // An expired tick held for the guard is no duplicate partner of a
+      // fresh tick (group 4, age limit about 100 us)
+      9: begin
+        add_frame(0, 0, k1, 4, t0, 64, 1);
+        add_frame(0, 1, k1, 4, t0 + 101 * US16, 64, 1);
+        add_frame(1, 4, k1, 4, t0 + 102 * US16, 64, 1);
+      end
+      // Time step between tick and order: latency in U, step flag set
+      10: begin
+        add_frame(0, 2, k1, 1, t0, 64, 1, 0, 2'd1, 1'b0);
+        add_frame(1, 6, k1, 1, t0 + 600 * NS16, 64, 1, 0, 2'd2, 1'b1);
+      end
+      // The earlier copy arrives after the later one was matched: the
+      // survivor keeps the flag (first-match repeat, all-match sample)
+      11: begin
+        for (int v = 0; v < 2; v++) begin
+          bit [63:0] k;
+          longint unsigned tb;
+          k  = (v == 0) ? k1 : k2;
+          tb = t0 + longint'(v) * 10 * US16;
+          add_frame(0, 0, k, 1 + v, tb + 100 * NS16, 64, 1);
+          add_frame(1, 4, k, 1 + v, tb + 1000 * NS16, 64, 1);
+          add_frame(0, 1, k, 1 + v, tb, 64, 1, tb + 1500 * NS16);
+          add_frame(1, 5, k, 1 + v, tb + 3000 * NS16, 64, 1);
+        end
+      end
+      // The order's lookup meets the sweep of its bucket pair in the cycle
+      // the tick becomes reclaimable: freed and counted once, no sample
+      12: begin
+        add_frame(0, 0, k1, 3, t0, 64, 1);
+        add_simple(EV_SWEEP_SYNC, t0 + 100 * NS16, 0, 0, k1);
+        add_frame(1, 4, k1, 3, ((t0 >> 10) + 16) << 10, 64, 1, ((t0 >> 10) + 17 + GUARD64) << 10);
+      end
+      13: random_traffic(frames_total);
+      15: add_simple(EV_IDLE, now16 + 100 * NS16, 0, 300 * US16);
+      default: ;
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Random traffic
+  // --------------------------------------------------------------------------
+
+  // Ticks on ports 0 to 3 (some as A/B copies), orders on ports 4 to 7; all
+  // orders of one key on one port so that first-match has a single order.
+  function automatic void random_traffic(int frames_total);
+    bit [63:0] keys[$];
+    int key_port[$];
+    int key_group[$];
+    longint unsigned port_free[8];
+    longint unsigned t;
+    for (int p = 0; p < 8; p++) port_free[p] = now16 + 100 * NS16;
+    t = now16 + 100 * NS16;
+    for (int n = 0; n < frames_total; n++) begin
+      int kind, port, len, group, ki;
+      bit good;
+      t += longint'($urandom_range(2000, 20)) * NS16;
+      kind = $urandom_range(99);
+      len  = ($urandom_range(9) < 7) ? 64 : $urandom_range(1500, 65);
+      good = $urandom_range(99) < 90;
+      if (kind < 45 || keys.size() == 0) begin
+        // tick, sometimes with a copy on another feed
+        bit [63:0] k;
+        if (keys.size() > 0 && $urandom_range(99) < 20) begin
+          ki    = $urandom_range(keys.size() - 1);
+          k     = keys[ki];
+          group = key_group[ki];
+        end else begin
+          k = new_key();
+          if ($urandom_range(99) < 30) k[1:0] = 2'd1;  // crowd one bank
+          // groups 0 to 2 mostly, sometimes the 1 us group 3
+          group = ($urandom_range(9) == 0) ? 3 : $urandom_range(2);
+          keys.push_back(k);
+          key_port.push_back(4 + $urandom_range(3));
+          key_group.push_back(group);
+        end
+        port = $urandom_range(3);
+        if (port_free[port] > t) continue;
+        add_frame(0, port, k, group, t, len, int'(good));
+        port_free[port] = t + BYTE16 * longint'(len) + 20 * NS16;
+        if ($urandom_range(99) < 30) begin
+          int p2;
+          longint unsigned t2;
+          p2  = (port + 1) % 4;
+          t2  = t + longint'($urandom_range(300)) * NS16;
+          len = ($urandom_range(1) == 0) ? 64 : $urandom_range(1500, 129);
+          if (port_free[p2] <= t2) begin
+            add_frame(0, p2, k, group, t2, len, int'($urandom_range(99) < 90));
+            port_free[p2] = t2 + BYTE16 * longint'(len) + 20 * NS16;
+          end
+        end
+      end else begin
+        // mostly recent keys, so that most orders find a tick
+        ki = ($urandom_range(99) < 80) ? keys.size() - 1 -
+            $urandom_range(keys.size() < 6 ? keys.size() - 1 : 5) : $urandom_range(keys.size() - 1);
+        port = key_port[ki];
+        group = key_group[ki];
+        if (port_free[port] > t) continue;
+        len = ($urandom_range(9) < 8) ? 64 : $urandom_range(400, 65);
+        add_frame(1, port, keys[ki], group, t, len, int'(good));
+        port_free[port] = t + BYTE16 * longint'(len) + 20 * NS16;
+      end
+    end
+  endfunction
+
+  // Register decode errors
+  task automatic case_register_errors();
+    bit [31:0] v;
+    bit        error;
+    bit [15:0] offsets[4] = '{16'h0008, R_STATUS, R_ACTIVE, R_GROUP + 16'h40};
+    bit        writes [4] = '{0, 1, 1, 0};
+    for (int i = 0; i < 4; i++) begin
+      reg_access(writes[i], offsets[i], 32'h1, v, error);
+      if (!error) fail($sformatf("access %0d to 0x%h gave no error", writes[i], offsets[i]));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Full rate: four tick ports and four order ports of 64-byte frames
+  // --------------------------------------------------------------------------
+
+  // 84 bytes on the wire at 0.32 ns a byte is 26.88 ns, in 1/16 ns
+  localparam longint unsigned FRAME16 = 430;
+
+  bit free_run = 0;
+  int third = 0;
+
+  always @(posedge clk) begin
+    if (free_run) begin
+      now16 <= now16 + ((third == 2) ? 34 : 33);
+      third <= (third == 2) ? 0 : third + 1;
+    end
+  end
+
+  typedef struct {
+    longint unsigned t;
+    int              port;
+    bit              is_order;
+    bit [63:0]       key;
+    longint unsigned sof16;
+    bit [7:0]        tag;
+  } stream_t;
+
+  stream_t stream           [$];
+  bit      stream_sent      [$];
+
+  bit      abort_stream = 0;
+  int      abort_after = 0;
+
+  task automatic stream_traffic(int per_port, int group, longint unsigned delay16);
+    longint unsigned base;
+    longint unsigned late;
+    longint unsigned late_max;
+    longint unsigned start_cycle;
+    int stalls;
+    bit [31:0] v;
+
+    // counters restart here together with the model's
+    reg_write(R_CONTROL, 32'd1);
+    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+
+    base = now16 + 200 * NS16;
+    for (int i = 0; i < per_port; i++) begin
+      for (int p = 0; p < 4; p++) begin
+        stream_t e;
+        bit [63:0] k;
+        k = {32'($urandom), 32'($urandom)};
+        e = '{
+            t: 0,
+            port: p,
+            is_order: 0,
+            key: k,
+            sof16: base + longint'(i) * FRAME16 + longint'(p) * 97,
+            tag: 0
+        };
+        e.t = e.sof16 + 64 * BYTE16;
+        stream.push_back(e);
+        e.port = 4 + p;
+        e.is_order = 1;
+        e.sof16 = e.sof16 + delay16 + longint'(p) * 41;
+        e.t = e.sof16 + 64 * BYTE16;
+        stream.push_back(e);
+      end
+    end
+    stream.sort() with (item.t);
+    foreach (stream[i]) begin
+      stream[i].tag = tag_next[stream[i].port];
+      tag_next[stream[i].port]++;
+      stream_sent.push_back(0);
+    end
+
+    late_max = 0;
+    stalls = 0;
+    start_cycle = cycle;
+    free_run = 1;
+    fork
+      begin : descriptors
+        int i;
+        i = 0;
+        @(posedge clk);
+        while (i < stream.size() && !abort_stream) begin
+          if (now16 >= stream[i].t) begin
+            drive_desc(stream[i].is_order, stream[i].port, stream[i].tag, stream[i].key, group,
+                       stream[i].sof16, 0, 1);
+            @(posedge clk);
+            while (!desc_ready) begin
+              stalls++;
+              @(posedge clk);
+            end
+            void'(model_desc(
+                stream[i].is_order,
+                stream[i].port,
+                stream[i].tag,
+                stream[i].key,
+                group,
+                stream[i].sof16,
+                0,
+                1
+            ));
+            late = now16 - stream[i].t;
+            if (late > late_max) late_max = late;
+            stream_sent[i] = 1;
+            i++;
+          end else begin
+            desc_valid <= 1'b0;
+            @(posedge clk);
+          end
+        end
+        desc_valid <= 1'b0;
+      end
+      begin : verdicts
+        int i;
+        i = 0;
+        @(posedge clk);
+        while (i < stream.size() && !abort_stream) begin
+          if (stream_sent[i] && now16 >= stream[i].t + NS16) begin
+            vrd_valid <= 1'b1;
+            vrd       <= '0;
+            vrd.kind  <= VERDICT_END;
+            vrd.port  <= 3'(stream[i].port);
+            vrd.tag   <= stream[i].tag;
+            vrd.good  <= 1'b1;
+            do @(posedge clk); while (!vrd_ready);
+            model_verdict(stream[i].port, stream[i].tag, 1);
+            i++;
+          end else begin
+            vrd_valid <= 1'b0;
+            @(posedge clk);
+          end
+        end
+        vrd_valid <= 1'b0;
+      end
+      begin : abort
+        if (abort_after > 0) begin
+          repeat (abort_after) @(posedge clk);
+          abort_stream = 1;
+        end
+      end
+    join
+    if (abort_stream) begin
+      stream.delete();
+      stream_sent.delete();
+      return;
+    end
+    settle();
+    free_run = 0;
+
+    $display(
+        "stream: %0d frames in %0d cycles, %0d descriptor stall cycles, latest descriptor %0d ns late",
+        stream.size(), cycle - start_cycle, stalls, late_max / NS16);
+    reg_read(R_CYCLES, v);
+    for (int b = 0; b < NB; b++) begin
+      bit [31:0] ops;
+      bit [31:0] peak;
+      reg_read(R_OPS + 16'(8 * b), ops);
+      reg_read(R_PEAK + 16'(4 * b), peak);
+      $display("stream: bank %0d utilization %0d.%02d ops per cycle, stash peak %0d", b, ops / v,
+               (ops % v) * 100 / v, peak);
+    end
+    // the descriptor lane must keep pace: no more than one frame time behind
+    if (late_max > FRAME16)
+      fail($sformatf("descriptors fell %0d ns behind the line rate", late_max / NS16));
+    stream.delete();
+    stream_sent.delete();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Core reset in mid-traffic
+  // --------------------------------------------------------------------------
+
+  // group, all-match, age limit: 0 all 20 us, 1 first 100 us, 2 all
+  // 100 us, 3 first 1 us, 4 and 5 first 100 us
+  int settings[6][3] = '{
+      '{0, 1, 313},
+      '{1, 0, 1563},
+      '{2, 1, 1563},
+      '{3, 0, 16},
+      '{4, 0, 1563},
+      '{5, 0, 1563}
+  };
+
+  task automatic setup_groups();
+    bit [31:0] v;
+    do begin
+      reg_read(R_STATUS, v);
+    end while (!v[1]);
+    for (int i = 0; i < 6; i++) set_group(settings[i][0], settings[i][1] != 0, settings[i][2], 0);
+    do_commit();
+  endtask
+
+  function automatic void model_reset();
+    table_m.delete();
+    by_key.delete();
+    for (int p = 0; p < NP; p++) begin
+      ring_m[p].delete();
+      retry_m[p].delete();
+    end
+    expected.delete();
+    expected_count = 0;
+    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+    reclaimed_at = 16'hFFFF;
+    for (int n = 0; n < 4; n++) begin
+      for (int g = 0; g < 16; g++) begin
+        age_m[n][g]   = 0;
+        first_m[n][g] = 1;
+        fvg_m[n][g]   = 0;
+      end
+    end
+    for (int g = 0; g < 16; g++) begin
+      fvg_cur[g]    = 0;
+      sh_age[g]     = 0;
+      sh_all[g]     = 0;
+      sh_restart[g] = 0;
+    end
+  endfunction
+
+  // Reset while the full-rate stream runs; the first cycle after the release
+  // carries a register read, and no descriptor is taken during the table clear
+  task automatic core_reset();
+    bit [31:0] v;
+    bit error;
+    rst_n <= 1'b0;
+    desc_valid <= 1'b0;
+    vrd_valid <= 1'b0;
+    free_run = 0;
+    abort_stream = 0;
+    repeat (4) @(posedge clk);
+    if (smp_valid || desc_ready || vrd_ready || busy_slot != '0) fail("interface active in reset");
+    model_reset();
+    rst_n <= 1'b1;
+    reg_access(0, R_STATUS, 0, v, error);
+    if (error || v[1]) fail("STATUS after reset: table clear not shown");
+    if (desc_ready) fail("descriptor taken during the table clear");
+    for (int i = 0; i < 8; i++) begin
+      reg_read(R_UNMATCHED + 16'(4 * i), v);
+      if (v != 0) fail("counter not cleared by reset");
+    end
+    setup_groups();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main sequence
+  // --------------------------------------------------------------------------
+
+  initial begin
+    string test;
+    int frames_total;
+    int plan[$];
+    bit [31:0] v;
+    if (!$value$plusargs("test=%s", test)) test = "directed";
+    if (!$value$plusargs("frames=%d", frames_total)) frames_total = 400;
+    model_reset();
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    setup_groups();
+    reg_read(R_ACTIVE + 16'(gen_now[1:0]) * 16'h40 + 16'd8, v);
+    if (v[14:0] != 15'd1563 || v[16] != 1'b1) fail("active group settings");
+    case_register_errors();
+
+    if (test == "directed") begin
+      int first, last;
+      if (!$value$plusargs("first=%d", first)) first = 0;
+      if (!$value$plusargs("last=%d", last)) last = 12;
+      for (int c = first; c <= last; c++) plan.push_back(c);
+    end else if (test == "stream") begin
+      plan.push_back(14);
+    end else if (test == "reset") begin
+      // stream aborted by a core reset, then a directed case on the fresh core
+      abort_after = 3000;
+      plan = '{14, 16, 0, 8};
+    end else begin
+      plan.push_back(13);
+    end
+    plan.push_back(15);
+
+    foreach (plan[i]) begin
+      int c;
+      c = plan[i];
+      if (c == 14) begin
+        int per_port, group;
+        if (!$value$plusargs("group=%d", group)) group = 0;
+        if (!$value$plusargs("per_port=%d", per_port)) per_port = 1000;
+        stream_traffic(per_port, group, 3 * US16);
+        if (abort_stream) continue;
+      end else if (c == 16) begin
+        core_reset();
+        continue;
+      end else begin
+        build_case(c, frames_total);
+        run_events();
+      end
+      check_counters(case_name(c));
+    end
+
+    if (busy_slot != '0) fail("busy_slot set at the end");
+    for (int b = 0; b < NB; b++) begin
+      bit [31:0] ops;
+      reg_read(R_OPS + 16'(8 * b), ops);
+      reg_read(R_PEAK + 16'(4 * b), v);
+      $display("bank %0d: %0d operations, stash peak %0d", b, ops, v);
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED");
+    $finish;
+  end
+
+endmodule

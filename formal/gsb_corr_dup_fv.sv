@@ -1,0 +1,187 @@
+// ============================================================================
+// gsb_corr_dup_fv.sv : formal harness, no duplicate VALID ticks in a bank
+// ============================================================================
+
+module gsb_corr_dup_fv
+  import gsb_pkg::*;
+  import gsb_corr_pkg::*;
+(
+    input logic       clk,
+    input logic       op_valid,
+    input logic [2:0] op_kind,
+    input logic [1:0] op_tag,
+    input logic [1:0] op_key,
+    input logic       op_group,
+    input logic       op_gen,
+    input logic       op_short,
+    input logic       op_first,
+    input logic [1:0] now_step,
+    input logic [1:0] sof_back,
+    input logic       out_pop,
+    input logic       restart
+);
+
+  // One bank: four buckets a half, so one row per sub-array, and one stash entry
+  localparam gsb_cfg_t CFG = '{
+      num_ports: GSB_CFG_SMALL.num_ports,
+      num_rules: GSB_CFG_SMALL.num_rules,
+      num_profiles: GSB_CFG_SMALL.num_profiles,
+      num_groups: GSB_CFG_SMALL.num_groups,
+      table_banks: 1,
+      buckets_per_half: 4,
+      ways: 4,
+      stash_depth: 1,
+      ring_depth: GSB_CFG_SMALL.ring_depth,
+      num_hists: GSB_CFG_SMALL.num_hists,
+      num_bins: GSB_CFG_SMALL.num_bins,
+      rec_fifo_depth: GSB_CFG_SMALL.rec_fifo_depth,
+      tc_fifo_depth: GSB_CFG_SMALL.tc_fifo_depth,
+      ptx_fifo_depth: GSB_CFG_SMALL.ptx_fifo_depth,
+      bank_queue_depth: 2,
+      sample_fifo_depth: GSB_CFG_SMALL.sample_fifo_depth,
+      probe_lanes: GSB_CFG_SMALL.probe_lanes,
+      dma_rings: GSB_CFG_SMALL.dma_rings,
+      dma_outstanding: GSB_CFG_SMALL.dma_outstanding
+  };
+  localparam int unsigned TAGS = 3;
+
+  // The solver starts in reset for one cycle, then runs free
+  logic reset_done_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) reset_done_q <= 1'b1;
+
+  assign rst_n = reset_done_q;
+
+  // --------------------------------------------------------------------------
+  // Time: monotonic, free steps
+  // --------------------------------------------------------------------------
+
+  logic    [TICK_TIME_W-1:0] now16_q = TICK_TIME_W'(32'h0010_0000);
+  gsb_ts_t                   now;
+
+  // Time moves in whole 64 ns units so that deadlines pass within the bound
+  always_ff @(posedge clk) now16_q <= now16_q + (TICK_TIME_W'(now_step) << 10);
+
+  always_comb begin
+    now                               = '0;
+    now.u[TIME_FRAC_W-4+:TICK_TIME_W] = now16_q;
+    now.locked                        = 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Tick bookkeeping: a tag is inserted once, then committed or retracted
+  // --------------------------------------------------------------------------
+
+  // Four keys in bucket pair (0, 0) and (1, 0) with two high parts
+  function automatic logic [KEY_W-1:0] key_of(logic [1:0] sel);
+    logic [KEY_W-1:0] key;
+    key = '0;
+    key[KEY_HI_LSB+5] = sel[1];
+    key[LEFT_IDX_LSB] = sel[0];
+    return key;
+  endfunction
+
+  logic        inserted_q[TAGS];
+  gsb_tbl_op_t tick_q    [TAGS];
+  logic        full;
+  logic        push;
+  corr_req_t   req;
+  logic        restart_q;
+
+  // The first-valid generation of generation 1 is 0, or 1 after a restart,
+  // chosen during reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) restart_q <= restart;
+  end
+
+  always_comb begin
+    req                    = '0;
+    req.op.port            = '0;
+    req.op.tag             = TAG_W'(op_tag);
+    req.op.key             = key_of(op_key);
+    req.op.group           = GROUP_W'(op_group);
+    req.op.gen             = GEN_W'(op_gen);
+    req.op.time16          = now16_q - (TICK_TIME_W'(sof_back) << 9);
+    req.op.epoch           = '0;
+    req.op.locked          = 1'b1;
+    req.op.deadline        = time64(req.op.time16) + (op_short ? DEADLINE_W'(2) : DEADLINE_W'(40));
+    req.op.policy_first    = op_first;
+    req.op.first_valid_gen = GEN_W'(op_gen && restart_q);
+    req.ts                 = now;
+    unique case (op_kind)
+      3'd0:    req.op.op = OP_INSERT;
+      3'd1:    req.op.op = OP_TICK_COMMIT;
+      3'd2:    req.op.op = OP_RETRACT;
+      3'd3:    req.op.op = OP_ORDER_COMMIT;
+      default: req.op.op = OP_LOOKUP;
+    endcase
+    // Commit and retract repeat what the insert stored
+    if ((op_kind == 3'd1) || (op_kind == 3'd2)) begin
+      req.op.key             = tick_q[op_tag].key;
+      req.op.group           = tick_q[op_tag].group;
+      req.op.gen             = tick_q[op_tag].gen;
+      req.op.time16          = tick_q[op_tag].time16;
+      req.op.deadline        = tick_q[op_tag].deadline;
+      req.op.first_valid_gen = tick_q[op_tag].first_valid_gen;
+    end
+  end
+
+  always_comb begin
+    push = rst_n && op_valid && !full && (32'(op_tag) < TAGS);
+    if (op_kind == 3'd0) push = push && !inserted_q[op_tag];
+    if ((op_kind == 3'd1) || (op_kind == 3'd2)) push = push && inserted_q[op_tag];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TAGS; t++) inserted_q[t] <= 1'b0;
+    end else if (push) begin
+      if (op_kind == 3'd0) begin
+        inserted_q[op_tag] <= 1'b1;
+        tick_q[op_tag]     <= req.op;
+      end else if ((op_kind == 3'd1) || (op_kind == 3'd2)) begin
+        inserted_q[op_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bank
+  // --------------------------------------------------------------------------
+
+  logic                     out_valid;
+  corr_rsp_t                out_rsp;
+  logic                     ready;
+  logic                     idle;
+  logic                     tick_done;
+  logic         [GEN_W-1:0] tick_done_gen;
+  corr_events_t             events;
+  logic         [      0:0] stash_count;
+
+  gsb_corr_bank #(
+      .CFG(CFG)
+  ) u_bank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .push         (push && ready),
+      .push_req     (req),
+      .full         (full),
+      .out_valid    (out_valid),
+      .out_rsp      (out_rsp),
+      .out_pop      (out_pop && out_valid),
+      .ready        (ready),
+      .idle         (idle),
+      .tick_done    (tick_done),
+      .tick_done_gen(tick_done_gen),
+      .events       (events),
+      .stash_count  (stash_count)
+  );
+
+  // Reachability of a stored duplicate pair resolution
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (events.duplicate);
+  end
+
+endmodule

@@ -1,0 +1,861 @@
+// ============================================================================
+// gsb_corr_bank.sv : one table bank, queue, pipeline and stash
+// ============================================================================
+
+module gsb_corr_bank
+  import gsb_pkg::*;
+  import gsb_corr_pkg::*;
+#(
+    parameter  gsb_cfg_t    CFG = GSB_CFG_FULL,
+    localparam int unsigned SCW = $clog2(CFG.stash_depth + 1)
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input gsb_ts_t now,
+
+    // Operation queue
+    input  logic      push,
+    input  corr_req_t push_req,
+    output logic      full,
+
+    // Results of lookups and order commits
+    output logic      out_valid,
+    output corr_rsp_t out_rsp,
+    input  logic      out_pop,
+
+    output logic                     ready,
+    output logic                     idle,
+    output logic                     tick_done,
+    output logic         [GEN_W-1:0] tick_done_gen,
+    output corr_events_t             events,
+    output logic         [  SCW-1:0] stash_count
+);
+
+  localparam int unsigned BPH = CFG.buckets_per_half;
+  localparam int unsigned LBW = $clog2(BPH);
+  localparam int unsigned ROWS = BPH / NUM_SUB;
+  localparam int unsigned RAW = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned WAYS = CFG.ways;
+  localparam int unsigned NW = 2 * WAYS;
+  localparam int unsigned NS = CFG.stash_depth;
+  localparam int unsigned NSLOT = NW + NS;
+  localparam int unsigned SIW = $clog2(NSLOT);
+  localparam int unsigned ROW_BITS = WAYS * ENTRY_W;
+  localparam int unsigned LEVELS = tree_levels(NSLOT);
+  localparam int unsigned DEPTH = LEVELS + 3;
+  localparam int unsigned DECIDE = LEVELS + 1;
+  localparam int unsigned WRITE = LEVELS + 2;
+  localparam int unsigned QW = $clog2(CFG.bank_queue_depth + 1);
+  localparam int unsigned OUT_DEPTH = 16;
+  localparam int unsigned OW = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned SORT_W = REL_W + 1;
+  localparam int unsigned SWEEP_W = $clog2(SAMPLE_PERIOD);
+
+  typedef logic [LBW-1:0] bucket_t;
+
+  // Field functions select part of their argument
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SUBARRAY_W-1:0] sub_of(bucket_t bucket);
+    return bucket[LBW-1-:SUBARRAY_W];
+  endfunction
+
+  function automatic logic [RAW-1:0] row_of(bucket_t bucket);
+    return (ROWS > 1) ? RAW'(bucket) : '0;
+  endfunction
+
+  function automatic bucket_t left_of(logic [KEY_W-1:0] key);
+    return key[LEFT_IDX_LSB+:LBW];
+  endfunction
+
+  function automatic bucket_t right_of(logic [KEY_W-1:0] key);
+    return key[RIGHT_IDX_LSB+:LBW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Operation queue
+  // --------------------------------------------------------------------------
+
+  logic               queue_empty;
+  logic               queue_pop;
+  corr_req_t          queue_head;
+  logic      [QW-1:0] queue_count;
+
+  gsb_fifo #(
+      .T    (corr_req_t),
+      .DEPTH(CFG.bank_queue_depth)
+  ) u_queue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (push),
+      .wdata(push_req),
+      .full (full),
+      .pop  (queue_pop),
+      .rdata(queue_head),
+      .empty(queue_empty),
+      .count(queue_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Table clear, sweeper and issue
+  // --------------------------------------------------------------------------
+
+  logic                       init_q;
+  logic      [       RAW-1:0] init_row_q;
+  logic      [   SWEEP_W-1:0] sweep_timer_q;
+  logic                       sweep_due_q;
+  bucket_t                    sweep_bucket_q;
+
+  logic                       stage_valid_q   [DEPTH];
+  corr_req_t                  stage_req_q     [DEPTH];
+  bucket_t                    stage_left_q    [DEPTH];
+  bucket_t                    stage_right_q   [DEPTH];
+
+  corr_req_t                  issue_req;
+  bucket_t                    issue_left;
+  bucket_t                    issue_right;
+  logic                       issue_candidate;
+  logic                       hazard;
+  logic                       conflict;
+  logic                       credit_ok;
+  logic                       issue;
+  logic      [        OW-1:0] in_flight;
+  logic      [        OW-1:0] out_count;
+
+  logic                       wb_we_q         [    2];
+  logic      [SUBARRAY_W-1:0] wb_sub_q        [    2];
+  logic      [       RAW-1:0] wb_row_q        [    2];
+  logic      [  ROW_BITS-1:0] wb_data_q       [    2];
+
+  always_comb begin
+    issue_req = queue_head;
+    if (sweep_due_q) begin
+      issue_req                 = '0;
+      issue_req.op.op           = OP_SWEEP;
+      issue_req.op.sweep_bucket = BUCKET_W'(sweep_bucket_q);
+    end
+    issue_left      = sweep_due_q ? sweep_bucket_q : left_of(queue_head.op.key);
+    issue_right     = sweep_due_q ? sweep_bucket_q : right_of(queue_head.op.key);
+    issue_candidate = !init_q && (sweep_due_q || !queue_empty);
+
+    hazard          = 1'b0;
+    in_flight       = '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (stage_valid_q[k]) begin
+        in_flight += 1'b1;
+        if ((stage_left_q[k] == issue_left) || (stage_right_q[k] == issue_right)) hazard = 1'b1;
+      end
+    end
+
+    // A write-back owns its sub-array for the cycle, so a read there waits
+    conflict = (wb_we_q[0] && (wb_sub_q[0] == sub_of(issue_left))) ||
+        (wb_we_q[1] && (wb_sub_q[1] == sub_of(issue_right)));
+    credit_ok = (out_count + in_flight) < OW'(OUT_DEPTH);
+    issue = issue_candidate && !hazard && !conflict && credit_ok;
+  end
+
+  assign queue_pop = issue && !sweep_due_q;
+  assign ready     = !init_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q         <= 1'b1;
+      init_row_q     <= '0;
+      sweep_timer_q  <= '0;
+      sweep_due_q    <= 1'b0;
+      sweep_bucket_q <= '0;
+    end else begin
+      if (init_q) begin
+        init_row_q <= init_row_q + 1'b1;
+        if (init_row_q == RAW'(ROWS - 1)) init_q <= 1'b0;
+      end
+      sweep_timer_q <= sweep_timer_q + 1'b1;
+      if (!init_q && (sweep_timer_q == '1)) sweep_due_q <= 1'b1;
+      else if (issue && sweep_due_q) sweep_due_q <= 1'b0;
+      if (issue && sweep_due_q) sweep_bucket_q <= sweep_bucket_q + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pipeline control
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < DEPTH; k++) stage_valid_q[k] <= 1'b0;
+    end else begin
+      stage_valid_q[0] <= issue;
+      for (int k = 1; k < DEPTH; k++) stage_valid_q[k] <= stage_valid_q[k-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_req_q[0]   <= issue_req;
+    stage_left_q[0]  <= issue_left;
+    stage_right_q[0] <= issue_right;
+    for (int k = 1; k < DEPTH; k++) begin
+      stage_req_q[k]   <= stage_req_q[k-1];
+      stage_left_q[k]  <= stage_left_q[k-1];
+      stage_right_q[k] <= stage_right_q[k-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bucket arrays: two halves of four sub-arrays
+  // --------------------------------------------------------------------------
+
+  logic [ROW_BITS-1:0] ram_rdata[2] [NUM_SUB];
+  logic [ROW_BITS-1:0] read_row [2];
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    bucket_t read_bucket;
+    bucket_t held_bucket;
+
+    assign read_bucket = (h == 0) ? issue_left : issue_right;
+    assign held_bucket = (h == 0) ? stage_left_q[0] : stage_right_q[0];
+
+    for (genvar s = 0; s < NUM_SUB; s++) begin : g_sub
+      logic                ram_en;
+      logic                ram_we;
+      logic [     RAW-1:0] ram_addr;
+      logic [ROW_BITS-1:0] ram_wdata;
+      logic                write_here;
+
+      assign write_here = wb_we_q[h] && (wb_sub_q[h] == SUBARRAY_W'(s));
+
+      always_comb begin
+        ram_en    = 1'b0;
+        ram_we    = 1'b0;
+        ram_addr  = row_of(read_bucket);
+        ram_wdata = wb_data_q[h];
+        if (init_q) begin
+          ram_en    = 1'b1;
+          ram_we    = 1'b1;
+          ram_addr  = init_row_q;
+          ram_wdata = '0;
+        end else if (write_here) begin
+          ram_en   = 1'b1;
+          ram_we   = 1'b1;
+          ram_addr = wb_row_q[h];
+        end else if (issue && (sub_of(read_bucket) == SUBARRAY_W'(s))) begin
+          ram_en = 1'b1;
+        end
+      end
+
+      gsb_sram_1rw #(
+          .WORDS(ROWS),
+          .WIDTH(ROW_BITS)
+      ) u_ram (
+          .clk  (clk),
+          .en   (ram_en),
+          .we   (ram_we),
+          .addr (ram_addr),
+          .wdata(ram_wdata),
+          .rdata(ram_rdata[h][s])
+      );
+    end
+
+    assign read_row[h] = ram_rdata[h][sub_of(held_bucket)];
+  end
+
+  // --------------------------------------------------------------------------
+  // Stash
+  // --------------------------------------------------------------------------
+
+  corr_stash_entry_t               stash_entries       [NS];
+  corr_stash_write_t               stash_write_a_q;
+  corr_stash_write_t               stash_write_b_q;
+  logic                            stash_alloc_q;
+  corr_stash_entry_t               stash_alloc_entry_q;
+  logic              [EVENT_W-1:0] stash_expired;
+  logic              [EVENT_W-1:0] stash_stale;
+
+  gsb_corr_stash #(
+      .CFG(CFG)
+  ) u_stash (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now),
+      .entries    (stash_entries),
+      .write_a    (stash_write_a_q),
+      .write_b    (stash_write_b_q),
+      .alloc_valid(stash_alloc_q),
+      .alloc_entry(stash_alloc_entry_q),
+      .count      (stash_count),
+      .expired    (stash_expired),
+      .stale      (stash_stale)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage 2: rows and stash snapshot, per-slot flags
+  // --------------------------------------------------------------------------
+
+  logic              [ROW_BITS-1:0] row_q     [ 2];
+  corr_stash_entry_t                snapshot_q[NS];
+
+  always_ff @(posedge clk) begin
+    row_q[0]   <= read_row[0];
+    row_q[1]   <= read_row[1];
+    snapshot_q <= stash_entries;
+  end
+
+  corr_req_t                   flag_req;
+  logic       [DEADLINE_W-1:0] op64;
+  logic       [DEADLINE_W-1:0] now64;
+  logic       [        NW-1:0] way_reclaim;
+  logic       [        NW-1:0] way_stale;
+  logic       [        NW-1:0] way_free;
+  logic       [     NSLOT-1:0] slot_candidate;
+  logic       [     NSLOT-1:0] slot_own;
+  logic       [    SORT_W-1:0] slot_key       [NSLOT];
+  corr_tick_t                  slot_tick      [NSLOT];
+  logic                        own_found;
+  logic       [       SIW-1:0] own_index;
+
+  assign flag_req = stage_req_q[0];
+  assign op64     = time64(stage_req_q[1].op.time16);
+  assign now64    = time64(time16(now.u));
+
+  function automatic logic [SORT_W-1:0] sort_key(logic [TICK_TIME_W-1:0] tick_time,
+                                                 logic [TICK_TIME_W-1:0] op_time, logic pending);
+    logic [TICK_TIME_W-1:0] rel;
+    logic [      REL_W-1:0] sat;
+    rel = tick_time - op_time;
+    if (rel[TICK_TIME_W-1:REL_W-1] == '0 || rel[TICK_TIME_W-1:REL_W-1] == '1) sat = rel[REL_W-1:0];
+    else sat = rel[TICK_TIME_W-1] ? {1'b1, {(REL_W - 1) {1'b0}}} : {1'b0, {(REL_W - 1) {1'b1}}};
+    // offset binary so that an unsigned compare orders signed offsets
+    return {~sat[REL_W-1], sat[REL_W-2:0], pending};
+  endfunction
+
+  // The local copies of the operation and the entry use only some fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    gsb_tbl_op_t op;
+    logic [TICK_TIME_W-1:0] before_diff;
+    logic match_key;
+    logic eligible;
+    logic live;
+    logic present;
+    logic is_valid;
+    logic is_pending;
+    logic reclaim;
+    logic stale;
+    gsb_entry_t way;
+    corr_stash_entry_t st;
+
+    op = stage_req_q[1].op;
+    for (int i = 0; i < NSLOT; i++) begin
+      if (i < NW) begin
+        way          = gsb_entry_t'(row_q[i/WAYS][(i%WAYS)*ENTRY_W+:ENTRY_W]);
+        st           = '0;
+        st.state     = way.state;
+        st.matched   = way.matched;
+        st.group     = way.group;
+        st.gen       = way.gen;
+        st.tick_time = way.tick_time;
+        st.epoch     = way.epoch;
+        st.port      = way.port;
+        st.tag       = way.tag;
+        st.deadline  = way.deadline;
+        // With fewer than 1,024 buckets a half, the index bits above the
+        // bucket number are neither stored nor compared, so such keys alias.
+        if (i < WAYS) begin
+          match_key = (way.key_hi == op.key[KEY_W-1:KEY_HI_LSB]) &&
+                      (way.key_alt == op.key[RIGHT_IDX_LSB+:BUCKET_W]);
+        end else begin
+          match_key = (way.key_hi == op.key[KEY_W-1:KEY_HI_LSB]) &&
+                      (way.key_alt == op.key[LEFT_IDX_LSB+:BUCKET_W]);
+        end
+      end else begin
+        st        = snapshot_q[i-NW];
+        match_key = st.key == op.key[KEY_W-1:LEFT_IDX_LSB];
+      end
+      match_key   = match_key && (st.group == op.group);
+      is_valid    = st.state == ENTRY_VALID;
+      is_pending  = st.state == ENTRY_PENDING;
+      reclaim     = is_valid && passed64(now64, st.deadline + DEADLINE_W'(GUARD64));
+      stale       = is_pending && passed64(now64, time64(st.tick_time) + DEADLINE_W'(STALE64));
+      present     = (is_valid && !reclaim) || (is_pending && !stale);
+      eligible    = !gen_older(st.gen, op.first_valid_gen);
+      live        = !passed64(op64, st.deadline);
+      before_diff = op.time16 - st.tick_time;
+
+      if (i < NW) begin
+        way_reclaim[i] = reclaim;
+        way_stale[i]   = stale;
+        way_free[i]    = !present;
+      end
+
+      slot_own[i] = is_pending && present && match_key && (st.port == op.port) && (st.tag == op.tag);
+      unique case (op.op)
+        OP_LOOKUP, OP_ORDER_COMMIT:
+        slot_candidate[i] = present && match_key && eligible && live && !before_diff[TICK_TIME_W-1];
+        OP_TICK_COMMIT: slot_candidate[i] = present && is_valid && match_key && eligible && live;
+        default: slot_candidate[i] = 1'b0;
+      endcase
+      slot_key[i] = sort_key(st.tick_time, op.time16, is_pending);
+      slot_tick[i] = '{
+          pending: is_pending,
+          not_after: !before_diff[TICK_TIME_W-1],
+          matched: st.matched,
+          gen: st.gen,
+          tick_time: st.tick_time,
+          epoch: st.epoch,
+          port: st.port,
+          tag: st.tag
+      };
+    end
+
+    own_found = 1'b0;
+    own_index = '0;
+    for (int i = NSLOT - 1; i >= 0; i--) begin
+      if (slot_own[i]) begin
+        own_found = 1'b1;
+        own_index = SIW'(i);
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Selection tree and carried state
+  // --------------------------------------------------------------------------
+
+  logic                 win_found;
+  logic       [SIW-1:0] win_index;
+  corr_tick_t           win_tick;
+
+  gsb_corr_min_tree #(
+      .N        (NSLOT),
+      .SORT_W   (SORT_W),
+      .payload_t(corr_tick_t)
+  ) u_tree (
+      .clk        (clk),
+      .in_valid   (slot_candidate),
+      .in_key     (slot_key),
+      .in_payload (slot_tick),
+      .out_valid  (win_found),
+      .out_index  (win_index),
+      .out_payload(win_tick)
+  );
+
+  typedef struct packed {
+    logic [1:0][ROW_BITS-1:0] rows;
+    logic [NW-1:0]            reclaim;
+    logic [NW-1:0]            stale;
+    logic [NW-1:0]            free;
+    logic                     own_found;
+    logic [SIW-1:0]           own_index;
+  } carry_t;
+
+  carry_t carry_q[LEVELS];
+
+  always_ff @(posedge clk) begin
+    carry_q[0] <= '{
+        rows: {row_q[1], row_q[0]},
+        reclaim: way_reclaim,
+        stale: way_stale,
+        free: way_free,
+        own_found: own_found,
+        own_index: own_index
+    };
+    for (int k = 1; k < LEVELS; k++) carry_q[k] <= carry_q[k-1];
+  end
+
+  // --------------------------------------------------------------------------
+  // Decision
+  // --------------------------------------------------------------------------
+
+  carry_t                  decide;
+  corr_req_t               decide_req;
+  gsb_entry_t              ways_next   [NW];
+  logic              [1:0] row_changed;
+  corr_stash_write_t       write_a;
+  corr_stash_write_t       write_b;
+  logic                    alloc;
+  corr_stash_entry_t       alloc_entry;
+  corr_rsp_t               rsp;
+  logic                    rsp_push;
+  corr_events_t            ev;
+
+  assign decide     = carry_q[LEVELS-1];
+  assign decide_req = stage_req_q[DECIDE];
+
+  function automatic gsb_entry_t way_of(logic [1:0][ROW_BITS-1:0] rows, int unsigned i);
+    return gsb_entry_t'(rows[i/WAYS][(i%WAYS)*ENTRY_W+:ENTRY_W]);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    gsb_tbl_op_t           op;
+    logic        [WAY_W:0] free_left;
+    logic        [WAY_W:0] free_right;
+    logic        [ NW-1:0] insert_way;
+    gsb_entry_t            fresh;
+
+    op          = decide_req.op;
+    row_changed = '0;
+    write_a     = '0;
+    write_b     = '0;
+    alloc       = 1'b0;
+    rsp         = '0;
+    rsp.req     = decide_req;
+    rsp.tick    = win_tick;
+    rsp_push    = 1'b0;
+    ev          = '0;
+    ev.stale    = '0;
+    ev.expired  = '0;
+
+    // Reclaim in the write-back
+    for (int i = 0; i < NW; i++) begin
+      ways_next[i] = way_of(decide.rows, i);
+      if (decide.reclaim[i] || decide.stale[i]) begin
+        ways_next[i].state  = ENTRY_FREE;
+        row_changed[i/WAYS] = 1'b1;
+        if (decide.reclaim[i] && !ways_next[i].matched) ev.expired += 1'b1;
+        if (decide.stale[i]) ev.stale += 1'b1;
+      end
+    end
+
+    fresh                 = '0;
+    fresh.state           = ENTRY_PENDING;
+    fresh.key_hi          = op.key[KEY_W-1:KEY_HI_LSB];
+    fresh.group           = op.group;
+    fresh.gen             = op.gen;
+    fresh.tick_time       = op.time16;
+    fresh.epoch           = op.epoch;
+    fresh.port            = op.port;
+    fresh.tag             = op.tag;
+    fresh.deadline        = op.deadline;
+
+    alloc_entry           = '0;
+    alloc_entry.state     = ENTRY_PENDING;
+    alloc_entry.key       = op.key[KEY_W-1:LEFT_IDX_LSB];
+    alloc_entry.group     = op.group;
+    alloc_entry.gen       = op.gen;
+    alloc_entry.tick_time = op.time16;
+    alloc_entry.epoch     = op.epoch;
+    alloc_entry.port      = op.port;
+    alloc_entry.tag       = op.tag;
+    alloc_entry.deadline  = op.deadline;
+
+    free_left             = '0;
+    free_right            = '0;
+    for (int i = 0; i < WAYS; i++) begin
+      free_left += (WAY_W + 1)'(decide.free[i]);
+      free_right += (WAY_W + 1)'(decide.free[WAYS+i]);
+    end
+
+    insert_way = '0;
+    unique case (op.op)
+      OP_INSERT: begin
+        if (free_left != '0 && free_left >= free_right) begin
+          for (int i = WAYS - 1; i >= 0; i--) if (decide.free[i]) insert_way = NW'(1) << i;
+          fresh.key_alt = op.key[RIGHT_IDX_LSB+:BUCKET_W];
+        end else if (free_right != '0) begin
+          for (int i = WAYS - 1; i >= 0; i--)
+          if (decide.free[WAYS+i]) insert_way = NW'(1) << (WAYS + i);
+          fresh.key_alt = op.key[LEFT_IDX_LSB+:BUCKET_W];
+        end else begin
+          alloc = 1'b1;
+        end
+        for (int i = 0; i < NW; i++) begin
+          if (insert_way[i]) begin
+            ways_next[i]        = fresh;
+            row_changed[i/WAYS] = 1'b1;
+          end
+        end
+      end
+
+      OP_LOOKUP: begin
+        rsp_push = 1'b1;
+        if (win_found && win_tick.pending) begin
+          rsp.wait_valid = 1'b1;
+          ev.waited      = 1'b1;
+        end
+      end
+
+      OP_TICK_COMMIT: begin
+        if (!decide.own_found) begin
+          ev.table_full = 1'b1;
+        end else if (!win_found) begin
+          write_a = slot_write(decide.own_index, op.port, op.tag, ENTRY_PENDING, ENTRY_VALID, 1'b0);
+        end else if (win_tick.not_after) begin
+          ev.duplicate = 1'b1;
+          write_a = slot_write(decide.own_index, op.port, op.tag, ENTRY_PENDING, ENTRY_FREE, 1'b0);
+        end else begin
+          ev.duplicate = 1'b1;
+          write_a = slot_write(decide.own_index, op.port, op.tag, ENTRY_PENDING, ENTRY_VALID,
+                               win_tick.matched);
+          write_b = slot_write(win_index, win_tick.port, win_tick.tag, ENTRY_VALID, ENTRY_FREE,
+                               win_tick.matched);
+        end
+      end
+
+      OP_RETRACT: begin
+        ev.retract = 1'b1;
+        if (decide.own_found) begin
+          write_a = slot_write(decide.own_index, op.port, op.tag, ENTRY_PENDING, ENTRY_FREE, 1'b0);
+        end
+      end
+
+      OP_ORDER_COMMIT: begin
+        rsp_push = 1'b1;
+        if (!win_found) begin
+          ev.unmatched = 1'b1;
+        end else if (win_tick.pending) begin
+          rsp.wait_valid = 1'b1;
+          ev.waited      = 1'b1;
+        end else if (op.policy_first && win_tick.matched) begin
+          ev.repeated = 1'b1;
+        end else begin
+          rsp.sample_valid = 1'b1;
+          write_a =
+              slot_write(win_index, win_tick.port, win_tick.tag, ENTRY_VALID, ENTRY_VALID, 1'b1);
+        end
+      end
+
+      default: ;
+    endcase
+    rsp.wait_port = win_tick.port;
+    rsp.wait_tag  = win_tick.tag;
+
+    // Way targets of the slot writes
+    for (int i = 0; i < NW; i++) begin
+      if (write_a.valid && (int'(write_a.index) == i)) begin
+        ways_next[i].state   = write_a.state;
+        ways_next[i].matched = write_a.matched;
+        row_changed[i/WAYS]  = 1'b1;
+      end
+      if (write_b.valid && (int'(write_b.index) == i)) begin
+        ways_next[i].state   = write_b.state;
+        ways_next[i].matched = write_b.matched;
+        row_changed[i/WAYS]  = 1'b1;
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Slot write: ways are written through the row, stash entries by index
+  function automatic corr_stash_write_t slot_write(
+      logic [SIW-1:0] index, logic [PORT_W-1:0] port, logic [TAG_W-1:0] tag,
+      gsb_entry_state_e expect_state, gsb_entry_state_e state, logic matched);
+    corr_stash_write_t w;
+    w              = '0;
+    w.valid        = 1'b1;
+    w.index        = STASH_IDX_W'(index);
+    w.port         = port;
+    w.tag          = tag;
+    w.expect_state = expect_state;
+    w.state        = state;
+    w.matched      = matched;
+    return w;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Write-back
+  // --------------------------------------------------------------------------
+
+  logic         wb_valid_q;
+  corr_rsp_t    wb_rsp_q;
+  logic         wb_rsp_push_q;
+  corr_events_t wb_events_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q      <= 1'b0;
+      wb_we_q[0]      <= 1'b0;
+      wb_we_q[1]      <= 1'b0;
+      wb_rsp_push_q   <= 1'b0;
+      stash_write_a_q <= '0;
+      stash_write_b_q <= '0;
+      stash_alloc_q   <= 1'b0;
+      wb_events_q     <= '0;
+    end else begin
+      wb_valid_q    <= stage_valid_q[DECIDE];
+      wb_we_q[0]    <= stage_valid_q[DECIDE] && row_changed[0];
+      wb_we_q[1]    <= stage_valid_q[DECIDE] && row_changed[1];
+      wb_rsp_push_q <= stage_valid_q[DECIDE] && rsp_push;
+      stash_write_a_q <= '0;
+      stash_write_b_q <= '0;
+      if (stage_valid_q[DECIDE] && write_a.valid && (32'(write_a.index) >= NW)) begin
+        stash_write_a_q       <= write_a;
+        stash_write_a_q.index <= STASH_IDX_W'(32'(write_a.index) - NW);
+      end
+      if (stage_valid_q[DECIDE] && write_b.valid && (32'(write_b.index) >= NW)) begin
+        stash_write_b_q       <= write_b;
+        stash_write_b_q.index <= STASH_IDX_W'(32'(write_b.index) - NW);
+      end
+      stash_alloc_q <= stage_valid_q[DECIDE] && alloc;
+      wb_events_q <= stage_valid_q[DECIDE] ? ev : '0;
+      wb_events_q.operation <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wb_sub_q[0]         <= sub_of(stage_left_q[DECIDE]);
+    wb_sub_q[1]         <= sub_of(stage_right_q[DECIDE]);
+    wb_row_q[0]         <= row_of(stage_left_q[DECIDE]);
+    wb_row_q[1]         <= row_of(stage_right_q[DECIDE]);
+    stash_alloc_entry_q <= alloc_entry;
+    wb_rsp_q            <= rsp;
+    for (int h = 0; h < 2; h++) begin
+      for (int w = 0; w < WAYS; w++) wb_data_q[h][w*ENTRY_W+:ENTRY_W] <= ways_next[h*WAYS+w];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Results, events and token release
+  // --------------------------------------------------------------------------
+
+  logic out_full;
+  logic out_empty;
+
+  gsb_fifo #(
+      .T    (corr_rsp_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (wb_rsp_push_q),
+      .wdata(wb_rsp_q),
+      .full (out_full),
+      .pop  (out_pop),
+      .rdata(out_rsp),
+      .empty(out_empty),
+      .count(out_count)
+  );
+
+  assign out_valid = !out_empty;
+
+  always_comb begin
+    events         = wb_events_q;
+    events.expired = wb_events_q.expired + stash_expired;
+    events.stale   = wb_events_q.stale + stash_stale;
+  end
+
+  assign tick_done     = wb_valid_q && ((stage_req_q[WRITE].op.op == OP_TICK_COMMIT) ||
+                                        (stage_req_q[WRITE].op.op == OP_RETRACT));
+  assign tick_done_gen = stage_req_q[WRITE].op.gen;
+
+  always_comb begin
+    idle = queue_empty && !init_q && out_empty;
+    for (int k = 0; k < DEPTH; k++) if (stage_valid_q[k]) idle = 1'b0;
+  end
+
+  logic unused;
+  assign unused = ^{queue_count, flag_req, wb_valid_q};
+
+  // --------------------------------------------------------------------------
+  // Duplicate check
+  // --------------------------------------------------------------------------
+
+  // After every write-back the bucket pair it wrote and the stash must hold no
+  // two VALID live entries of one key, group and generation. Entries of one
+  // generation are always eligible for each other, so such a pair would be
+  // mutual duplicates.
+`ifdef FORMAL
+  `define GSB_CORR_DUP_CHECK
+`endif
+`ifndef SYNTHESIS
+  `define GSB_CORR_DUP_CHECK
+`endif
+
+`ifdef GSB_CORR_DUP_CHECK
+  typedef struct packed {
+    logic                valid;
+    logic [KEY_HI_W-1:0] key_hi;
+    logic [LBW-1:0]      left;
+    logic [LBW-1:0]      right;
+    logic [GROUP_W-1:0]  group;
+    logic [GEN_W-1:0]    gen;
+  } check_slot_t;
+
+  logic                       check_valid_q;
+  logic        [ROW_BITS-1:0] check_rows_q    [    2];
+  bucket_t                    check_left_q;
+  bucket_t                    check_right_q;
+  check_slot_t                check_slot      [NSLOT];
+  logic                       duplicate_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_valid_q <= 1'b0;
+    else check_valid_q <= wb_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    check_rows_q[0] <= wb_data_q[0];
+    check_rows_q[1] <= wb_data_q[1];
+    check_left_q    <= stage_left_q[WRITE];
+    check_right_q   <= stage_right_q[WRITE];
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    for (int i = 0; i < NSLOT; i++) begin
+      if (i < NW) begin
+        gsb_entry_t way;
+        way = gsb_entry_t'(check_rows_q[i/WAYS][(i%WAYS)*ENTRY_W+:ENTRY_W]);
+        check_slot[i].valid  = (way.state == ENTRY_VALID) && !passed64(now64, way.deadline);
+        check_slot[i].key_hi = way.key_hi;
+        check_slot[i].left   = (i < WAYS) ? check_left_q : LBW'(way.key_alt);
+        check_slot[i].right  = (i < WAYS) ? LBW'(way.key_alt) : check_right_q;
+        check_slot[i].group  = way.group;
+        check_slot[i].gen    = way.gen;
+      end else begin
+        corr_stash_entry_t st;
+        st = stash_entries[i-NW];
+        check_slot[i].valid  = (st.state == ENTRY_VALID) && !passed64(now64, st.deadline);
+        check_slot[i].key_hi = st.key[KEY_W-1:KEY_HI_LSB];
+        check_slot[i].left   = st.key[LEFT_IDX_LSB+:LBW];
+        check_slot[i].right  = st.key[RIGHT_IDX_LSB+:LBW];
+        check_slot[i].group  = st.group;
+        check_slot[i].gen    = st.gen;
+      end
+    end
+    duplicate_found = 1'b0;
+    for (int i = 0; i < NSLOT; i++) begin
+      for (int j = i + 1; j < NSLOT; j++) begin
+        if (check_slot[i].valid && (check_slot[i] == check_slot[j])) duplicate_found = 1'b1;
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifdef FORMAL
+  a_no_duplicate_formal :
+  assert property (@(posedge clk) !rst_n || !check_valid_q || !duplicate_found);
+`endif
+`ifndef SYNTHESIS
+  a_no_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid_q |-> !duplicate_found);
+`endif
+`endif
+  `undef GSB_CORR_DUP_CHECK
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_ways_are_four :
+  assert property (@(posedge clk) WAYS == (1 << WAY_W));
+
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
+
+  a_out_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_rsp_push_q |-> !out_full);
+
+  a_no_op_during_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) init_q |-> !issue);
+
+  a_one_op_per_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !hazard);
+
+  a_queue_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !queue_empty |-> queue_head.op.op inside {OP_INSERT, OP_LOOKUP, OP_TICK_COMMIT, OP_RETRACT, OP_ORDER_COMMIT});
+`endif
+
+endmodule

@@ -1,0 +1,140 @@
+// ============================================================================
+// gsb_corr_pkg.sv : correlator internal types and functions
+// ============================================================================
+
+package gsb_corr_pkg;
+
+  import gsb_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+
+  // A PENDING entry older than this (64 ns units) lost its verdict. It covers
+  // the longest frame, a chain of waiting orders and the guard.
+  localparam int unsigned STALE64 = 2 * GUARD64;
+  localparam int unsigned REL_W = 28;  // saturated tick time offset
+  localparam int unsigned RETRY_SLOTS = 4;  // waiting order commits per port
+  localparam int unsigned RETRY_W = 2;
+  localparam int unsigned STASH_IDX_W = 5;
+  localparam int unsigned EVENT_W = 6;
+  localparam int unsigned NUM_SUB = 1 << SUBARRAY_W;
+
+  // --------------------------------------------------------------------------
+  // Types
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    gsb_tbl_op_t           op;
+    gsb_ts_t               ts;          // order SOF, reported as end_ts
+    logic [RING_IDX_W-1:0] ring_index;
+    logic [RETRY_W-1:0]    retry_slot;
+  } corr_req_t;
+
+  typedef struct packed {
+    gsb_entry_state_e            state;
+    logic                        matched;
+    logic [KEY_W-1:LEFT_IDX_LSB] key;
+    logic [GROUP_W-1:0]          group;
+    logic [GEN_W-1:0]            gen;
+    logic [TICK_TIME_W-1:0]      tick_time;
+    logic [EPOCH_W-1:0]          epoch;
+    logic [PORT_W-1:0]           port;
+    logic [TAG_W-1:0]            tag;
+    logic [DEADLINE_W-1:0]       deadline;
+  } corr_stash_entry_t;
+
+  // Stored tick as seen by the selection tree and the sample
+  typedef struct packed {
+    logic                   pending;
+    logic                   not_after;  // tick time not after the operation time
+    logic                   matched;
+    logic [GEN_W-1:0]       gen;
+    logic [TICK_TIME_W-1:0] tick_time;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [PORT_W-1:0]      port;
+    logic [TAG_W-1:0]       tag;
+  } corr_tick_t;
+
+  typedef struct packed {
+    corr_req_t         req;
+    logic              wait_valid;
+    logic [PORT_W-1:0] wait_port;
+    logic [TAG_W-1:0]  wait_tag;
+    logic              sample_valid;
+    corr_tick_t        tick;
+  } corr_rsp_t;
+
+  // Conditional write of one stash entry, applied only if the entry still
+  // holds the tick (port, tag, state) the operation saw
+  typedef struct packed {
+    logic                   valid;
+    logic [STASH_IDX_W-1:0] index;
+    logic [PORT_W-1:0]      port;
+    logic [TAG_W-1:0]       tag;
+    gsb_entry_state_e       expect_state;
+    gsb_entry_state_e       state;
+    logic                   matched;
+  } corr_stash_write_t;
+
+  typedef struct packed {
+    logic               operation;
+    logic               unmatched;
+    logic               table_full;
+    logic               duplicate;
+    logic               repeated;
+    logic               retract;
+    logic               waited;
+    logic [EVENT_W-1:0] expired;
+    logic [EVENT_W-1:0] stale;
+  } corr_events_t;
+
+  typedef struct packed {
+    logic               is_order;
+    logic [KEY_W-1:0]   key;
+    logic [GROUP_W-1:0] group;
+    logic [GEN_W-1:0]   gen;
+    gsb_ts_t            ts;
+    logic [TAG_W-1:0]   tag;
+    logic [GEN_W-1:0]   first_valid_gen;
+    logic               policy_first;
+  } corr_ring_entry_t;
+
+  // --------------------------------------------------------------------------
+  // Functions
+  // --------------------------------------------------------------------------
+
+  // 64 ns units from 1/16 ns, a part select of the argument
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [DEADLINE_W-1:0] time64(logic [TICK_TIME_W-1:0] t16);
+    return t16[10+:DEADLINE_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Serial compare: deadline has passed at time x (both 64 ns units)
+  function automatic logic passed64(logic [DEADLINE_W-1:0] x, logic [DEADLINE_W-1:0] deadline);
+    logic [DEADLINE_W-1:0] diff;
+    diff = x - deadline;
+    return !diff[DEADLINE_W-1];
+  endfunction
+
+  function automatic int unsigned tree_count(int unsigned n, int unsigned level);
+    int unsigned count;
+    count = n;
+    for (int unsigned i = 0; i < level; i++) count = (count + 3) / 4;
+    return count;
+  endfunction
+
+  function automatic int unsigned tree_levels(int unsigned n);
+    int unsigned count;
+    int unsigned levels;
+    count  = n;
+    levels = 0;
+    while (count > 1 || levels == 0) begin
+      count  = (count + 3) / 4;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+endpackage

@@ -1,0 +1,371 @@
+// ============================================================================
+// gsb_corr_ring.sv : per-port in-order ring and retirement
+// ============================================================================
+
+module gsb_corr_ring
+  import gsb_pkg::*;
+  import gsb_corr_pkg::*;
+#(
+    parameter  gsb_cfg_t    CFG        = GSB_CFG_FULL,
+    parameter  int unsigned PORT_INDEX = 0,
+    localparam int unsigned NP         = CFG.num_ports
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Descriptors
+    input  logic                              push,
+    input  corr_ring_entry_t                  push_entry,
+    output logic                              full,
+    output logic             [RING_IDX_W-1:0] push_index,
+
+    // Verdicts and flush token
+    input  logic         vrd_valid,
+    input  gsb_verdict_t vrd,
+    output logic         vrd_ready,
+
+    // Lookup results and order commit results
+    input logic      lookup_valid,
+    input corr_rsp_t lookup_rsp,
+    input logic      commit_valid,
+    input corr_rsp_t commit_rsp,
+
+    // Retirement of every port
+    input  logic [TAG_W-1:0] retired_tag     [NP],
+    input  logic [   NP-1:0] retired_seen,
+    output logic [TAG_W-1:0] own_retired_tag,
+    output logic             own_retired_seen,
+
+    // Table operations
+    output logic      op_valid,
+    output corr_req_t op_req,
+    input  logic      op_grant,
+
+    output logic             release_valid,
+    output logic [GEN_W-1:0] release_gen,
+    output logic             idle
+);
+
+  localparam int unsigned RD = CFG.ring_depth;
+  localparam int unsigned RIW = $clog2(RD);
+  localparam int unsigned WAIT_W = 1 + PORT_W + TAG_W;
+
+  typedef logic [RIW:0] pointer_t;
+
+  typedef enum logic [1:0] {
+    HEAD_IDLE,
+    HEAD_READ,
+    HEAD_READY
+  } head_state_e;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE,
+    SLOT_IN_FLIGHT,
+    SLOT_WAITING
+  } slot_state_e;
+
+  function automatic logic retired(logic [TAG_W-1:0] last_tag, logic seen, logic [TAG_W-1:0] tag);
+    logic [TAG_W-1:0] diff;
+    diff = last_tag - tag;
+    return seen && !diff[TAG_W-1];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Pointers and per-entry flags
+  // --------------------------------------------------------------------------
+
+  pointer_t              head_q;
+  pointer_t              tail_q;
+  pointer_t              verdict_q;
+  pointer_t              flush_end_q;
+  logic                  flushing_q;
+  logic        [ RD-1:0] is_order_q;
+  logic        [ RD-1:0] looked_up_q;
+  logic        [ RD-1:0] good_q;
+  head_state_e           head_state_q;
+  logic                  advance;
+
+  logic        [RIW-1:0] head_index;
+  logic        [RIW-1:0] tail_index;
+  logic        [RIW-1:0] verdict_index;
+  logic                  has_entry;
+  logic                  has_verdict;
+
+  assign head_index    = head_q[RIW-1:0];
+  assign tail_index    = tail_q[RIW-1:0];
+  assign verdict_index = verdict_q[RIW-1:0];
+  assign full          = (head_q ^ tail_q) == {1'b1, {RIW{1'b0}}};
+  assign push_index    = RING_IDX_W'(tail_index);
+  assign has_entry     = head_q != tail_q;
+  assign has_verdict   = head_q != verdict_q;
+  assign vrd_ready     = !flushing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q      <= '0;
+      verdict_q   <= '0;
+      flushing_q  <= 1'b0;
+      flush_end_q <= '0;
+      is_order_q  <= '0;
+      looked_up_q <= '0;
+      good_q      <= '0;
+    end else begin
+      if (push) begin
+        tail_q                  <= tail_q + 1'b1;
+        is_order_q[tail_index]  <= push_entry.is_order;
+        looked_up_q[tail_index] <= 1'b0;
+      end
+      if (lookup_valid) looked_up_q[lookup_rsp.req.ring_index[RIW-1:0]] <= 1'b1;
+
+      // A flush token walks the entries without a verdict, one per cycle
+      if (flushing_q) begin
+        if (verdict_q == flush_end_q) begin
+          flushing_q <= 1'b0;
+        end else begin
+          good_q[verdict_index] <= 1'b0;
+          verdict_q             <= verdict_q + 1'b1;
+        end
+      end else if (vrd_valid && (vrd.kind == VERDICT_FLUSH)) begin
+        flushing_q  <= 1'b1;
+        flush_end_q <= tail_q;
+      end else if (vrd_valid) begin
+        good_q[verdict_index] <= vrd.good;
+        verdict_q             <= verdict_q + 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry and wait-record storage
+  // --------------------------------------------------------------------------
+
+  corr_ring_entry_t              head_entry;
+  logic             [WAIT_W-1:0] head_wait;
+  logic                          ring_ren;
+  corr_ring_entry_t              entry_q;
+  logic             [WAIT_W-1:0] wait_q;
+  logic                          entry_good_q;
+
+  gsb_sram_1r1w #(
+      .WORDS(RD),
+      .WIDTH($bits(corr_ring_entry_t))
+  ) u_entries (
+      .clk  (clk),
+      .ren  (ring_ren),
+      .raddr(head_index),
+      .rdata(head_entry),
+      .wen  (push),
+      .waddr(tail_index),
+      .wdata(push_entry)
+  );
+
+  gsb_sram_1r1w #(
+      .WORDS(RD),
+      .WIDTH(WAIT_W)
+  ) u_waits (
+      .clk  (clk),
+      .ren  (ring_ren),
+      .raddr(head_index),
+      .rdata(head_wait),
+      .wen  (lookup_valid),
+      .waddr(lookup_rsp.req.ring_index[RIW-1:0]),
+      .wdata({lookup_rsp.wait_valid, lookup_rsp.wait_port, lookup_rsp.wait_tag})
+  );
+
+  // --------------------------------------------------------------------------
+  // Retry slots for order commits
+  // --------------------------------------------------------------------------
+
+  slot_state_e                   slot_state_q [RETRY_SLOTS];
+  corr_req_t                     slot_req_q   [RETRY_SLOTS];
+  logic        [     PORT_W-1:0] slot_port_q  [RETRY_SLOTS];
+  logic        [      TAG_W-1:0] slot_tag_q   [RETRY_SLOTS];
+  logic                          slot_free;
+  logic        [    RETRY_W-1:0] free_slot;
+  logic                          reissue;
+  logic        [    RETRY_W-1:0] reissue_slot;
+  logic        [      TAG_W-1:0] slot_age_q   [RETRY_SLOTS];
+  logic        [      TAG_W-1:0] age_q;
+  logic        [RETRY_SLOTS-1:0] slot_ready;
+
+  always_comb begin
+    slot_free    = 1'b0;
+    free_slot    = '0;
+    reissue      = 1'b0;
+    reissue_slot = '0;
+    for (int s = RETRY_SLOTS - 1; s >= 0; s--) begin
+      if (slot_state_q[s] == SLOT_FREE) begin
+        slot_free = 1'b1;
+        free_slot = RETRY_W'(s);
+      end
+      slot_ready[s] = (slot_state_q[s] == SLOT_WAITING) &&
+          retired(retired_tag[slot_port_q[s]], retired_seen[slot_port_q[s]], slot_tag_q[s]);
+    end
+
+    // Ready slots issue again oldest first, keeping the port's order
+    for (int s = 0; s < RETRY_SLOTS; s++) begin
+      logic oldest;
+      oldest = slot_ready[s];
+      for (int o = 0; o < RETRY_SLOTS; o++) begin
+        if ((o != s) && slot_ready[o] && retired(
+                slot_age_q[s], 1'b1, slot_age_q[o]
+            ) && (slot_age_q[s] != slot_age_q[o])) begin
+          oldest = 1'b0;
+        end
+      end
+      if (oldest && !reissue) begin
+        reissue      = 1'b1;
+        reissue_slot = RETRY_W'(s);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Head retirement
+  // --------------------------------------------------------------------------
+
+  logic                   head_wait_valid;
+  logic      [PORT_W-1:0] head_wait_port;
+  logic      [ TAG_W-1:0] head_wait_tag;
+  logic                   head_blocked;
+  logic                   head_wants_op;
+  logic                   head_drops;
+  corr_req_t              head_req;
+  logic                   take_head;
+  logic      [ TAG_W-1:0] last_tag_q;
+  logic                   seen_q;
+
+  assign {head_wait_valid, head_wait_port, head_wait_tag} = wait_q;
+
+  assign ring_ren = (head_state_q == HEAD_IDLE) && has_entry && has_verdict &&
+                    (!is_order_q[head_index] || looked_up_q[head_index]);
+
+  always_comb begin
+    head_req                    = '0;
+    head_req.op.key             = entry_q.key;
+    head_req.op.group           = entry_q.group;
+    head_req.op.gen             = entry_q.gen;
+    head_req.op.time16          = time16(entry_q.ts.u);
+    head_req.op.epoch           = entry_q.ts.epoch;
+    head_req.op.locked          = entry_q.ts.locked;
+    head_req.op.port            = PORT_W'(PORT_INDEX);
+    head_req.op.tag             = entry_q.tag;
+    head_req.op.policy_first    = entry_q.policy_first;
+    head_req.op.first_valid_gen = entry_q.first_valid_gen;
+    head_req.ts                 = entry_q.ts;
+    head_req.ring_index         = RING_IDX_W'(head_index);
+    head_req.retry_slot         = free_slot;
+    if (!entry_q.is_order) head_req.op.op = entry_good_q ? OP_TICK_COMMIT : OP_RETRACT;
+    else head_req.op.op = OP_ORDER_COMMIT;
+
+    head_blocked = head_wait_valid &&
+        !retired(retired_tag[head_wait_port], retired_seen[head_wait_port], head_wait_tag);
+    head_drops = (head_state_q == HEAD_READY) && entry_q.is_order && !entry_good_q;
+    head_wants_op = (head_state_q == HEAD_READY) &&
+                    (!entry_q.is_order || (entry_good_q && !head_blocked && slot_free));
+
+    op_valid = reissue || head_wants_op;
+    op_req = reissue ? slot_req_q[reissue_slot] : head_req;
+    take_head = op_grant && !reissue;
+    advance = head_drops || (take_head && head_wants_op);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_state_q <= HEAD_IDLE;
+      head_q       <= '0;
+      age_q        <= '0;
+      last_tag_q   <= '0;
+      seen_q       <= 1'b0;
+    end else begin
+      unique case (head_state_q)
+        HEAD_IDLE:  if (ring_ren) head_state_q <= HEAD_READ;
+        HEAD_READ:  head_state_q <= HEAD_READY;
+        HEAD_READY: if (advance) head_state_q <= HEAD_IDLE;
+        default:    head_state_q <= HEAD_IDLE;
+      endcase
+      if (take_head && head_wants_op && entry_q.is_order) age_q <= age_q + 1'b1;
+      if (advance) begin
+        head_q     <= head_q + 1'b1;
+        last_tag_q <= entry_q.tag;
+        seen_q     <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_state_q == HEAD_READ) begin
+      entry_q      <= head_entry;
+      wait_q       <= head_wait;
+      entry_good_q <= good_q[head_index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < RETRY_SLOTS; s++) slot_state_q[s] <= SLOT_FREE;
+    end else begin
+      for (int s = 0; s < RETRY_SLOTS; s++) begin
+        if (commit_valid && (commit_rsp.req.retry_slot == RETRY_W'(s))) begin
+          slot_state_q[s] <= commit_rsp.wait_valid ? SLOT_WAITING : SLOT_FREE;
+        end else if (op_grant && reissue && (reissue_slot == RETRY_W'(s))) begin
+          slot_state_q[s] <= SLOT_IN_FLIGHT;
+        end else if (take_head && head_wants_op && entry_q.is_order && (free_slot == RETRY_W'(s))) begin
+          slot_state_q[s] <= SLOT_IN_FLIGHT;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < RETRY_SLOTS; s++) begin
+      if (take_head && head_wants_op && entry_q.is_order && (free_slot == RETRY_W'(s))) begin
+        slot_req_q[s] <= head_req;
+        slot_age_q[s] <= age_q;
+      end
+      if (commit_valid && commit_rsp.wait_valid && (commit_rsp.req.retry_slot == RETRY_W'(s))) begin
+        slot_port_q[s] <= commit_rsp.wait_port;
+        slot_tag_q[s]  <= commit_rsp.wait_tag;
+      end
+    end
+  end
+
+  assign own_retired_tag  = last_tag_q;
+  assign own_retired_seen = seen_q;
+  assign release_valid    = head_drops;
+  assign release_gen      = entry_q.gen;
+
+  logic unused;
+  assign unused = ^{vrd, lookup_rsp, commit_rsp};
+
+  always_comb begin
+    idle = !has_entry && !flushing_q;
+    for (int s = 0; s < RETRY_SLOTS; s++) if (slot_state_q[s] != SLOT_FREE) idle = 1'b0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
+
+  a_verdict_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vrd_valid && vrd_ready && (vrd.kind == VERDICT_END) |-> verdict_q != tail_q);
+
+  a_verdict_not_before_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pointer_t'(verdict_q - head_q)) <= pointer_t'(tail_q - head_q));
+
+  a_commit_result_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid |-> slot_state_q[commit_rsp.req.retry_slot] == SLOT_IN_FLIGHT);
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_valid && !op_grant && !reissue |=> op_valid);
+`endif
+
+endmodule

@@ -1,0 +1,427 @@
+// ============================================================================
+// gsb_correlator.sv : tick-to-order correlator
+// ============================================================================
+
+module gsb_correlator
+  import gsb_pkg::*;
+  import gsb_corr_pkg::*;
+#(
+    parameter gsb_cfg_t CFG       = GSB_CFG_FULL,
+    parameter type      reg_req_t = gsb_reg_req_t,
+    parameter type      reg_rsp_t = gsb_reg_rsp_t
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  reg_req_t                     reg_req,
+    output reg_rsp_t                     reg_rsp,
+    input  gsb_commit_t                  commit,
+    input  gsb_ts_t                      now,
+    input  logic                         desc_valid,
+    input  gsb_desc_t                    desc,
+    output logic                         desc_ready,
+    input  logic                         vrd_valid,
+    input  gsb_verdict_t                 vrd,
+    output logic                         vrd_ready,
+    output logic                         smp_valid,
+    output gsb_sample_t                  smp,
+    input  logic                         smp_ready,
+    output logic         [NUM_SLOTS-1:0] busy_slot,
+    output gsb_irq_src_t                 irq_src
+);
+
+  localparam int unsigned NP = CFG.num_ports;
+  localparam int unsigned NB = CFG.table_banks;
+  localparam int unsigned NG = CFG.num_groups;
+  localparam int unsigned SCW = $clog2(CFG.stash_depth + 1);
+  localparam int unsigned PW = (NP > 1) ? $clog2(NP) : 1;
+  localparam int unsigned BW = (NB > 1) ? $clog2(NB) : 1;
+  localparam int unsigned HELD_W = 16;
+  localparam int unsigned SMP_DEPTH = 4;
+
+  // --------------------------------------------------------------------------
+  // Settings and registers
+  // --------------------------------------------------------------------------
+
+  logic                           policy_first   [NUM_SLOTS] [NG];
+  logic         [AGE_LIMIT_W-1:0] age_limit      [NUM_SLOTS] [NG];
+  logic         [      GEN_W-1:0] first_valid_gen[NUM_SLOTS] [NG];
+  corr_events_t                   bank_events    [       NB];
+  logic         [        SCW-1:0] stash_count    [       NB];
+  logic                           all_idle;
+  logic                           all_ready;
+  logic                           sample_sent;
+
+  gsb_corr_regs #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_req        (reg_req),
+      .reg_rsp        (reg_rsp),
+      .commit         (commit),
+      .bank_events    (bank_events),
+      .stash_count    (stash_count),
+      .sample_sent    (sample_sent),
+      .status_idle    (all_idle),
+      .status_ready   (all_ready),
+      .policy_first   (policy_first),
+      .age_limit      (age_limit),
+      .first_valid_gen(first_valid_gen),
+      .irq_src        (irq_src)
+  );
+
+  // --------------------------------------------------------------------------
+  // Descriptor intake
+  // --------------------------------------------------------------------------
+
+  logic                              ring_push   [NP];
+  logic                              ring_full   [NP];
+  logic             [RING_IDX_W-1:0] ring_index  [NP];
+  corr_ring_entry_t                  desc_entry;
+  corr_req_t                         desc_req;
+  logic             [        BW-1:0] desc_bank;
+  logic                              bank_full   [NB];
+  logic                              bank_ready  [NB];
+  logic                              desc_accept;
+  logic                              desc_table;
+  logic             [    SLOT_W-1:0] desc_slot;
+
+  assign desc_bank  = BW'(desc.key[BANK_W-1:0]);
+  assign desc_slot  = gen_slot(desc.gen);
+  assign desc_table = (desc.role == ROLE_TICK) || (desc.role == ROLE_ORDER);
+
+  always_comb begin
+    logic [DEADLINE_W-1:0] deadline;
+    deadline = time64(time16(desc.ts.u)) + DEADLINE_W'(age_limit[desc_slot][desc.group]) + 1'b1;
+
+    desc_entry = '0;
+    desc_entry.is_order = desc.role == ROLE_ORDER;
+    desc_entry.key = desc.key;
+    desc_entry.group = desc.group;
+    desc_entry.gen = desc.gen;
+    desc_entry.ts = desc.ts;
+    desc_entry.tag = desc.tag;
+    desc_entry.first_valid_gen = first_valid_gen[desc_slot][desc.group];
+    desc_entry.policy_first = policy_first[desc_slot][desc.group];
+
+    desc_req = '0;
+    desc_req.op.op = (desc.role == ROLE_ORDER) ? OP_LOOKUP : OP_INSERT;
+    desc_req.op.key = desc.key;
+    desc_req.op.group = desc.group;
+    desc_req.op.gen = desc.gen;
+    desc_req.op.time16 = time16(desc.ts.u);
+    desc_req.op.epoch = desc.ts.epoch;
+    desc_req.op.locked = desc.ts.locked;
+    desc_req.op.port = desc.port;
+    desc_req.op.tag = desc.tag;
+    desc_req.op.deadline = deadline;
+    desc_req.op.policy_first = desc_entry.policy_first;
+    desc_req.op.first_valid_gen = desc_entry.first_valid_gen;
+    desc_req.ts = desc.ts;
+    desc_req.ring_index = ring_index[PW'(desc.port)];
+
+    // Descriptors of other roles are not expected and are dropped
+    desc_ready = all_ready;
+    if (desc_table) desc_ready = all_ready && !ring_full[PW'(desc.port)] && !bank_full[desc_bank];
+    desc_accept = desc_valid && desc_ready && desc_table;
+
+    for (int p = 0; p < NP; p++) ring_push[p] = desc_accept && (PW'(desc.port) == PW'(p));
+  end
+
+  // --------------------------------------------------------------------------
+  // Rings
+  // --------------------------------------------------------------------------
+
+  logic      [TAG_W-1:0] retired_tag   [NP];
+  logic      [   NP-1:0] retired_seen;
+  logic                  port_op_valid [NP];
+  corr_req_t             port_op_req   [NP];
+  logic      [   NP-1:0] port_grant;
+  logic                  release_valid [NP];
+  logic      [GEN_W-1:0] release_gen   [NP];
+  logic      [   NP-1:0] ring_idle;
+  logic                  ring_vrd_ready[NP];
+  logic                  lookup_valid  [NP];
+  logic                  commit_valid  [NP];
+  corr_rsp_t             merged_rsp;
+
+  for (genvar p = 0; p < NP; p++) begin : g_ring
+    gsb_corr_ring #(
+        .CFG       (CFG),
+        .PORT_INDEX(p)
+    ) u_ring (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .push            (ring_push[p]),
+        .push_entry      (desc_entry),
+        .full            (ring_full[p]),
+        .push_index      (ring_index[p]),
+        .vrd_valid       (vrd_valid && vrd_ready && (PW'(vrd.port) == PW'(p))),
+        .vrd             (vrd),
+        .vrd_ready       (ring_vrd_ready[p]),
+        .lookup_valid    (lookup_valid[p]),
+        .lookup_rsp      (merged_rsp),
+        .commit_valid    (commit_valid[p]),
+        .commit_rsp      (merged_rsp),
+        .retired_tag     (retired_tag),
+        .retired_seen    (retired_seen),
+        .own_retired_tag (retired_tag[p]),
+        .own_retired_seen(retired_seen[p]),
+        .op_valid        (port_op_valid[p]),
+        .op_req          (port_op_req[p]),
+        .op_grant        (port_grant[p]),
+        .release_valid   (release_valid[p]),
+        .release_gen     (release_gen[p]),
+        .idle            (ring_idle[p])
+    );
+  end
+
+  // No verdict is taken before the table clear after reset has finished
+  assign vrd_ready = ring_vrd_ready[PW'(vrd.port)] && all_ready;
+
+  // --------------------------------------------------------------------------
+  // Retirement arbiter into the bank queues
+  // --------------------------------------------------------------------------
+
+  logic [NP-1:0] port_eligible;
+  logic          port_grant_valid;
+  logic [PW-1:0] port_grant_index;
+  logic [NP-1:0] port_grant_onehot;
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      logic [BW-1:0] bank;
+      bank = BW'(port_op_req[p].op.key[BANK_W-1:0]);
+      // The descriptor takes its bank queue first in a cycle
+      port_eligible[p] = port_op_valid[p] && !bank_full[bank] && !(desc_accept && (desc_bank == bank));
+    end
+  end
+
+  gsb_rr_arbiter #(
+      .N(NP)
+  ) u_port_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (port_eligible),
+      .accept     (port_grant_valid),
+      .grant      (port_grant_onehot),
+      .grant_index(port_grant_index),
+      .grant_valid(port_grant_valid)
+  );
+
+  assign port_grant = port_grant_onehot;
+
+  // --------------------------------------------------------------------------
+  // Banks
+  // --------------------------------------------------------------------------
+
+  logic                  bank_push     [NB];
+  corr_req_t             bank_push_req [NB];
+  logic                  bank_out_valid[NB];
+  corr_rsp_t             bank_out_rsp  [NB];
+  logic                  bank_out_pop  [NB];
+  logic                  bank_idle     [NB];
+  logic                  tick_done     [NB];
+  logic      [GEN_W-1:0] tick_done_gen [NB];
+
+  for (genvar b = 0; b < NB; b++) begin : g_bank
+    always_comb begin
+      bank_push[b]     = 1'b0;
+      bank_push_req[b] = desc_req;
+      if (desc_accept && (desc_bank == BW'(b))) begin
+        bank_push[b] = 1'b1;
+      end else if (port_grant_valid &&
+                   (BW'(port_op_req[port_grant_index].op.key[BANK_W-1:0]) == BW'(b))) begin
+        bank_push[b]     = 1'b1;
+        bank_push_req[b] = port_op_req[port_grant_index];
+      end
+    end
+
+    gsb_corr_bank #(
+        .CFG(CFG)
+    ) u_bank (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .now          (now),
+        .push         (bank_push[b]),
+        .push_req     (bank_push_req[b]),
+        .full         (bank_full[b]),
+        .out_valid    (bank_out_valid[b]),
+        .out_rsp      (bank_out_rsp[b]),
+        .out_pop      (bank_out_pop[b]),
+        .ready        (bank_ready[b]),
+        .idle         (bank_idle[b]),
+        .tick_done    (tick_done[b]),
+        .tick_done_gen(tick_done_gen[b]),
+        .events       (bank_events[b]),
+        .stash_count  (stash_count[b])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Result merge and samples
+  // --------------------------------------------------------------------------
+
+  logic        [                 NB-1:0] merge_req;
+  logic        [                 NB-1:0] merge_grant;
+  logic        [                 BW-1:0] merge_index;
+  logic                                  merge_valid;
+  logic                                  smp_full;
+  logic                                  smp_empty;
+  logic                                  smp_push;
+  gsb_sample_t                           sample;
+  logic        [$clog2(SMP_DEPTH+1)-1:0] smp_count;
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      merge_req[b] = bank_out_valid[b] && (!bank_out_rsp[b].sample_valid || !smp_full);
+    end
+  end
+
+  gsb_rr_arbiter #(
+      .N(NB)
+  ) u_merge_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (merge_req),
+      .accept     (merge_valid),
+      .grant      (merge_grant),
+      .grant_index(merge_index),
+      .grant_valid(merge_valid)
+  );
+
+  assign merged_rsp = bank_out_rsp[merge_index];
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) bank_out_pop[b] = merge_grant[b] && merge_valid;
+    for (int p = 0; p < NP; p++) begin
+      lookup_valid[p] = merge_valid && (merged_rsp.req.op.op == OP_LOOKUP) &&
+                        (PW'(merged_rsp.req.op.port) == PW'(p));
+      commit_valid[p] = merge_valid && (merged_rsp.req.op.op == OP_ORDER_COMMIT) &&
+                        (PW'(merged_rsp.req.op.port) == PW'(p));
+    end
+  end
+
+  always_comb begin
+    sample              = '0;
+    sample.source       = SOURCE_W'(merged_rsp.req.op.group);
+    sample.latency      = merged_rsp.req.op.time16 - merged_rsp.tick.tick_time;
+    sample.gen          = merged_rsp.req.op.gen;
+    sample.start_gen    = merged_rsp.tick.gen;
+    sample.step         = merged_rsp.tick.epoch != merged_rsp.req.ts.epoch;
+    sample.start_locked = 1'b0;
+    sample.end_locked   = merged_rsp.req.ts.locked;
+    sample.start_port   = merged_rsp.tick.port;
+    sample.end_port     = merged_rsp.req.op.port;
+    sample.start_tag    = merged_rsp.tick.tag;
+    sample.end_tag      = merged_rsp.req.op.tag;
+    sample.seq          = '0;
+    sample.end_ts       = merged_rsp.req.ts;
+  end
+
+  assign smp_push = merge_valid && merged_rsp.sample_valid;
+
+  gsb_fifo #(
+      .T    (gsb_sample_t),
+      .DEPTH(SMP_DEPTH)
+  ) u_samples (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (smp_push),
+      .wdata(sample),
+      .full (smp_full),
+      .pop  (smp_ready),
+      .rdata(smp),
+      .empty(smp_empty),
+      .count(smp_count)
+  );
+
+  assign smp_valid   = !smp_empty;
+  assign sample_sent = smp_valid && smp_ready;
+
+  // --------------------------------------------------------------------------
+  // Generation tokens
+  // --------------------------------------------------------------------------
+
+  // A token is taken per descriptor and given back when the frame leaves:
+  // tick operation written back, bad order retired, order commit answered
+  // without a sample, or its sample handed to the router.
+  logic [HELD_W-1:0] held_q[NUM_SLOTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) held_q[s] <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        logic [HELD_W-1:0] taken;
+        logic [HELD_W-1:0] given;
+        taken = HELD_W'(desc_accept && (desc_slot == SLOT_W'(s)));
+        given = '0;
+        for (int p = 0; p < NP; p++) begin
+          given += HELD_W'(release_valid[p] && (gen_slot(release_gen[p]) == SLOT_W'(s)));
+        end
+        for (int b = 0; b < NB; b++) begin
+          given += HELD_W'(tick_done[b] && (gen_slot(tick_done_gen[b]) == SLOT_W'(s)));
+        end
+        given += HELD_W'(merge_valid && (merged_rsp.req.op.op == OP_ORDER_COMMIT) &&
+                         !merged_rsp.wait_valid && !merged_rsp.sample_valid &&
+                         (gen_slot(
+            merged_rsp.req.op.gen
+        ) == SLOT_W'(s)));
+        given += HELD_W'(sample_sent && (gen_slot(smp.gen) == SLOT_W'(s)));
+        held_q[s] <= held_q[s] + taken - given;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) busy_slot[s] = held_q[s] != '0;
+    all_idle  = 1'b1;
+    all_ready = 1'b1;
+    for (int b = 0; b < NB; b++) begin
+      all_idle &= bank_idle[b];
+      all_ready &= bank_ready[b];
+    end
+    all_idle = all_idle && (&ring_idle) && smp_empty;
+  end
+
+  logic unused;
+  assign unused = ^{smp_count, vrd.length, vrd.errors, vrd.tag, desc.rule, desc.probe};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_desc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc
+  ));
+
+  a_vrd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vrd_valid && !vrd_ready |=> vrd_valid && $stable(
+      vrd
+  ));
+
+  a_smp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    smp_valid && !smp_ready |=> smp_valid && $stable(
+      smp
+  ));
+
+  a_table_roles_only :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> desc_table);
+
+  a_tokens_never_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_q[0] != '1 && held_q[1] != '1 && held_q[2] != '1 && held_q[3] != '1);
+
+  a_banks_four :
+  assert property (@(posedge clk) NB == (1 << BANK_W));
+`endif
+
+endmodule
