@@ -8,6 +8,8 @@ BUILD := build
 
 # Lint builds: <top>:<file list>[:<extra argument>,<extra argument>...]
 LINT_BUILDS := \
+	gsb_top:rtl/gsb.f \
+	gsb_top:rtl/gsb.f:-DGSB_TOP_CFG=GSB_CFG_SMALL \
 	gsb_sync:rtl/prim/prim.f \
 	gsb_sync:rtl/prim/prim.f:-GWIDTH=4,-GSTAGES=3 \
 	gsb_reset_sync:rtl/prim/prim.f \
@@ -34,7 +36,27 @@ PRIM_ELAB_FILES := syn/prim_elab.f
 MODEL_TIMEOUT := 300
 FORMAL_DIR := formal
 
-.PHONY: all test lint elab model formal mutants clean
+# Synthesis and timing: gsb_top, or one unit top with UNIT=<module>
+UNIT ?= gsb_top
+# ABC does not see the 30% port budgets of the SDC, so it maps for the core
+# period less that budget.
+SYNTH_ABC_DELAY := 1458
+SYNTH_DIR := $(BUILD)/synth/$(UNIT)
+SYNTH_LIB_DIR := $(BUILD)/synth/lib
+SYNTH_CELL_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+	AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_COMMON := rtl/pkg/gsb_pkg.sv rtl/prim/prim.f
+SYNTH_FILES_gsb_top := rtl/gsb.f
+SYNTH_FILES_gsb_port := $(SYNTH_COMMON) rtl/time/time.f rtl/port/port.f
+SYNTH_FILES_gsb_time_base := $(SYNTH_COMMON) rtl/time/time.f
+SYNTH_FILES_gsb_classifier := $(SYNTH_COMMON) rtl/cls/cls.f
+SYNTH_FILES_gsb_correlator := $(SYNTH_COMMON) rtl/corr/corr.f
+SYNTH_FILES_gsb_control := $(SYNTH_COMMON) rtl/ctrl/ctrl.f
+SYNTH_FILES_gsb_sample_router := $(SYNTH_COMMON) rtl/router/router.f
+SYNTH_FILES_gsb_hist := $(SYNTH_COMMON) rtl/hist/hist.f
+
+.PHONY: all test lint elab model formal mutants synth clean
 
 all: lint test elab
 
@@ -101,6 +123,26 @@ formal:
 
 mutants:
 	dv/mutants/run.sh
+
+synth:
+	@[[ -n "$(SYNTH_FILES_$(UNIT))" ]] || { echo "synth: no file list for UNIT=$(UNIT)"; exit 1; }
+	@[[ -n "$(FLOW_HOME)" ]] || { echo "synth: FLOW_HOME not set, ASAP7 libraries not found"; exit 1; }
+	@mkdir -p $(SYNTH_DIR) $(SYNTH_LIB_DIR); \
+	for lib in $(SYNTH_CELL_LIBS); do \
+	  name=$(SYNTH_LIB_DIR)/$$(basename $$lib .gz); \
+	  [[ -s $$name ]] || { zcat -f $$lib >$$name.$$$$ && mv $$name.$$$$ $$name; } || exit 1; \
+	done
+	@echo "synth $(UNIT)"
+	TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_FILES="$(SYNTH_FILES_$(UNIT))" SYNTH_DIR=$(SYNTH_DIR) \
+	  SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) SYNTH_DELAY=$(SYNTH_ABC_DELAY) \
+	  yosys -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl >/dev/null
+	TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) \
+	  SYNTH_SDC=syn/gsb.sdc sta -no_init -no_splash -exit syn/sta.tcl >$(SYNTH_DIR)/sta.log 2>&1
+	@grep -m1 -E "cells *$$" $(SYNTH_DIR)/stat.txt
+	@cat $(SYNTH_DIR)/timing_summary.txt
+	@awk '$$1 == "setup_wns" { met = ($$2 != "none:" && $$2 + 0 >= 0) } END { exit !met }' \
+	  $(SYNTH_DIR)/timing_summary.txt || \
+	  { echo "synth $(UNIT): setup not met, see $(SYNTH_DIR)/failing_paths.txt"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

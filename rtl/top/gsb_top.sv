@@ -1,0 +1,421 @@
+// ============================================================================
+// gsb_top.sv : Grassbird-XLM latency monitor top level
+// ============================================================================
+
+// The reduced build for layout trials sets GSB_TOP_CFG to GSB_CFG_SMALL.
+`ifndef GSB_TOP_CFG
+`define GSB_TOP_CFG GSB_CFG_FULL
+`endif
+
+module gsb_top
+  import gsb_pkg::*;
+#(
+  parameter gsb_cfg_t CFG = `GSB_TOP_CFG
+) (
+  // Core clock and reset
+  input  logic                          clk_core,
+  input  logic                          rst_core_n,
+
+  // Ports
+  input  logic [MAX_PORTS-1:0]          clk_port,
+  input  logic [MAX_PORTS-1:0]          rst_port_n,
+  input  logic [MAX_PORTS-1:0][XGMII_DATA_W-1:0] xgmii_rxd,
+  input  logic [MAX_PORTS-1:0][XGMII_CTRL_W-1:0] xgmii_rxc,
+  output logic [MAX_PORTS-1:0][XGMII_DATA_W-1:0] xgmii_txd,
+  output logic [MAX_PORTS-1:0][XGMII_CTRL_W-1:0] xgmii_txc,
+
+  // AXI4-Lite slave
+  input  logic                          s_axil_awvalid,
+  output logic                          s_axil_awready,
+  input  logic [AXIL_ADDR_W-1:0]        s_axil_awaddr,
+  input  logic                          s_axil_wvalid,
+  output logic                          s_axil_wready,
+  input  logic [REG_DATA_W-1:0]         s_axil_wdata,
+  input  logic [REG_DATA_W/8-1:0]       s_axil_wstrb,
+  output logic                          s_axil_bvalid,
+  input  logic                          s_axil_bready,
+  output logic [1:0]                    s_axil_bresp,
+  input  logic                          s_axil_arvalid,
+  output logic                          s_axil_arready,
+  input  logic [AXIL_ADDR_W-1:0]        s_axil_araddr,
+  output logic                          s_axil_rvalid,
+  input  logic                          s_axil_rready,
+  output logic [REG_DATA_W-1:0]         s_axil_rdata,
+  output logic [1:0]                    s_axil_rresp,
+
+  // AXI4 master, write only
+  output logic                          m_axi_awvalid,
+  input  logic                          m_axi_awready,
+  output logic [AXI_ID_W-1:0]           m_axi_awid,
+  output logic [AXI_ADDR_W-1:0]         m_axi_awaddr,
+  output logic [7:0]                    m_axi_awlen,
+  output logic [2:0]                    m_axi_awsize,
+  output logic [1:0]                    m_axi_awburst,
+  output logic                          m_axi_wvalid,
+  input  logic                          m_axi_wready,
+  output logic [AXI_DATA_W-1:0]         m_axi_wdata,
+  output logic [AXI_DATA_W/8-1:0]       m_axi_wstrb,
+  output logic                          m_axi_wlast,
+  input  logic                          m_axi_bvalid,
+  output logic                          m_axi_bready,
+  input  logic [AXI_ID_W-1:0]           m_axi_bid,
+  input  logic [1:0]                    m_axi_bresp,
+
+  // Interrupt and PPS
+  output logic                          irq,
+  input  logic                          pps_in,
+  output logic                          pps_out
+);
+
+  localparam int unsigned NP = CFG.num_ports;
+
+  // --------------------------------------------------------------------------
+  // Interconnect
+  // --------------------------------------------------------------------------
+
+  gsb_reg_req_t    reg_req [REGP_COUNT];
+  gsb_reg_rsp_t    reg_rsp [REGP_COUNT];
+  gsb_commit_t     commit;
+  gsb_ts_t         now;
+  logic [GEN_W-1:0] live_floor;
+  logic            barrier_done;
+  logic            barrier_pending;
+  logic [GEN_W-1:0] generation;
+
+  logic            tc_valid       [NP];
+  gsb_tc_msg_t     tc_msg         [NP];
+  logic            tc_ready       [NP];
+  logic            win_valid      [NP];
+  gsb_window_t     win            [NP];
+  logic            win_ready      [NP];
+  logic            vrd_valid      [NP];
+  gsb_verdict_t    vrd            [NP];
+  logic            vrd_ready      [NP];
+  logic            pword_valid    [NP];
+  gsb_probe_word_t pword          [NP];
+  logic            ptx_valid      [NP];
+  gsb_ptx_word_t   ptx_word       [NP];
+  logic            ptx_ready      [NP];
+  logic [NP-1:0]   port_in_reset;
+  logic [NP-1:0]   port_locked;
+  logic [NP-1:0]   port_lock_change;
+  logic [NUM_SLOTS-1:0] port_busy [NP];
+
+  logic            cdesc_valid;
+  gsb_desc_t       cdesc;
+  logic            cdesc_ready;
+  logic            cvrd_valid;
+  gsb_verdict_t    cvrd;
+  logic            cvrd_ready;
+  logic            pdesc_valid;
+  gsb_desc_t       pdesc;
+  logic            pdesc_ready;
+  logic            pvrd_valid;
+  gsb_verdict_t    pvrd;
+  logic            pvrd_ready;
+
+  logic            csmp_valid;
+  gsb_sample_t     csmp;
+  logic            csmp_ready;
+  logic            psmp_valid;
+  gsb_sample_t     psmp;
+  logic            psmp_ready;
+  logic            hist_valid;
+  gsb_hist_req_t   hist_req;
+  logic            scan_busy;
+  logic            dma_valid;
+  gsb_dma_req_t    dma_req;
+
+  logic [NUM_SLOTS-1:0] cls_busy;
+  logic [NUM_SLOTS-1:0] corr_busy;
+  logic [NUM_SLOTS-1:0] router_busy;
+  logic [NUM_SLOTS-1:0] hist_busy;
+  logic [NUM_SLOTS-1:0] slot_busy;
+
+  gsb_irq_src_t    time_irq;
+  gsb_irq_src_t    corr_irq;
+  gsb_irq_src_t    hist_irq;
+  gsb_irq_src_t    cls_irq;
+  gsb_irq_src_t    port_irq;
+  gsb_irq_src_t    irq_src;
+
+  // --------------------------------------------------------------------------
+  // Control, registers and commit
+  // --------------------------------------------------------------------------
+
+  gsb_control #(
+    .CFG       (CFG),
+    .reg_req_t (gsb_reg_req_t),
+    .reg_rsp_t (gsb_reg_rsp_t)
+  ) u_control (
+    .clk             (clk_core),
+    .rst_n           (rst_core_n),
+    .s_axil_awvalid  (s_axil_awvalid),
+    .s_axil_awready  (s_axil_awready),
+    .s_axil_awaddr   (s_axil_awaddr),
+    .s_axil_wvalid   (s_axil_wvalid),
+    .s_axil_wready   (s_axil_wready),
+    .s_axil_wdata    (s_axil_wdata),
+    .s_axil_wstrb    (s_axil_wstrb),
+    .s_axil_bvalid   (s_axil_bvalid),
+    .s_axil_bready   (s_axil_bready),
+    .s_axil_bresp    (s_axil_bresp),
+    .s_axil_arvalid  (s_axil_arvalid),
+    .s_axil_arready  (s_axil_arready),
+    .s_axil_araddr   (s_axil_araddr),
+    .s_axil_rvalid   (s_axil_rvalid),
+    .s_axil_rready   (s_axil_rready),
+    .s_axil_rdata    (s_axil_rdata),
+    .s_axil_rresp    (s_axil_rresp),
+    .reg_req         (reg_req),
+    .reg_rsp         (reg_rsp),
+    .commit          (commit),
+    .generation      (generation),
+    .barrier_done    (barrier_done),
+    .barrier_pending (barrier_pending),
+    .slot_busy       (slot_busy),
+    .scan_busy       (scan_busy),
+    .live_floor      (live_floor),
+    .irq_src         (irq_src),
+    .irq             (irq)
+  );
+
+  always_comb begin
+    slot_busy = cls_busy | corr_busy | router_busy | hist_busy;
+    for (int p = 0; p < NP; p++) slot_busy |= port_busy[p];
+  end
+
+  always_comb begin
+    port_irq             = '0;
+    port_irq.lock_change = |port_lock_change;
+    irq_src              = time_irq | corr_irq | hist_irq | cls_irq | port_irq;
+  end
+
+  // --------------------------------------------------------------------------
+  // Time base
+  // --------------------------------------------------------------------------
+
+  gsb_time_base #(
+    .CFG       (CFG),
+    .reg_req_t (gsb_reg_req_t),
+    .reg_rsp_t (gsb_reg_rsp_t)
+  ) u_time_base (
+    .clk             (clk_core),
+    .rst_n           (rst_core_n),
+    .reg_req         (reg_req[REGP_TIME]),
+    .reg_rsp         (reg_rsp[REGP_TIME]),
+    .commit          (commit),
+    .generation      (generation),
+    .barrier_pending (barrier_pending),
+    .port_in_reset   (port_in_reset),
+    .tc_valid        (tc_valid),
+    .tc_msg          (tc_msg),
+    .tc_ready        (tc_ready),
+    .now             (now),
+    .pps_in          (pps_in),
+    .pps_out         (pps_out),
+    .irq_src         (time_irq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Port front ends
+  // --------------------------------------------------------------------------
+
+  for (genvar p = 0; p < NP; p++) begin : g_port
+    gsb_port #(
+      .CFG        (CFG),
+      .PORT_INDEX (p),
+      .reg_req_t  (gsb_reg_req_t),
+      .reg_rsp_t  (gsb_reg_rsp_t)
+    ) u_port (
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .clk_port      (clk_port[p]),
+      .rst_port_n    (rst_port_n[p]),
+      .xgmii_rxd     (xgmii_rxd[p]),
+      .xgmii_rxc     (xgmii_rxc[p]),
+      .xgmii_txd     (xgmii_txd[p]),
+      .xgmii_txc     (xgmii_txc[p]),
+      .reg_req       (reg_req[REGP_PORT0+p]),
+      .reg_rsp       (reg_rsp[REGP_PORT0+p]),
+      .tc_valid      (tc_valid[p]),
+      .tc_msg        (tc_msg[p]),
+      .tc_ready      (tc_ready[p]),
+      .win_valid     (win_valid[p]),
+      .win           (win[p]),
+      .win_ready     (win_ready[p]),
+      .vrd_valid     (vrd_valid[p]),
+      .vrd           (vrd[p]),
+      .vrd_ready     (vrd_ready[p]),
+      .pword_valid   (pword_valid[p]),
+      .pword         (pword[p]),
+      .ptx_valid     (ptx_valid[p]),
+      .ptx_word      (ptx_word[p]),
+      .ptx_ready     (ptx_ready[p]),
+      .port_in_reset (port_in_reset[p]),
+      .locked        (port_locked[p]),
+      .lock_change   (port_lock_change[p]),
+      .busy_slot     (port_busy[p])
+    );
+
+    // The probe generator is not present: no probe frames are sent.
+    assign ptx_valid[p] = 1'b0;
+    assign ptx_word[p]  = '0;
+  end
+
+  for (genvar r = NP; r < MAX_PORTS; r++) begin : g_absent_port
+    assign xgmii_txd[r] = {LANES{XGMII_IDLE}};
+    assign xgmii_txc[r] = '1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Classifier
+  // --------------------------------------------------------------------------
+
+  gsb_classifier #(
+    .CFG       (CFG),
+    .reg_req_t (gsb_reg_req_t),
+    .reg_rsp_t (gsb_reg_rsp_t)
+  ) u_classifier (
+    .clk             (clk_core),
+    .rst_n           (rst_core_n),
+    .reg_req         (reg_req[REGP_CLASSIFY]),
+    .reg_rsp         (reg_rsp[REGP_CLASSIFY]),
+    .commit          (commit),
+    .barrier_done    (barrier_done),
+    .win_valid       (win_valid),
+    .win             (win),
+    .win_ready       (win_ready),
+    .vrd_valid       (vrd_valid),
+    .vrd             (vrd),
+    .vrd_ready       (vrd_ready),
+    .port_in_reset   (port_in_reset),
+    .cdesc_valid     (cdesc_valid),
+    .cdesc           (cdesc),
+    .cdesc_ready     (cdesc_ready),
+    .cvrd_valid      (cvrd_valid),
+    .cvrd            (cvrd),
+    .cvrd_ready      (cvrd_ready),
+    .pdesc_valid     (pdesc_valid),
+    .pdesc           (pdesc),
+    .pdesc_ready     (pdesc_ready),
+    .pvrd_valid      (pvrd_valid),
+    .pvrd            (pvrd),
+    .pvrd_ready      (pvrd_ready),
+    .busy_slot       (cls_busy),
+    .irq_src         (cls_irq)
+  );
+
+  // The probe checker is not present: probe descriptors, verdicts and
+  // payload words are consumed and dropped.
+  assign pdesc_ready = 1'b1;
+  assign pvrd_ready  = 1'b1;
+  assign psmp_valid  = 1'b0;
+  assign psmp        = '0;
+
+  // --------------------------------------------------------------------------
+  // Correlator
+  // --------------------------------------------------------------------------
+
+  gsb_correlator #(
+    .CFG       (CFG),
+    .reg_req_t (gsb_reg_req_t),
+    .reg_rsp_t (gsb_reg_rsp_t)
+  ) u_correlator (
+    .clk        (clk_core),
+    .rst_n      (rst_core_n),
+    .reg_req    (reg_req[REGP_CORR]),
+    .reg_rsp    (reg_rsp[REGP_CORR]),
+    .commit     (commit),
+    .now        (now),
+    .desc_valid (cdesc_valid),
+    .desc       (cdesc),
+    .desc_ready (cdesc_ready),
+    .vrd_valid  (cvrd_valid),
+    .vrd        (cvrd),
+    .vrd_ready  (cvrd_ready),
+    .smp_valid  (csmp_valid),
+    .smp        (csmp),
+    .smp_ready  (csmp_ready),
+    .busy_slot  (corr_busy),
+    .irq_src    (corr_irq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Sample router and histograms
+  // --------------------------------------------------------------------------
+
+  gsb_sample_router #(
+    .CFG       (CFG),
+    .reg_req_t (gsb_reg_req_t),
+    .reg_rsp_t (gsb_reg_rsp_t)
+  ) u_router (
+    .clk        (clk_core),
+    .rst_n      (rst_core_n),
+    .reg_req    (reg_req[REGP_ROUTER]),
+    .reg_rsp    (reg_rsp[REGP_ROUTER]),
+    .commit     (commit),
+    .generation (generation),
+    .live_floor (live_floor),
+    .csmp_valid (csmp_valid),
+    .csmp       (csmp),
+    .csmp_ready (csmp_ready),
+    .psmp_valid (psmp_valid),
+    .psmp       (psmp),
+    .psmp_ready (psmp_ready),
+    .scan_busy  (scan_busy),
+    .hist_valid (hist_valid),
+    .hist_req   (hist_req),
+    .dma_valid  (dma_valid),
+    .dma_req    (dma_req),
+    .busy_slot  (router_busy)
+  );
+
+  gsb_hist #(
+    .CFG       (CFG),
+    .reg_req_t (gsb_reg_req_t),
+    .reg_rsp_t (gsb_reg_rsp_t)
+  ) u_hist (
+    .clk        (clk_core),
+    .rst_n      (rst_core_n),
+    .reg_req    (reg_req[REGP_HIST]),
+    .reg_rsp    (reg_rsp[REGP_HIST]),
+    .commit     (commit),
+    .hist_valid (hist_valid),
+    .hist_req   (hist_req),
+    .scan_busy  (scan_busy),
+    .busy_slot  (hist_busy),
+    .irq_src    (hist_irq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Record DMA (not present): the AXI4 master stays idle
+  // --------------------------------------------------------------------------
+
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_awid    = '0;
+  assign m_axi_awaddr  = '0;
+  assign m_axi_awlen   = '0;
+  assign m_axi_awsize  = '0;
+  assign m_axi_awburst = '0;
+  assign m_axi_wvalid  = 1'b0;
+  assign m_axi_wdata   = '0;
+  assign m_axi_wstrb   = '0;
+  assign m_axi_wlast   = 1'b0;
+  assign m_axi_bready  = 1'b1;
+
+  // Outputs of present units that the absent probe units and DMA would take
+  /* verilator lint_off UNUSEDSIGNAL */  // sinks until the probe units and DMA are present
+  logic absent_unit_inputs;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign absent_unit_inputs = ^{m_axi_awready, m_axi_wready, m_axi_bvalid, m_axi_bid, m_axi_bresp,
+                                pdesc_valid, pdesc, pvrd_valid, pvrd, psmp_ready, dma_valid, dma_req,
+                                port_locked};
+  for (genvar p = 0; p < NP; p++) begin : g_absent_probe
+    /* verilator lint_off UNUSEDSIGNAL */  // sink until the probe checker is present
+    logic absent_probe_inputs;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign absent_probe_inputs = ^{pword_valid[p], pword[p], ptx_ready[p]};
+  end
+
+endmodule
