@@ -39,10 +39,12 @@ w the word, p the profile (0 to NUM_PROFILES - 1) and f the field (0 to 3).
      - STATUS
      - RO
      - 0
-     - [0] BARRIER_PENDING, a commit barrier has started and not completed.
-       [15:8] ARRIVED, one bit per port that has arrived at the pending
-       barrier. [23:16] BARRIER_GEN, generation of the pending or last
-       barrier. [31:24] ACTIVE_GEN, generation of the active rule set.
+     - [0] BARRIER_PENDING, at least one commit barrier has started and not
+       completed. [6:4] BARRIERS, number of pending barriers (0 to 4).
+       [15:8] ARRIVED, one bit per port that has arrived at the oldest
+       pending barrier. [23:16] BARRIER_GEN, generation of the oldest pending
+       barrier, or of the last completed one when none is pending.
+       [31:24] ACTIVE_GEN, generation of the active rule set.
    * - 0x0008
      - SIZES
      - RO
@@ -260,14 +262,30 @@ Commit barrier
 
 A commit starts the barrier for its generation G. Windows of older generations
 are still classified with the active set. A port has arrived when its
-generation marker for G has been taken, or while its ``port_in_reset`` is high
-during the barrier (the arrival is latched). No window is taken from a port
-that has arrived. When every port has arrived and the pipeline holds no older
-window, the shadow rules and profiles are copied to the active set in one
-cycle, ACTIVE_GEN becomes G, ``barrier_done`` pulses and the commit-done
-interrupt source is raised. ``barrier_done`` follows the last arrival by at
-most 16 core cycles. A marker whose generation is newer than the
-active set and that arrives with no barrier pending waits at its port until
-the barrier starts. A marker whose generation is not newer than the active
+generation marker for G has been taken, or when its ``port_in_reset`` has been
+high at any time since the commit (the arrival is latched). No window is taken
+from a port that has arrived. When every port has arrived and the pipeline
+holds no older window, the shadow rules and profiles are copied to the active
+set in one cycle, ACTIVE_GEN becomes G, ``barrier_done`` pulses and the
+commit-done interrupt source is raised. ``barrier_done`` follows the last
+arrival by at most 16 core cycles.
+
+Up to four barriers can be pending, in generation order, because the control
+unit accepts a commit to G + 1 while the barriers of G - 1 and G still wait.
+Only the oldest pending barrier takes markers. It completes as above, with one
+``barrier_done`` pulse, and the next barrier starts in the following cycle with
+only the ports that were in reset while it was pending counted as arrived. A
+port that has arrived at the oldest barrier keeps its next entry, which may be
+its marker for the next barrier, until that barrier becomes the oldest. The
+control unit holds shadow writes until every pending barrier has completed,
+so all of them copy the same shadow set. The control unit allows at most
+three pending barriers, so the fourth entry is spare.
+
+A marker is taken at the earliest in the cycle after the one in which it is
+first offered, because its class is registered to keep the generation
+compares off the ready path. Data windows are not delayed. A marker whose
+generation is newer than the active set and that arrives with no barrier
+pending, or for a barrier behind the oldest, waits at its port until its
+barrier is the oldest. A marker whose generation is not newer than the active
 set is dropped and counted in STALE_MARKER_COUNT, which also raises the error
 interrupt source.

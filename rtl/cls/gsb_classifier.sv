@@ -67,47 +67,72 @@ module gsb_classifier
   // --------------------------------------------------------------------------
   // Barrier state
   // --------------------------------------------------------------------------
-  logic                          pending_q;
-  logic        [      GEN_W-1:0] barrier_gen_q;
-  logic        [      GEN_W-1:0] active_gen_q;
-  logic        [         NP-1:0] arrived_q;
-  logic                          copy_q;
-  logic                          copy_start;
-  logic        [         NP-1:0] in_reset_q;
-  logic        [         NP-1:0] flush_block_q;
-  logic        [         NP-1:0] flush_new_q;
-  logic        [FLUSH_CNT_W-1:0] flush_inside_c_q[NP];
-  logic        [FLUSH_CNT_W-1:0] flush_inside_p_q[NP];
-  logic        [     PIPE_W-1:0] pipe_count_q;
+  logic        [CLS_BARRIER_CNT_W-1:0] queued_q;
+  logic        [CLS_BARRIER_CNT_W-1:0] queued_next;
+  logic        [            GEN_W-1:0] queue_gen_q      [CLS_BARRIER_DEPTH];
+  logic        [            GEN_W-1:0] queue_gen_next   [CLS_BARRIER_DEPTH];
+  logic        [               NP-1:0] queue_seen_q     [CLS_BARRIER_DEPTH];
+  logic        [               NP-1:0] queue_seen_next  [CLS_BARRIER_DEPTH];
+  logic                                pending_q;
+  logic                                pending_next;
+  logic        [            GEN_W-1:0] barrier_gen_q;
+  logic        [            GEN_W-1:0] active_gen_q;
+  logic        [            GEN_W-1:0] active_gen_next;
+  logic        [               NP-1:0] arrived_q;
+  logic                                copy_q;
+  logic                                copy_start;
+  logic        [               NP-1:0] in_reset_q;
+  logic        [               NP-1:0] flush_block_q;
+  logic        [               NP-1:0] flush_new_q;
+  logic        [      FLUSH_CNT_W-1:0] flush_inside_c_q [               NP];
+  logic        [      FLUSH_CNT_W-1:0] flush_inside_p_q [               NP];
+  logic        [           PIPE_W-1:0] pipe_count_q;
 
   // --------------------------------------------------------------------------
   // Window arbiter
   // --------------------------------------------------------------------------
-  logic        [    DESC_CW-1:0] c_count;
-  logic        [    DESC_CW-1:0] p_count;
-  logic                          credit_ok;
-  logic        [         NP-1:0] stale_marker;
-  logic        [         NP-1:0] barrier_marker;
-  logic        [         NP-1:0] req;
-  logic        [         NP-1:0] grant;
-  logic        [         IW-1:0] grant_index;
-  logic                          grant_valid;
-  gsb_window_t                   chosen;
-  logic                          take_window;
-  logic                          take_marker;
-  logic                          take_stale;
+  logic        [          DESC_CW-1:0] c_count;
+  logic        [          DESC_CW-1:0] p_count;
+  logic                                credit_ok;
+  logic        [               NP-1:0] offer_held_q;
+  logic        [               NP-1:0] stale_marker_q;
+  logic        [               NP-1:0] barrier_marker_q;
+  logic        [               NP-1:0] req;
+  logic        [               NP-1:0] grant;
+  logic        [               IW-1:0] grant_index;
+  logic                                grant_valid;
+  gsb_window_t                         chosen;
+  logic                                take_window;
+  logic                                take_marker;
+  logic                                take_stale;
 
   // A window is taken only when both descriptor queues can hold every
   // window in flight, so the pipeline never stalls.
   assign credit_ok = (32'(pipe_count_q) + 32'(c_count) < DESC_DEPTH) &&
       (32'(pipe_count_q) + 32'(p_count) < DESC_DEPTH);
 
+  // Marker class, registered against the barrier state of the next cycle to
+  // keep the generation compares off the path from win to win_ready. A marker
+  // is therefore taken one cycle after it is first offered at the earliest.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_held_q     <= '0;
+      stale_marker_q   <= '0;
+      barrier_marker_q <= '0;
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        offer_held_q[p] <= win_valid[p] && !win_ready[p] && !port_in_reset[p];
+        stale_marker_q[p] <= win[p].marker && !gen_older(active_gen_next, win[p].gen);
+        barrier_marker_q[p] <= win[p].marker && pending_next && (win[p].gen == queue_gen_next[0]);
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NP; p++) begin
-      stale_marker[p] = win[p].marker && !gen_older(active_gen_q, win[p].gen);
-      barrier_marker[p] = win[p].marker && pending_q && (win[p].gen == barrier_gen_q);
       req[p] = win_valid[p] && !arrived_q[p] && !flush_block_q[p] && !port_in_reset[p] &&
-          (win[p].marker ? (stale_marker[p] || barrier_marker[p]) : credit_ok);
+          (win[p].marker ? (offer_held_q[p] && (stale_marker_q[p] || barrier_marker_q[p])) :
+           credit_ok);
     end
   end
 
@@ -135,37 +160,72 @@ module gsb_classifier
 
   assign chosen          = win[grant_index];
   assign take_window     = grant_valid && !chosen.marker;
-  assign take_marker     = grant_valid && chosen.marker && barrier_marker[grant_index];
-  assign take_stale      = grant_valid && chosen.marker && !barrier_marker[grant_index];
+  assign take_marker     = grant_valid && chosen.marker && barrier_marker_q[grant_index];
+  assign take_stale      = grant_valid && chosen.marker && !barrier_marker_q[grant_index];
 
   // --------------------------------------------------------------------------
   // Commit barrier
   // --------------------------------------------------------------------------
+  // Pending barriers in generation order, the oldest in entry 0. An entry
+  // also latches every port seen in reset while it was queued, because such a
+  // port sends no marker for it.
   assign copy_start      = pending_q && (&arrived_q) && (pipe_count_q == '0) && !copy_q;
+  assign pending_q       = (queued_q != '0);
+  assign barrier_gen_q   = queue_gen_q[0];
+  assign arrived_q       = queue_seen_q[0];
+
+  always_comb begin
+    queued_next     = queued_q + CLS_BARRIER_CNT_W'(commit.valid) - CLS_BARRIER_CNT_W'(copy_q);
+    pending_next    = (queued_next != '0);
+    active_gen_next = copy_q ? barrier_gen_q : active_gen_q;
+    queue_gen_next  = queue_gen_q;
+    queue_seen_next = queue_seen_q;
+
+    // Arrivals
+    for (int k = 0; k < CLS_BARRIER_DEPTH; k++) begin
+      if (k < int'(queued_q)) queue_seen_next[k] = queue_seen_q[k] | port_in_reset;
+    end
+    if (take_marker) queue_seen_next[0] = queue_seen_next[0] | grant;
+
+    // Pop the completed head
+    if (copy_q) begin
+      for (int k = 0; k < CLS_BARRIER_DEPTH - 1; k++) begin
+        if (k + 1 < int'(queued_q)) begin
+          queue_gen_next[k]  = queue_gen_next[k+1];
+          queue_seen_next[k] = queue_seen_next[k+1];
+        end else begin
+          queue_seen_next[k] = '0;
+        end
+      end
+      queue_seen_next[CLS_BARRIER_DEPTH-1] = '0;
+    end
+
+    // Push the new commit behind the others
+    for (int k = 0; k < CLS_BARRIER_DEPTH; k++) begin
+      if (commit.valid && k == int'(queued_q) - int'(copy_q)) begin
+        queue_gen_next[k]  = commit.gen;
+        queue_seen_next[k] = port_in_reset;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q     <= 1'b0;
-      barrier_gen_q <= '0;
-      active_gen_q  <= '0;
-      arrived_q     <= '0;
-      copy_q        <= 1'b0;
-      barrier_done  <= 1'b0;
+      queued_q     <= '0;
+      active_gen_q <= '0;
+      copy_q       <= 1'b0;
+      barrier_done <= 1'b0;
+      for (int k = 0; k < CLS_BARRIER_DEPTH; k++) begin
+        queue_gen_q[k]  <= '0;
+        queue_seen_q[k] <= '0;
+      end
     end else begin
       copy_q       <= copy_start;
       barrier_done <= copy_q;
-
-      if (commit.valid) begin
-        pending_q     <= 1'b1;
-        barrier_gen_q <= commit.gen;
-        arrived_q     <= port_in_reset;
-      end else if (copy_q) begin
-        pending_q    <= 1'b0;
-        active_gen_q <= barrier_gen_q;
-        arrived_q    <= '0;
-      end else if (pending_q) begin
-        arrived_q <= arrived_q | port_in_reset | (take_marker ? grant : '0);
-      end
+      queued_q     <= queued_next;
+      active_gen_q <= active_gen_next;
+      queue_gen_q  <= queue_gen_next;
+      queue_seen_q <= queue_seen_next;
     end
   end
 
@@ -223,6 +283,7 @@ module gsb_classifier
       .reg_rsp        (reg_rsp),
       .copy           (copy_q),
       .barrier_pending(pending_q),
+      .barrier_count  (queued_q),
       .arrived        (arrived_status),
       .barrier_gen    (barrier_gen_q),
       .active_gen     (active_gen_q),
@@ -519,8 +580,36 @@ module gsb_classifier
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_no_commit_while_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> !pending_q);
+  a_barrier_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit.valid |-> int'(queued_q) < CLS_BARRIER_DEPTH || copy_q);
+
+  a_barrier_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queued_q) <= CLS_BARRIER_DEPTH);
+
+  a_commit_generation_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit.valid && pending_q |-> commit.gen == queue_gen_q[int'(queued_q) - 1] + 1'b1);
+
+  a_commit_newer_than_active :
+  assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> gen_older(
+      active_gen_q, commit.gen
+  ));
+
+  a_copy_only_when_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_q |-> pending_q);
+
+  a_marker_class_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && chosen.marker |->
+      stale_marker_q[grant_index] == !gen_older(
+      active_gen_q, chosen.gen
+  ));
+
+  a_marker_class_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && chosen.marker |->
+      barrier_marker_q[grant_index] == (pending_q && chosen.gen == barrier_gen_q));
 
   a_cdesc_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push_c |-> !c_full);

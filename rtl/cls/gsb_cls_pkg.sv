@@ -108,6 +108,11 @@ package gsb_cls_pkg;
   localparam int unsigned CLS_RULE_WORDS = RULE_KEY_W / REG_DATA_W;
   localparam int unsigned CLS_RULE_RESULT_WORD = 2 * CLS_RULE_WORDS;
   localparam int unsigned CLS_RULE_VALID_BIT = 31;
+  localparam int unsigned CLS_STATUS_COUNT_LSB = 4;
+
+  // Commit barriers queued at once (the control unit allows three)
+  localparam int unsigned CLS_BARRIER_DEPTH = 4;
+  localparam int unsigned CLS_BARRIER_CNT_W = $clog2(CLS_BARRIER_DEPTH + 1);
 
   typedef enum int unsigned {
     CNT_TICK    = 0,

@@ -17,11 +17,12 @@ module gsb_cls_regs
     output reg_rsp_t reg_rsp,
 
     // Barrier copy and status
-    input logic                 copy,
-    input logic                 barrier_pending,
-    input logic [MAX_PORTS-1:0] arrived,
-    input logic [    GEN_W-1:0] barrier_gen,
-    input logic [    GEN_W-1:0] active_gen,
+    input logic                         copy,
+    input logic                         barrier_pending,
+    input logic [CLS_BARRIER_CNT_W-1:0] barrier_count,
+    input logic [        MAX_PORTS-1:0] arrived,
+    input logic [            GEN_W-1:0] barrier_gen,
+    input logic [            GEN_W-1:0] active_gen,
 
     // Counter events, one cycle each
     input logic [CLS_NUM_COUNTERS-1:0] count_event,
@@ -204,7 +205,9 @@ module gsb_cls_regs
       rdata = '0;
     end else if (offset == CLS_REG_STATUS) begin
       error = reg_req.write;
-      rdata = {active_gen, barrier_gen, arrived, 7'd0, barrier_pending};
+      rdata = {active_gen, barrier_gen, arrived, 8'd0};
+      rdata[0] = barrier_pending;
+      rdata[CLS_STATUS_COUNT_LSB+:CLS_BARRIER_CNT_W] = barrier_count;
     end else if (offset == CLS_REG_SIZES) begin
       error = reg_req.write;
       rdata = {4'd0, 4'(CFG.num_ports), 8'(NPROF), 16'(NR)};

@@ -97,6 +97,7 @@ module tb_cls_env;
   int       pdesc_pct = 100;
   int       pvrd_pct = 100;
   int       marker_delay = 40;  // cycles from commit to a port's marker, at most
+  int       marker_min = 0;  // and at least
   bit       exact_latency = 0;  // consumers always ready, latency checked exactly
 
   // --------------------------------------------------------------------------
@@ -131,46 +132,49 @@ module tb_cls_env;
     longint         accepted;
   } exp_desc_t;
 
-  item_t        win_q                [       NP] [  $];
-  pending_vrd_t vrd_q                [       NP] [  $];
-  exp_desc_t    exp_c                [        $];
-  exp_desc_t    exp_p                [        $];
-  gsb_verdict_t exp_cv               [       NP] [  $];
-  gsb_verdict_t exp_pv               [       NP] [  $];
-  int           frame_role           [       NP] [256];
-  longint       desc_cycle           [       NP] [256];
-  int           port_gen             [       NP];
-  int           port_tag             [       NP];
-  int           outstanding          [       NP];
-  bit           resume_wait          [       NP];
-  bit           reset_seen           [       NP];
-  bit           flush_wait_c         [       NP];
-  bit           flush_wait_p         [       NP];
-  longint       flush_limit          [       NP];
-  longint       marker_due           [       NP];
-  bit           early_marker         [       NP];
-  longint       accept_seq = 0;
-  longint       last_seq             [       NP];
+  item_t                 win_q                [       NP] [  $];
+  pending_vrd_t          vrd_q                [       NP] [  $];
+  exp_desc_t             exp_c                [        $];
+  exp_desc_t             exp_p                [        $];
+  gsb_verdict_t          exp_cv               [       NP] [  $];
+  gsb_verdict_t          exp_pv               [       NP] [  $];
+  int                    frame_role           [       NP] [256];
+  longint                desc_cycle           [       NP] [256];
+  int                    port_gen             [       NP];
+  int                    port_tag             [       NP];
+  int                    outstanding          [       NP];
+  bit                    resume_wait          [       NP];
+  bit                    reset_seen           [       NP];
+  bit                    flush_wait_c         [       NP];
+  bit                    flush_wait_p         [       NP];
+  longint                flush_limit          [       NP];
+  int                    mark_gen             [       NP] [  $];
+  longint                mark_due             [       NP] [  $];
+  bit                    early_marker         [       NP];
+  longint                accept_seq = 0;
+  longint                last_seq             [       NP];
 
-  bit           tb_pending = 0;
-  int           tb_gen = 0;
-  int           active_gen = 0;
-  bit           tb_arrived           [       NP];
-  longint       last_arrival = 0;
+  bit                    tb_pending = 0;
+  int                    tb_gen = 0;
+  int                    active_gen = 0;
+  int                    pend_gen             [        $];
+  bit           [NP-1:0] pend_seen            [        $];
+  int                    commit_count = 0;
+  longint                last_arrival = 0;
 
-  int           errors = 0;
-  int           count_role           [        4];
-  int           count_miss = 0;
-  int           count_demote = 0;
-  int           count_barrier = 0;
-  int           count_stale = 0;
-  int           count_cdesc = 0;
-  int           count_pdesc = 0;
-  int           count_cvrd = 0;
-  int           count_pvrd = 0;
-  int           count_flush = 0;
-  int           count_hit_rule       [MAX_RULES];
-  int           max_barrier_wait = 0;
+  int                    errors = 0;
+  int                    count_role           [        4];
+  int                    count_miss = 0;
+  int                    count_demote = 0;
+  int                    count_barrier = 0;
+  int                    count_stale = 0;
+  int                    count_cdesc = 0;
+  int                    count_pdesc = 0;
+  int                    count_cvrd = 0;
+  int                    count_pvrd = 0;
+  int                    count_flush = 0;
+  int                    count_hit_rule       [MAX_RULES];
+  int                    max_barrier_wait = 0;
 
   function automatic void fail(input string msg);
     $display("[%0d] ERROR %s", cycle, msg);
@@ -331,6 +335,11 @@ module tb_cls_env;
 
   task automatic request_commit();
     wait (!tb_pending);
+    queue_commit();
+  endtask
+
+  // A commit behind the barriers still pending, as the control unit allows
+  task automatic queue_commit();
     @(negedge clk);
     commit.valid = 1'b1;
     commit.gen   = GEN_W'(tb_gen + 1);
@@ -419,16 +428,18 @@ module tb_cls_env;
         count_stale++;
         return;
       end
-      if (!tb_pending || int'(it.w.gen) != tb_gen)
-        fail($sformatf("marker of port %0d taken outside its barrier", p));
-      if (tb_arrived[p]) fail($sformatf("second marker of port %0d taken", p));
-      tb_arrived[p] = 1;
-      last_arrival  = cycle;
+      if (!tb_pending || int'(it.w.gen) != pend_gen[0]) begin
+        fail($sformatf("marker %0d of port %0d taken outside its barrier", it.w.gen, p));
+        return;
+      end
+      if (pend_seen[0][p]) fail($sformatf("second marker of port %0d taken", p));
+      pend_seen[0][p] = 1;
+      last_arrival    = cycle;
       return;
     end
     if (flush_wait_c[p] || flush_wait_p[p])
       fail($sformatf("window of port %0d taken before its flush left", p));
-    if (tb_pending && tb_arrived[p]) fail($sformatf("window of arrived port %0d taken", p));
+    if (tb_pending && pend_seen[0][p]) fail($sformatf("window of arrived port %0d taken", p));
     if (int'(it.w.gen) != active_gen)
       fail($sformatf(
            "window of generation %0d taken with active generation %0d", it.w.gen, active_gen));
@@ -517,35 +528,52 @@ module tb_cls_env;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Barrier completion takes effect before this edge's windows
+      // Barrier completion takes effect before this edge's windows. Barriers
+      // complete in generation order, each with the same shadow set.
       if (barrier_done) begin
-        if (!tb_pending) fail("barrier_done without a pending barrier");
-        for (int p = 0; p < NP; p++)
-        if (!tb_arrived[p]) fail($sformatf("barrier done before port %0d arrived", p));
-        if (cycle - last_arrival > max_barrier_wait) max_barrier_wait = int'(cycle - last_arrival);
-        active_rules = shadow_rules;
-        active_prof  = shadow_prof;
-        active_gen   = tb_gen;
-        tb_pending   = 0;
-        count_barrier++;
+        if (!tb_pending) begin
+          fail("barrier_done without a pending barrier");
+        end else begin
+          for (int p = 0; p < NP; p++)
+          if (!pend_seen[0][p])
+            fail($sformatf("barrier %0d done before port %0d arrived", pend_gen[0], p));
+          if (cycle - last_arrival > max_barrier_wait)
+            max_barrier_wait = int'(cycle - last_arrival);
+          active_rules = shadow_rules;
+          active_prof  = shadow_prof;
+          active_gen   = pend_gen.pop_front();
+          void'(pend_seen.pop_front());
+          tb_pending   = (pend_gen.size() != 0);
+          last_arrival = cycle;
+          count_barrier++;
+        end
       end
 
       if (commit.valid) begin
-        tb_pending   = 1;
-        tb_gen       = int'(commit.gen);
-        last_arrival = cycle;
+        if (!tb_pending) last_arrival = cycle;
+        tb_pending = 1;
+        tb_gen     = int'(commit.gen);
+        commit_count++;
+        pend_gen.push_back(tb_gen);
+        pend_seen.push_back(port_in_reset);
+        // Each port sends its markers in generation order
         for (int p = 0; p < NP; p++) begin
-          tb_arrived[p]   = port_in_reset[p];
-          marker_due[p]   = early_marker[p] ? -1 : cycle + 1 + ($urandom % (marker_delay + 1));
-          early_marker[p] = 0;
+          if (early_marker[p]) begin
+            early_marker[p] = 0;
+          end else if (!port_in_reset[p]) begin
+            automatic longint due;
+            due = cycle + 1 + marker_min + ($urandom % (marker_delay + 1));
+            if (mark_due[p].size() != 0 && due <= mark_due[p][$]) due = mark_due[p][$] + 1;
+            mark_gen[p].push_back(tb_gen);
+            mark_due[p].push_back(due);
+          end
         end
       end
-      if (tb_pending) begin
-        for (int p = 0; p < NP; p++)
-        if (port_in_reset[p] && !tb_arrived[p]) begin
-          tb_arrived[p] = 1;
-          last_arrival  = cycle;
-        end
+
+      // A port in reset arrives at every barrier queued meanwhile
+      foreach (pend_seen[k]) begin
+        if (k == 0 && (port_in_reset & ~pend_seen[k]) != '0) last_arrival = cycle;
+        pend_seen[k] |= port_in_reset;
       end
 
       // Port resets
@@ -555,7 +583,9 @@ module tb_cls_env;
           reset_seen[p]  = 1;
           resume_wait[p] = 1;
           win_q[p].delete();
-          marker_due[p] = -1;
+          mark_gen[p].delete();
+          mark_due[p].delete();
+          early_marker[p] = 0;
           if (vrd_valid[p]) keep.push_back(vrd_q[p][0]);
           vrd_q[p].delete();
           foreach (keep[i]) vrd_q[p].push_back(keep[i]);
@@ -642,14 +672,16 @@ module tb_cls_env;
 
       // Markers and new frames
       for (int p = 0; p < NP; p++) begin
-        if (tb_pending && marker_due[p] == cycle && !port_in_reset[p] && !resume_wait[p]) begin
+        // A port waiting for its resume still sends markers
+        if (mark_due[p].size() != 0 && mark_due[p][0] <= cycle && !port_in_reset[p]) begin
           automatic item_t it;
           it.w        = '0;
           it.w.port   = PORT_W'(p);
           it.w.marker = 1'b1;
-          it.w.gen    = GEN_W'(tb_gen);
+          it.w.gen    = GEN_W'(mark_gen[p][0]);
           win_q[p].push_back(it);
-          port_gen[p] = tb_gen;
+          port_gen[p] = mark_gen[p].pop_front();
+          void'(mark_due[p].pop_front());
         end
         if (traffic_on && !port_in_reset[p] && !resume_wait[p] && win_q[p].size() < 4 &&
             outstanding[p] < 200 && ($urandom % 100) < traffic_pct) begin
@@ -709,10 +741,10 @@ module tb_cls_env;
       flush_wait_c[p] = 0;
       flush_wait_p[p] = 0;
       flush_limit[p]  = -1;
-      marker_due[p]   = -1;
+      mark_gen[p].delete();
+      mark_due[p].delete();
       early_marker[p] = 0;
       last_seq[p]     = -1;
-      tb_arrived[p]   = 0;
       for (int t = 0; t < 256; t++) begin
         frame_role[p][t] = ROLE_IGNORE;
         desc_cycle[p][t] = -1;
