@@ -49,7 +49,8 @@ Offset Name               Access Reset      Fields
 0x068  PREAMBLE_ERRORS    RO     0          [31:0] frames with a bad preamble or SFD.
 0x06C  GAP_ERRORS         RO     0          [31:0] words with an error between frames.
 0x070  INGRESS_OVERRUNS   RO     0          [31:0] frames dropped whole at start of frame
-                                            for lack of room in the frame-record FIFO.
+                                            for lack of room in the frame-record FIFO
+                                            (section 2).
 ====== ================== ====== ========== ===============================================
 
 The 64-bit counters wrap. The 32-bit counters saturate at 0xFFFFFFFF. A frame
@@ -61,8 +62,10 @@ overrun are counted only in INGRESS_OVERRUNS.
 -------------
 
 A frame starts at a start character (0xFB) in any byte lane while the port is
-between frames, ``RX_ENABLE`` is set and the port has received a TC_SYNC
-message since its last reset. The seven bytes after the start character must
+between frames, ``RX_ENABLE`` is set and the replica holds the core time. The
+replica holds it from the 20th port cycle after the port takes its first
+TC_SYNC message since the last reset, so a start character on ``xgmii_rxd``
+before then is ignored and not counted. The seven bytes after the start character must
 be six 0x55 bytes and the SFD 0xD5, otherwise the frame is flagged as a
 preamble error and is still received. The frame length counts the bytes from
 the destination MAC up to and including the FCS.
@@ -84,6 +87,17 @@ that follows a terminate in the same word is not accepted, so that frame is
 discarded and counted as one gap error word for each of its words. The count
 saturates at 255 and is reported with the next frame, and a frame dropped by
 an ingress overrun passes its count on to the frame after it.
+
+A frame is dropped whole as an ingress overrun in two cases. The receiver
+drops it at its start character when the frame-record FIFO
+(``CFG.rec_fifo_depth`` entries, 128) has fewer than 18 free entries. The
+assembler drops it when its START entry reaches the head of the FIFO while
+both window buffers are still waiting for the classifier and at least
+``CFG.rec_fifo_depth`` - 8 entries are queued. Neither happens at line rate
+with classifier stalls of up to 100 core cycles (a barrier). A longer stall
+costs whole frames, counted, and never part of a frame, because a probe
+frame, whose every word is queued, would otherwise fill the FIFO behind its
+own START entry.
 
 3 Timestamps
 ------------

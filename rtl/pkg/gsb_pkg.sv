@@ -42,7 +42,7 @@ package gsb_pkg;
     ring_depth:        128,
     num_hists:         32,
     num_bins:          512,
-    rec_fifo_depth:    64,
+    rec_fifo_depth:    128,
     tc_fifo_depth:     16,
     ptx_fifo_depth:    32,
     bank_queue_depth:  16,
@@ -66,7 +66,7 @@ package gsb_pkg;
     ring_depth:        128,
     num_hists:         4,
     num_bins:          512,
-    rec_fifo_depth:    64,
+    rec_fifo_depth:    128,
     tc_fifo_depth:     16,
     ptx_fifo_depth:    32,
     bank_queue_depth:  16,
@@ -404,6 +404,8 @@ package gsb_pkg;
   // Correlation table
   // --------------------------------------------------------------------------
 
+  localparam int unsigned ENTRY_TIME_W = TICK_TIME_W - 1;  // stored tick time, t16 mod 2^31
+
   typedef struct packed {
     gsb_entry_state_e        state;
     logic                    matched;
@@ -411,8 +413,9 @@ package gsb_pkg;
     logic [BUCKET_W-1:0]     key_alt;   // index bits of the other half
     logic [GROUP_W-1:0]      group;
     logic [GEN_W-1:0]        gen;
-    logic [TICK_TIME_W-1:0]  tick_time;
+    logic [ENTRY_TIME_W-1:0] tick_time;
     logic [EPOCH_W-1:0]      epoch;
+    logic                    locked;
     logic [PORT_W-1:0]       port;
     logic [TAG_W-1:0]        tag;
     logic [DEADLINE_W-1:0]   deadline;

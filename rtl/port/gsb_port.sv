@@ -62,6 +62,12 @@ module gsb_port
   localparam int unsigned PTX_CW = $clog2(PTX_DEPTH + 1);
   localparam int unsigned CFG_W = 2 + LEN_W + 16;
 
+  // The replica sets its time from a TC_SYNC 17 port cycles after the pop
+  // (intake, error pipeline, jump and counter resolve). Timestamps are taken
+  // as valid only after this many cycles, which leaves a margin of four.
+  localparam int unsigned SYNC_SETTLE = 20;
+  localparam int unsigned SETTLE_W = $clog2(SYNC_SETTLE + 1);
+
   // --------------------------------------------------------------------------
   // Resets
   // --------------------------------------------------------------------------
@@ -107,6 +113,7 @@ module gsb_port
   logic                   rec_pop;
   logic                   rec_valid;
   gsb_frec_t              rec_rdata;
+  logic      [REC_CW-1:0] rec_count;
 
   gsb_async_fifo #(
       .T    (gsb_frec_t),
@@ -123,7 +130,7 @@ module gsb_port
       .pop     (rec_pop),
       .valid   (rec_valid),
       .rdata   (rec_rdata),
-      .rd_count()
+      .rd_count(rec_count)
   );
 
   logic        tc_full;
@@ -205,16 +212,36 @@ module gsb_port
   // --------------------------------------------------------------------------
   // Time replica and time/control split
   // --------------------------------------------------------------------------
-  gsb_ts_t        now;
+  gsb_ts_t                now;
   /* verilator lint_off UNUSEDSIGNAL */  // the receiver tracks SYNC itself, lock error has no register yet
-  logic           synced_replica;
-  logic    [15:0] lock_error;
+  logic                   synced_replica;
+  logic    [        15:0] lock_error;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           replica_ready;
-  logic           commit_ready;
-  logic           rx_synced;
+  logic                   replica_ready;
+  logic                   commit_ready;
+  logic                   rx_synced;
+  logic                   sync_pop;
+  logic    [SETTLE_W-1:0] settle_q;
+  logic                   now_valid_q;
 
-  assign tc_pop = tc_head_valid && (tc_head.kind != TC_COMMIT || commit_ready);
+  assign tc_pop   = tc_head_valid && (tc_head.kind != TC_COMMIT || commit_ready);
+  assign sync_pop = tc_pop && tc_head.kind == TC_SYNC;
+
+  // Replica time valid: from SYNC_SETTLE cycles after the last TC_SYNC
+  always_ff @(posedge clk_port or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      settle_q    <= '0;
+      now_valid_q <= 1'b0;
+    end else if (sync_pop) begin
+      settle_q    <= SETTLE_W'(SYNC_SETTLE);
+      now_valid_q <= 1'b0;
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+      if (settle_q == SETTLE_W'(1)) begin
+        now_valid_q <= 1'b1;
+      end
+    end
+  end
 
   gsb_time_replica #(
       .CFG(CFG)
@@ -241,6 +268,7 @@ module gsb_port
       .xgmii_rxd   (xgmii_rxd),
       .xgmii_rxc   (xgmii_rxc),
       .now         (now),
+      .now_valid   (now_valid_q),
       .rx_enable   (rx_enable),
       .max_length  (max_length),
       .probe_type  (probe_type),
@@ -248,7 +276,7 @@ module gsb_port
       .commit_gen  (tc_head.gen),
       .commit_time (tc_head.u),
       .commit_ready(commit_ready),
-      .sync_valid  (tc_pop && tc_head.kind == TC_SYNC),
+      .sync_valid  (sync_pop),
       .sync_gen    (tc_head.gen),
       .synced      (rx_synced),
       .rec_push    (rec_push),
@@ -310,13 +338,15 @@ module gsb_port
 
   gsb_port_asm #(
       .CFG       (CFG),
-      .PORT_INDEX(PORT_INDEX)
+      .PORT_INDEX(PORT_INDEX),
+      .REC_CW    (REC_CW)
   ) u_asm (
       .clk           (clk_core),
       .rst_n         (rst_core_n),
       .port_reset    (port_was_up_q && !port_up),
       .rec_valid     (rec_valid),
       .rec_data      (rec_rdata),
+      .rec_count     (rec_count),
       .rec_pop       (rec_pop),
       .win_valid     (win_valid),
       .win           (win),
@@ -386,8 +416,9 @@ module gsb_port
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The time base drops its waiting messages once the port is in reset
   a_tc_stable :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!rst_core_n || port_in_reset)
       tc_valid && !tc_ready |=> tc_valid && $stable(
       tc_msg
   ));
@@ -397,6 +428,9 @@ module gsb_port
       ptx_valid && !ptx_ready |=> ptx_valid && $stable(
       ptx_word
   ));
+
+  a_valid_time_synced :
+  assert property (@(posedge clk_port) disable iff (!port_rst_n) now_valid_q |-> rx_synced);
 
   a_replica_always_ready :
   assert property (@(posedge clk_port) disable iff (!port_rst_n) replica_ready);

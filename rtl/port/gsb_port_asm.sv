@@ -5,10 +5,9 @@
 module gsb_port_asm
   import gsb_pkg::*;
 #(
-    /* verilator lint_off UNUSEDPARAM */  // common unit parameter, no size taken from it here
     parameter gsb_cfg_t    CFG        = GSB_CFG_FULL,
-    /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned PORT_INDEX = 0
+    parameter int unsigned PORT_INDEX = 0,
+    parameter int unsigned REC_CW     = $clog2(CFG.rec_fifo_depth + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,9 +16,10 @@ module gsb_port_asm
     input logic port_reset,
 
     // Frame-record FIFO read side
-    input  logic      rec_valid,
-    input  gsb_frec_t rec_data,
-    output logic      rec_pop,
+    input  logic                   rec_valid,
+    input  gsb_frec_t              rec_data,
+    input  logic      [REC_CW-1:0] rec_count,
+    output logic                   rec_pop,
 
     // Windows and markers
     output logic        win_valid,
@@ -54,6 +54,12 @@ module gsb_port_asm
   localparam int unsigned PROBE_BIT = 0;
   localparam int unsigned MARK_BIT = 1;
   localparam logic [PORT_W-1:0] PORT = PORT_W'(PORT_INDEX);
+  // A start that finds both window buffers taken while the record FIFO is
+  // this full drops its frame whole as an ingress overrun. The margin covers
+  // the pointer crossing and the level register, so a stall on the window
+  // buffers never fills the FIFO inside a frame, however long it lasts.
+  localparam int unsigned DROP_MARGIN = 8;
+  localparam logic [REC_CW-1:0] DROP_LEVEL = REC_CW'(CFG.rec_fifo_depth - DROP_MARGIN);
 
   typedef enum logic [1:0] {
     BUF_FREE,
@@ -101,6 +107,10 @@ module gsb_port_asm
 
   logic                             do_marker;
   logic                             do_start;
+  logic                             do_drop;
+  logic                             near_full_q;
+  logic                             discard_q;
+  logic             [GAP_ERR_W-1:0] gap_carry_q;
   logic                             do_word;
   logic                             word_in_window;
   logic                             window_complete;
@@ -109,6 +119,7 @@ module gsb_port_asm
   always_comb begin
     do_marker      = 1'b0;
     do_start       = 1'b0;
+    do_drop        = 1'b0;
     do_word        = 1'b0;
     rec_pop        = 1'b0;
     accept_entry   = rec_valid && !flush_pending_q && !port_reset;
@@ -124,7 +135,8 @@ module gsb_port_asm
             do_marker = fill_free;
           end else begin
             do_start = fill_free;
-            rec_pop  = fill_free;
+            do_drop  = !fill_free && near_full_q;
+            rec_pop  = fill_free || do_drop;
           end
         end
         default: begin
@@ -360,6 +372,44 @@ module gsb_port_asm
   end
 
   // --------------------------------------------------------------------------
+  // Dropped frames
+  // --------------------------------------------------------------------------
+  // The entries of a dropped frame are popped with no frame active, so they
+  // leave nothing behind. Its gap errors move to the next delivered frame.
+  logic [OVR_W-1:0] overruns_in;
+  logic [GAP_ERR_W:0] gap_sum;
+  logic discard_end;
+
+  assign overruns_in = rec_data.data[OVR_LSB+:OVR_W];
+  assign discard_end = discard_q && rec_pop && !frame_active_q && rec_data.kind != FREC_START &&
+                       rec_data.kind != FREC_MARKER && rec_data.end_valid;
+  assign gap_sum = (GAP_ERR_W + 1)'(gap_carry_q) + (GAP_ERR_W + 1)'(rec_data.fend.gap_errors);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_full_q <= 1'b0;
+      discard_q   <= 1'b0;
+      gap_carry_q <= '0;
+    end else begin
+      near_full_q <= rec_count >= DROP_LEVEL;
+
+      if (port_reset) begin
+        discard_q <= 1'b0;
+      end else if (do_drop) begin
+        discard_q <= 1'b1;
+      end else if (discard_end) begin
+        discard_q <= 1'b0;
+      end
+
+      if (discard_end) begin
+        gap_carry_q <= gap_sum[GAP_ERR_W] ? '1 : gap_sum[GAP_ERR_W-1:0];
+      end else if (do_word && rec_data.end_valid) begin
+        gap_carry_q <= '0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Probe words and counter events
   // --------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
@@ -370,7 +420,13 @@ module gsb_port_asm
     end else begin
       pword_valid <= (do_word && frame_probe_q) || (port_reset && frame_active_q && frame_pword_q);
       event_valid <= do_word && rec_data.end_valid;
-      event_overruns <= do_start ? rec_data.data[OVR_LSB+:OVR_W] : '0;
+      if (do_start) begin
+        event_overruns <= overruns_in;
+      end else if (do_drop) begin
+        event_overruns <= (overruns_in == '1) ? overruns_in : overruns_in + 1'b1;
+      end else begin
+        event_overruns <= '0;
+      end
     end
   end
 
@@ -394,7 +450,8 @@ module gsb_port_asm
       pword.bytes <= rec_data.bytes;
       pword.fend  <= rec_data.fend;
     end
-    event_end <= rec_data.fend;
+    event_end            <= rec_data.fend;
+    event_end.gap_errors <= gap_sum[GAP_ERR_W] ? '1 : gap_sum[GAP_ERR_W-1:0];
   end
 
   // --------------------------------------------------------------------------
@@ -418,6 +475,9 @@ module gsb_port_asm
 
   a_ahead_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= AHEAD_W'(BUFFERS + VRD_DEPTH + 1));
+
+  a_drop_needs_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) do_drop |-> !fill_free && !frame_active_q);
 
   a_pop_only_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> rec_valid);

@@ -15,8 +15,9 @@ module gsb_port_rx
     input logic [XGMII_DATA_W-1:0] xgmii_rxd,
     input logic [XGMII_CTRL_W-1:0] xgmii_rxc,
 
-    // Replica time of this cycle
+    // Replica time of this cycle, valid once set from the core
     input gsb_ts_t now,
+    input logic    now_valid,
 
     // Static settings
     input logic             rx_enable,
@@ -90,11 +91,22 @@ module gsb_port_rx
   logic    [XGMII_DATA_W-1:0] rxd_a;
   logic    [XGMII_CTRL_W-1:0] rxc_a;
   gsb_ts_t                    now_a;
+  logic                       now_valid_a;
 
   always_ff @(posedge clk) begin
     rxd_a <= xgmii_rxd;
     rxc_a <= xgmii_rxc;
     now_a <= now;
+  end
+
+  // The time flag travels with the word, so a start is judged by the time
+  // of its own cycle rather than by the state a few cycles later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_valid_a <= 1'b0;
+    end else begin
+      now_valid_a <= now_valid;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -112,6 +124,7 @@ module gsb_port_rx
   logic                       start_b;
   logic    [      LANE_W-1:0] lane_b;
   logic                       gap_b;
+  logic                       now_valid_b;
 
   always_comb begin
     logic [7:0] lane_char;
@@ -140,13 +153,15 @@ module gsb_port_rx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inside_q <= 1'b0;
-      start_b  <= 1'b0;
-      gap_b    <= 1'b0;
+      inside_q    <= 1'b0;
+      start_b     <= 1'b0;
+      gap_b       <= 1'b0;
+      now_valid_b <= 1'b0;
     end else begin
-      inside_q <= walk_inside;
-      start_b  <= walk_start;
-      gap_b    <= walk_gap;
+      inside_q    <= walk_inside;
+      start_b     <= walk_start;
+      gap_b       <= walk_gap;
+      now_valid_b <= now_valid_a;
     end
   end
 
@@ -165,6 +180,7 @@ module gsb_port_rx
   gsb_ts_t                        now_c;
   logic                           pre_c;
   logic                           gap_c;
+  logic                           now_valid_c;
   logic        [      LANE_W-1:0] shift_q;
   logic        [XGMII_DATA_W-1:0] align_data;
   logic        [XGMII_CTRL_W-1:0] align_ctrl;
@@ -176,12 +192,14 @@ module gsb_port_rx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pre_c   <= 1'b0;
-      gap_c   <= 1'b0;
-      shift_q <= '0;
+      pre_c       <= 1'b0;
+      gap_c       <= 1'b0;
+      now_valid_c <= 1'b0;
+      shift_q     <= '0;
     end else begin
-      pre_c <= start_b;
-      gap_c <= gap_b;
+      pre_c       <= start_b;
+      gap_c       <= gap_b;
+      now_valid_c <= now_valid_b;
       if (start_b) begin
         shift_q <= lane_b;
       end
@@ -239,16 +257,19 @@ module gsb_port_rx
   logic                           pre_term_r;
   logic                           pre_r;
   logic                           gap_r;
+  logic                           now_valid_r;
   gsb_ts_t                        now_r;
   logic        [      LANE_W-1:0] lane_r;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pre_r <= 1'b0;
-      gap_r <= 1'b0;
+      pre_r       <= 1'b0;
+      gap_r       <= 1'b0;
+      now_valid_r <= 1'b0;
     end else begin
-      pre_r <= pre_c;
-      gap_r <= gap_c;
+      pre_r       <= pre_c;
+      gap_r       <= gap_c;
+      now_valid_r <= now_valid_c;
     end
   end
 
@@ -323,7 +344,7 @@ module gsb_port_rx
         state_next = RX_IDLE;
       end
     end else if (pre_r) begin
-      if (rx_enable && synced_q) begin
+      if (rx_enable && synced_q && now_valid_r) begin
         item_next.kind = ITEM_START;
         index_next     = '0;
         length_next    = '0;

@@ -167,7 +167,7 @@
   endtask
 
   // Lowest free count of the frame-record FIFO, seen from the port side
-  int rec_free_min = 64;
+  int rec_free_min = GSB_CFG_FULL.rec_fifo_depth;
   always @(posedge clk_port) begin
     if (rst_port_n && !u_dut.u_rec_fifo.full && u_dut.u_rec_fifo.wr_free < rec_free_min) begin
       rec_free_min = u_dut.u_rec_fifo.wr_free;
@@ -232,6 +232,106 @@
       if ($urandom_range(9, 0) == 0) send_frame($urandom_range(2000, 300), pick_type(50));
     end
     finish_run();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Classifier barriers at line rate
+  // --------------------------------------------------------------------------
+  // The window lane stops for 100 core cycles at a time, the length of a
+  // classifier barrier, while minimum frames arrive back to back.
+  task automatic run_barrier_stall();
+    bit done = 0;
+    sync_port(8'd10);
+    set_max_length(MAX_FRAME);
+    for (int i = 0; i < 2400; i++) send_frame($urandom_range(72, 64), pick_type(30));
+    fork
+      begin
+        while (stim.q.size() != 0) @(posedge clk_port);
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          repeat ($urandom_range(400, 250)) @(posedge clk_core);
+          win_ready_pct = 0;
+          repeat (100) @(posedge clk_core);
+          win_ready_pct = 100;
+        end
+      end
+    join
+    finish_run();
+    $display("barrier stalls at line rate: %0d frames, fewest free FIFO entries %0d",
+             m_frames_seen, rec_free_min);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Long window stall under long probe frames
+  // --------------------------------------------------------------------------
+  // The model keeps no drops, so this run counts instead: every frame is
+  // either delivered whole or counted as an ingress overrun, and the port
+  // side never pushes into a full FIFO (assertion in the receiver).
+  int stall_windows = 0;
+  int stall_verdicts = 0;
+  int stall_eofs = 0;
+  int stall_bad_eofs = 0;
+  int stall_bytes = 0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && !checking) begin
+      if (win_valid && win_ready && !win.marker) stall_windows++;
+      if (vrd_valid && vrd_ready && vrd.kind == VERDICT_END) stall_verdicts++;
+      if (pword_valid) begin
+        stall_bytes = pword.sof ? int'(pword.bytes) : stall_bytes + int'(pword.bytes);
+        if (pword.eof) begin
+          stall_eofs++;
+          if (!pword.fend.good || stall_bytes != int'(pword.fend.length)) stall_bad_eofs++;
+        end
+      end
+    end
+  end
+
+  task automatic run_long_stall();
+    int sent = 0;
+    int guard = 0;
+    logic [31:0] frames;
+    logic [31:0] overruns = 0;
+    sync_port(8'd11);
+    set_max_length(MAX_FRAME);
+    checking = 0;
+    for (int i = 0; i < 24; i++) begin
+      send_frame((i % 3 == 0) ? MAX_FRAME : int'($urandom_range(2000, 64)), ETH_PROBE_DFLT);
+      sent++;
+    end
+    fork
+      begin
+        while (stim.q.size() != 0) @(posedge clk_port);
+      end
+      begin
+        repeat (4) begin
+          win_ready_pct = 0;
+          repeat (3000) @(posedge clk_core);
+          win_ready_pct = 100;
+          repeat (1500) @(posedge clk_core);
+        end
+      end
+    join
+    win_ready_pct = 100;
+    while (stall_verdicts + int'(overruns) < sent && guard < 20) begin
+      repeat (500) @(posedge clk_core);
+      reg_read(R_OVERRUNS, overruns);
+      guard++;
+    end
+    reg_read(R_FRAMES_LO, frames);
+    reg_read(R_OVERRUNS, overruns);
+    $display("long stall: %0d frames sent, %0d delivered, %0d ingress overruns", sent,
+             stall_verdicts, overruns);
+    if (frames + overruns != sent)
+      fail($sformatf("FRAMES %0d + INGRESS_OVERRUNS %0d, %0d frames sent", frames, overruns, sent));
+    if (stall_windows != stall_verdicts || stall_eofs != stall_verdicts)
+      fail($sformatf("%0d windows, %0d verdicts, %0d probe ends", stall_windows, stall_verdicts,
+                     stall_eofs));
+    if (stall_bad_eofs != 0) fail($sformatf("%0d probe frames cut or bad", stall_bad_eofs));
+    if (overruns == 0) fail("the stall forced no overrun, so the run checked nothing");
+    if (busy_slot != 0) fail($sformatf("busy_slot %b with nothing in flight", busy_slot));
   endtask
 
   // --------------------------------------------------------------------------
@@ -594,6 +694,8 @@
       "push_rate_65_123":    run_linerate(65, 123, 40, 100, 0);
       "marker":              run_marker();
       "backpressure":        run_backpressure();
+      "barrier_stall":       run_barrier_stall();
+      "long_stall":          run_long_stall();
       "tx":                  run_tx();
       "flush_token":         run_flush_token();
       "reset_around_commit": run_reset_around_commit();

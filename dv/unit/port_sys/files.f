@@ -1,0 +1,18 @@
+rtl/pkg/gsb_pkg.sv
+rtl/prim/gsb_sync.sv
+rtl/prim/gsb_reset_sync.sv
+rtl/prim/gsb_fifo.sv
+rtl/prim/gsb_async_fifo.sv
+rtl/prim/gsb_crc32.sv
+rtl/time/gsb_time_add.sv
+rtl/time/gsb_time_counter.sv
+rtl/time/gsb_time_port.sv
+rtl/time/gsb_time_pps.sv
+rtl/time/gsb_time_base.sv
+rtl/time/gsb_time_replica.sv
+rtl/port/gsb_port_rx.sv
+rtl/port/gsb_port_tx.sv
+rtl/port/gsb_port_asm.sv
+rtl/port/gsb_port_regs.sv
+rtl/port/gsb_port.sv
+dv/unit/port_sys/tb_port_sys.sv
