@@ -1,8 +1,8 @@
 Port registers
 ==============
 
-1 Register map
---------------
+Register map
+------------
 
 Each port front end owns 1 KiB of block ``BLK_PORT`` (byte base 0x20000).
 Port p starts at 0x20000 + p * 0x400, and the offsets below are relative to
@@ -58,8 +58,8 @@ is counted in FRAMES, BYTES and each error counter whose flag it carries, so
 one frame can move several error counters. Frames dropped by an ingress
 overrun are counted only in INGRESS_OVERRUNS.
 
-2 Frame rules
--------------
+Frame rules
+-----------
 
 A frame starts at a start character (0xFB) in any byte lane while the port is
 between frames, ``RX_ENABLE`` is set and the replica holds the core time. The
@@ -99,8 +99,8 @@ costs whole frames, counted, and never part of a frame, because a probe
 frame, whose every word is queued, would otherwise fill the FIFO behind its
 own START entry.
 
-3 Timestamps
-------------
+Timestamps
+----------
 
 The receive timestamp of a frame is the replica U of the port cycle in which
 its start character is present on ``xgmii_rxd``, plus 320 ps for each byte
@@ -121,8 +121,8 @@ are in the transmit FIFO, so probe frames must be at least 64 bytes long. If
 the FIFO runs empty inside a frame, the frame is ended with an error
 character and a terminate, and the rest of it is dropped.
 
-4 Resets
---------
+Resets
+------
 
 A port reset (``rst_port_n``) empties the three FIFOs of the port and drops
 the frame in progress. Windows that were complete before the reset are still

@@ -1,0 +1,201 @@
+.. ============================================================================
+.. design_review.rst : review findings and the tests that cover them
+.. ============================================================================
+
+##############################
+Grassbird-XLM Design Review
+##############################
+
+.. sectnum::
+
+Method
+======
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and who worked concrete cases through it: operations meeting on one
+state, full queues, and errors and resets in mid-operation. A second reading
+of the plan against the requirements added six cases. Each finding below
+gives the failing case, its severity, the fix now in the specification, and
+the test or run that covers it. A test named here is in ``make test`` unless
+stated otherwise. "Not yet covered" means no test exercises the case in this
+release.
+
+First review
+============
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A port reset while a long tick's window has been delivered but its end
+       record is still in the flushed FIFO leaves a PENDING entry and a ring
+       entry without a verdict, and orders waiting on it block.
+     - serious
+     - A flush token behind the port's last delivered verdict retracts every
+       outstanding frame of the port in order. Stale PENDING entries are
+       freed as a counted error.
+     - Unit tests ``port_reset`` (run ``flush_token``), ``cls_verdict`` and
+       ``corr_table`` (flush with orders waiting). Top-level ``top_sys`` run
+       ``flush``.
+   * - 2
+     - A port in reset when a commit is accepted misses T_c, so the barrier
+       hangs or the port tags later frames with an old generation.
+     - serious
+     - The port counts as arrived while in reset, and after reset accepts no
+       SOF until it has the core's generation, epoch and time and no barrier
+       is pending.
+     - Unit tests ``port_reset`` (run ``reset_around_commit``), ``cls_barrier``
+       and ``time_base`` (SYNC held while a barrier is pending). Top-level
+       ``top_sys`` run ``commit_reset``.
+   * - 3
+     - A core reset alone with entries in a port FIFO resets only the read
+       pointer, so stale windows and verdicts replay.
+     - serious
+     - Each asynchronous FIFO resets as a whole when either side resets, and
+       neither side accepts a transfer until both have left reset.
+     - Unit tests ``prim_async_fifo`` (each side reset alone) and
+       ``port_reset`` (run ``core_reset``). Top-level ``top_sys`` run
+       ``core_reset``.
+   * - 4
+     - An order records one tick at lookup, and that copy is then freed as a
+       duplicate or retracted while another copy remains, so the committed
+       pair gives no sample.
+     - serious
+     - The order commit searches the bucket pair and stash again and takes
+       the earliest candidate.
+     - Unit test ``corr_table`` (feed copies, bad FCS on the recorded copy,
+       order between two copies).
+   * - 5
+     - Keep-latest duplicate replacement frees a tick an order already
+       matched and drops its matched flag, so first-match emits twice.
+     - serious
+     - The earliest SOF survives and takes the OR of both matched flags.
+     - Unit test ``corr_table`` (survivor takes both matched flags, feed
+       copies under first-match).
+   * - 6
+     - A shadow rule written between a commit's acceptance and the
+       classifier's copy enters a generation it was never committed to.
+     - serious
+     - Shadow writes are held from acceptance until the classifier's copy.
+     - Unit test ``ctrl_commit`` and proof ``commit_ctrl`` (shadow writes held
+       until the barrier). Top-level ``top_sys`` run ``commit``.
+   * - 7
+     - Draining waited on table entries and DMA staging, so a commit could
+       wait for an age limit or for ever behind a full ring.
+     - serious
+     - Deadlines are fixed at insert and DMA thresholds applied at entry, so
+       neither holds settings. Four settings slots by generation.
+     - Unit test ``ctrl_commit`` (three commits back to back, each within 64
+       cycles). The case of a full DMA ring is not yet covered: the record
+       DMA is not present.
+   * - 8
+     - A sweeper alone reclaims too slowly, so the table fills and ticks are
+       rejected at the worst case.
+     - serious
+     - Every operation frees reclaimable ways in its own write-back, and
+       inserts treat them as empty.
+     - Unit tests ``corr_table`` and ``corr_full`` (runs ``stream``, 100 us age
+       limit, table full and stash peak zero). Top-level ``top_sys`` run
+       ``worst``.
+   * - 9
+     - Separate start and end entries exceed the push rate for frames of 65
+       to 123 bytes, so the frame-record FIFO overflows.
+     - serious
+     - End fields ride on the last data word, giving ceil(L/8) + 1 entries.
+     - Unit test ``port_rx`` (runs ``push_rate_65_123`` and ``linerate``).
+   * - 10
+     - The PRBS lane saw only the words after the window, so short probes
+       were never checked.
+     - serious
+     - Every word of a probe-EtherType frame goes to the lane.
+     - Not yet covered: the probe checker is not present.
+   * - 11
+     - All-match never set the matched flag, so every all-match tick was
+       later counted as an unmatched expiry.
+     - serious
+     - Every order commit that emits a sample sets matched.
+     - Unit test ``corr_table`` (all-match with expiry counting).
+   * - 12
+     - The first-match winner was decided by verdict order while a model
+       would pick the earliest order.
+     - minor
+     - "First" is defined as the first order commit to reach the table, with
+       an order-free interval.
+     - Unit test ``corr_table`` (first-match with orders of different
+       lengths).
+   * - 13
+     - The table load figure was understated.
+     - minor
+     - Figure corrected. The worst-case test reports measured bank
+       utilization.
+     - Unit test ``corr_full`` (run ``stream`` reports operations per bank).
+   * - 14
+     - The DMA peak rate fills the 128-bit write channel with no headroom.
+     - minor
+     - Stated as the peak rate, with drops counted.
+     - Not yet covered: the record DMA is not present.
+
+Second review
+=============
+
+The cases of the second reading are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - A commit in mid-interval changes a histogram map, so one bank holds
+       bins of two maps and its quantiles are read with the wrong one.
+     - serious
+     - A commit that changes a router or histogram map swaps banks at its
+       generation boundary. Older generations finish in the old bank.
+     - Unit tests ``router_swap``, ``router_commit``, ``router_hist`` and
+       ``hist_engine``. Top-level ``top_sys`` run ``map_commit``.
+   * - S2
+     - Stored ticks hold no generation, so a group reassigned to another
+       venue matches the old venue's ticks.
+     - serious
+     - Entries keep the tick's generation. A group's RESTART bit sets its
+       first-valid generation, and older ticks are excluded.
+     - Unit test ``corr_table`` (RESTART case).
+   * - S3
+     - An order waits for one pending tick only, and when that copy is
+       retracted a second pending copy is missed.
+     - serious
+     - After each resolved wait the order searches again and waits for the
+       next pending candidate.
+     - Unit test ``corr_table`` (second pending copy).
+   * - S4
+     - A time step makes live ticks look expired or future, and keeps stale
+       ones in the table.
+     - serious
+     - All internal times use the unstepped time U. Only reported times use
+       wall time.
+     - Unit tests ``time_base``, ``time_replica`` and ``corr_table`` (time
+       step). Top-level ``top_sys`` run ``step``.
+   * - S5
+     - A backward step just after a commit delays T_c and stalls shadow
+       writes for the size of the step.
+     - serious
+     - T_c is defined in U, which is never stepped.
+     - Unit test ``time_base`` (commit time in U across a step).
+   * - S6
+     - An expired tick held for the guard swallows a fresh tick with the same
+       key as its duplicate.
+     - serious
+     - A duplicate partner must not have expired at the new tick's SOF.
+     - Unit test ``corr_table`` (expired partner held for the guard).

@@ -1,0 +1,779 @@
+.. ============================================================================
+.. interface.rst : Grassbird-XLM interface specification
+.. ============================================================================
+
+#######################################
+Grassbird-XLM Interface Specification
+#######################################
+
+.. sectnum::
+
+Design
+======
+
+Grassbird-XLM monitors eight 25GBASE-R ports on optical taps and measures the
+latency between market-data ticks and the client orders that answer them.
+Every received frame is timestamped at its start of frame (SOF) with byte-lane
+resolution, classified from its first 128 bytes while it is still arriving,
+and committed or retracted by its FCS verdict. Committed tick frames enter a
+32K-entry correlation table, and every committed order frame that matches a
+tick produces one latency sample. Probe frames carry a transmit timestamp and
+a PRBS payload and produce one-way latency samples and bit-error counts.
+Samples are counted into 32 double-buffered histograms and written as 32-byte
+records into four host rings.
+
+The block has one core clock domain and one domain per port. Only three kinds
+of traffic cross between a port and the core, each through its own
+asynchronous FIFO: frame records (port to core), probe transmit words (core to
+port) and time and control messages (core to port).
+
+This release contains the port front ends, the time base and port replicas,
+the classifier, the correlator, the sample router, the histogram engine and
+the control unit. The probe generator, the probe checker and the record DMA
+are specified here but not present: the transmit ports send idles, probe
+frames are classified but produce no samples, the AXI4 master stays idle, and
+their register blocks answer DECERR.
+
+Clocks, ports and resets
+========================
+
+Clocks
+------
+
+The clocks are listed below. Each port clock may be up to 100 ppm off nominal,
+independently of the others and of the core clock.
+
+============  ===========  =========  =========================================
+Clock         Frequency    Period     Domain contents
+============  ===========  =========  =========================================
+clk_core      480 MHz      2.083 ns   control, time base, classifier,
+                                      correlator, router, histograms, DMA
+clk_port[i]   390.625 MHz  2.560 ns   XGMII receive and transmit of port i,
+                                      its time replica
+============  ===========  =========  =========================================
+
+Top-level ports
+---------------
+
+The top level (``gsb_top``) has the ports below. Widths are in bits. XGMII
+lane k is ``xgmii_*d[i][8k+7:8k]`` with control bit ``xgmii_*c[i][k]``, and
+lane 0 is first on the wire.
+
+=====================  =====  ======  =====================================
+Port                   Width  Dir     Description
+=====================  =====  ======  =====================================
+clk_core               1      in      core clock
+rst_core_n             1      in      core reset, active low, asynchronous
+clk_port               8      in      port clocks
+rst_port_n             8      in      port resets, active low, asynchronous
+xgmii_rxd / xgmii_rxc  8x64   in      receive data and control per port
+                       8x8
+xgmii_txd / xgmii_txc  8x64   out     transmit data and control per port
+                       8x8
+s_axil_*               \-     in/out  AXI4-Lite slave, 20-bit address,
+                                      32-bit data, core clock
+m_axi_*                \-     in/out  AXI4 master, write channels only,
+                                      64-bit address, 128-bit data, 2-bit ID
+irq                    1      out     level interrupt, core clock
+pps_in                 1      in      PPS input, asynchronous
+pps_out                1      out     PPS output, core clock
+=====================  =====  ======  =====================================
+
+The AXI4-Lite slave ignores ``wstrb`` and ``*prot``. Every access is a full
+32-bit word. One read and one write can be outstanding at a time.
+
+Resets
+------
+
+Each domain has its own active-low asynchronous reset, released
+synchronously inside the block. No interface accepts a transfer while the
+logic behind it is in reset.
+
+Every asynchronous FIFO is reset as a whole when either of its domains is
+reset. The reset is synchronized into both sides, and neither side accepts a
+transfer until both sides have left reset. Entries written before a reset of
+either side are never delivered after it.
+
+A port reset alone has the following effects:
+
+* the port's frame-record, time/control and probe transmit FIFOs are emptied;
+* a frame in progress ends. If its header window was already delivered, the
+  frame is retracted by the flush token below. Otherwise it is dropped
+  without a record;
+* a flush token is placed on the verdict lane behind the port's last
+  delivered verdict. It retracts, in order, every frame of the port whose
+  window was delivered and whose verdict was not, so no table or ring entry
+  is left waiting for a verdict;
+* the port's replica becomes unlocked, and the port counts as arrived for any
+  pending classifier barrier (section 5);
+* after the reset ends, the port accepts no SOF until the core has sent it a
+  SYNC message (current generation, step epoch and time), no barrier is
+  pending, and 20 port cycles have passed since the SYNC so that the replica
+  holds the core's time. Frames that start before then are ignored and not
+  counted.
+
+A core reset alone returns all core state, settings and counters to their
+reset values. It also resets the port-side halves of the asynchronous FIFOs
+and each port's generation and step state, so every port again waits for a
+SYNC message before it accepts a SOF. A port reset does not change any core
+setting.
+
+The first access after a reset ends is answered normally: an AXI4-Lite
+access in the first core cycle after ``rst_core_n`` rises is accepted once
+the slave leaves reset, and a SOF in the first port cycle after
+``rst_port_n`` rises is ignored as above.
+
+Receive path
+============
+
+Start of frame and timestamps
+-----------------------------
+
+A frame starts with the XGMII start character (0xFB with its control bit
+set) in any of the eight lanes, followed by six preamble bytes (0x55) and the
+SFD (0xD5). The first byte after the SFD (the first byte of the destination
+MAC address) is byte 0 of the frame. The frame length L counts the bytes
+from byte 0 to the last FCS byte. It ends at the terminate character (0xFD).
+
+The SOF timestamp is the port replica's unstepped time U (section 4) in the
+port cycle that carries the start character, plus 320 ps for each lane before
+the start lane. The lane offsets, in 1/65536 ns, are 0, 20972, 41943, 62915,
+83886, 104858, 125829 and 146801. Each timestamp carries the step epoch in
+force and the replica's lock flag.
+
+Frame errors
+------------
+
+A frame ends with a bad verdict and the error flags below. More than one
+flag can be set. Errors between frames (a control character other than idle,
+start or terminate, or data outside a frame) are counted as gap errors and
+carried, saturating at 255, in the next frame's end fields.
+
+================  ==========================================================
+Flag              Condition
+================  ==========================================================
+bad_fcs           the CRC-32 of bytes 0 to L-1 does not leave the residue
+runt              L < 64
+oversize          L > the port's programmed maximum length. The frame is
+                  ended at that length.
+code_error        an error character (0xFE) or another control character
+                  inside the frame
+start_in_frame    a start character before the terminate. The new start
+                  begins a new frame.
+bad_preamble      a preamble byte is not 0x55 or the SFD is not 0xD5
+truncated         the frame was ended by a port reset
+================  ==========================================================
+
+A frame is good when no flag is set.
+
+Frame records
+-------------
+
+The port pushes frame records into its frame-record FIFO, one entry at most
+per port cycle. A frame of L bytes takes at most ceil(L/8) + 1 entries: a
+START entry in the SOF cycle, the data words of the header window (the first
+128 bytes or the whole frame if shorter), every further data word of a frame
+whose EtherType is the probe EtherType, and the end fields carried on the
+frame's last pushed data word, or in an END entry of their own when the last
+data word was not pushed. A generation MARKER entry is pushed after the
+port's last frame of an older generation (section 5).
+
+The entry fields are given below.
+
+==========  ======  ========================================================
+Field       Width   Meaning
+==========  ======  ========================================================
+kind        2       START, DATA, END or MARKER
+data        64      data word, byte 0 in bits 7:0 (DATA)
+bytes       4       valid bytes in data, 1 to 8 (DATA)
+end_valid   1       end fields valid (last DATA entry or END)
+tag         8       frame tag, counting per port from 0 (START)
+ts          83      SOF time U (80), epoch (2), locked (1) (START)
+gen         8       generation of the frame (START) or the one that starts
+                    (MARKER)
+good        1       verdict (end fields)
+length      14      L in bytes (end fields)
+errors      8       error flags (end fields)
+gap_errors  8       gap errors before this frame, saturating (end fields)
+==========  ======  ========================================================
+
+The FIFO holds 128 entries. At SOF the port checks that the FIFO has room for
+the window and its records (18 entries). Otherwise the whole frame is dropped
+and counted as an ingress overrun. The core side also drops a frame whole, and
+counts an ingress overrun, when its START entry is at the head of the FIFO,
+both window buffers are taken and at least 120 entries are queued. Ingress
+overruns do not occur at line rate with a classifier stall of up to 100 core
+cycles: the core side pops one entry per core cycle, 1.23 times the fastest
+push rate.
+
+Header windows and verdicts
+---------------------------
+
+The core side of each port (the frame assembler) builds header windows in
+two buffers and offers each complete window to the classifier. A window
+holds min(L, 128) bytes and, when the frame ended inside it, the frame length.
+Each window carries the port, tag, SOF timestamp and generation.
+
+The verdict (good flag, length and error flags) of every frame whose window
+was delivered is sent on the verdict lane after the window. A frame whose
+window was not delivered (dropped by a reset) has no verdict. The per-port
+counters (frames, good frames, bytes, FCS errors, runts, oversize frames,
+code errors, gap errors and ingress overruns) are kept in the core domain.
+
+Time
+====
+
+Unstepped time and wall time
+----------------------------
+
+The time base keeps the unstepped time U, a 64-bit count of nanoseconds with
+16 fraction bits that increases by the programmed increment every core cycle
+and is never stepped. Rate adjustments change the increment. The nominal
+increment is 1/480 MHz, held with 40 fraction bits (the nearest value is
+used). Wall time W is U plus the offset of the current step epoch. Each step
+adds its amount to the offset and increments the 2-bit epoch. The time base
+keeps the offset of each of the four epochs.
+
+Every internal time is U: SOF and transmit timestamps, stored tick times,
+deadlines, the commit time T_c and the apply times of steps and rate changes.
+Wall time is formed only where the host sees time (registers and DMA
+records), as U plus the offset of the timestamp's epoch. Latencies are
+therefore differences of U and need no step correction. A sample whose two
+timestamps carry different epochs has its step flag set.
+
+Rate changes and steps
+----------------------
+
+A rate change and a step are each programmed in wall time and armed by a
+register write. At arming the time base converts the programmed wall time to
+U and announces the change to every port. The core applies it when its U
+reaches that value, and each replica applies it when its own U reaches it,
+so the change lands at the same instant everywhere within the replica error.
+One rate change and one step can be armed at a time. Arming while one is
+armed replaces it.
+
+PPS
+---
+
+``pps_out`` is a pulse at every whole second of W. A rising edge on
+``pps_in`` captures W and U of the edge, corrected for the fixed
+synchronizer delay.
+
+Port replicas and lock
+----------------------
+
+Each port keeps a replica of U in its own clock. The core sends a time
+sample to every port every 64 core cycles. The replica compares its own U at
+the sample's arrival with the sample plus the nominal crossing delay and
+steers its increment with a proportional-integral loop. The crossing delay is
+the same for every port, so it cancels in port-to-port latency. Lock is
+declared after a run of samples within the lock threshold and lost when an
+error exceeds the unlock threshold. Every timestamp records whether its
+replica was locked. The thresholds and the crossing delay are given in the
+time register section.
+
+Configuration, commit and generations
+=====================================
+
+Every run-time setting has a shadow copy written by software: rules and key
+profiles, group policies and age limits, router maps and thresholds,
+histogram maps and quantile fractions. Shadow registers are the offsets 0x8000
+to 0xFFFF of each register block. Static settings (port enables and maximum
+lengths, the probe EtherType, ring base addresses and sizes) are changed only
+while their function is disabled.
+
+A commit is requested by writing 1 to the COMMIT register. The generation G
+is an 8-bit count, 0 after reset. Every unit except the classifier keeps its
+settings in four slots indexed by the generation's two low bits. A commit to
+generation G+1 is accepted when its slot is free, meaning generation G-3 has
+drained: its classifier barrier has completed and no frame, descriptor, ring
+entry or sample of it is in flight. Table entries and DMA staging hold no
+settings and never delay a drain. While the slot is not free the commit is
+held and a status bit shows it.
+
+On acceptance, in one core cycle, every unit copies its shadow settings into
+slot (G+1)[1:0], the generation becomes G+1, and the commit time T_c is set to
+U plus 32 core cycles. T_c and the new generation are announced to every
+port. A frame whose SOF U is at or after T_c carries generation G+1, and an
+earlier one carries G. After its last frame of generation G, each port pushes
+a generation marker. The classifier classifies windows of older generations
+with its active rule set until every port's marker has arrived (a port in
+reset counts as arrived), then copies its shadow rules and profiles to the
+active set in one cycle. Up to four barriers can be pending, and they complete in
+generation order. AXI4-Lite writes to any shadow register are held, without a
+response, from the COMMIT write until the classifier has copied its rule set
+for every accepted commit, so every unit takes exactly the settings that were
+committed.
+
+Every frame, descriptor, table entry, sample and record carries the
+generation of the frame it came from. Every unit selects the settings of an
+item by the item's generation. The time from the commit write to T_c is at
+most 64 core cycles whenever the slot is free. It is measured by the COMMIT
+latency registers.
+
+A commit that changes a router map or a histogram map also swaps histogram
+banks (section 9.2). Such a commit is held while the scanner is still
+reading the previous frozen bank, which takes at most one scan time
+(CFG.num_hists x (CFG.num_bins + 19) core cycles plus 64, about 17,000
+cycles at full size). This is the one case
+where a commit with a free slot can wait longer than 64 core cycles.
+
+Classification
+==============
+
+A round-robin arbiter takes at most one window per core cycle from the eight
+ports. The parser recognizes Ethernet with up to two VLAN tags (0x8100 or
+0x88A8, in either order), IPv4 with options, IPv6 (fixed header, next header
+taken as the L4 protocol), UDP and TCP (data offset), and finds the L4
+payload offset. The rule key, the ternary rules (lowest index wins, a miss
+gives the role ignore), the key profiles and the exact 64-bit key hash are
+given in the classifier register section. A profile field that reaches past
+the window or past byte L-5 of a frame that ended inside the window demotes
+the frame to ignore, and the demotion is counted.
+
+Each classified frame gives a descriptor: port, tag, role, group, rule index,
+key, SOF timestamp and generation, and for probe frames the stream, sequence
+number and transmit timestamp from the probe header. Descriptors of tick and
+order frames go to the correlator, descriptors of probe frames to the probe
+checker, and ignored frames produce none. Verdicts travel on a separate lane,
+one per core cycle, and for each port a frame's verdict never reaches a unit
+before its descriptor. Verdicts of ignored frames are dropped. Flush tokens
+go to both the correlator and the probe checker.
+
+Correlation
+===========
+
+Table organization
+------------------
+
+The table holds up to 32K entries in four banks selected by key bits [1:0].
+Each bank has a left half and a right half of 1,024 four-way buckets. A key's
+left bucket is key[11:2] and its right bucket key[21:12]. An insert goes to
+the emptier of the two buckets, ties to the left. When both are full it goes
+to the bank's 16-entry stash. When the stash is full too, the insert fails
+and the table-full counter counts it at the tick's commit.
+
+An entry holds the fields below (128 bits).
+
+==========  =====  =========================================================
+Field       Width  Meaning
+==========  =====  =========================================================
+state       2      FREE, PENDING (inserted, verdict not yet seen), VALID
+matched     1      an order commit has produced a sample from this tick
+key_hi      42     key[63:22]
+key_alt     10     the other half's bucket index (key[21:12] in the left
+                   half, key[11:2] in the right half). The stash keeps
+                   key[63:2].
+group       4      correlation group
+gen         8      generation of the tick
+tick_time   31     SOF U of the tick in 1/16 ns, modulo 2^31
+epoch       2      step epoch of the tick
+locked      1      the tick's timestamp was taken while its replica was
+                   locked
+port        3      port of the tick
+tag         8      frame tag of the tick
+deadline    16     expiry time in 64 ns units, modulo 2^16
+==========  =====  =========================================================
+
+Times, deadlines and guard
+--------------------------
+
+Let t16(X) be a SOF time U in 1/16 ns modulo 2^32, and d64(X) = t16(X) >> 10
+modulo 2^16 (64 ns units). Stored tick times keep t16 modulo 2^31, and a
+latency is the difference of the two times modulo 2^31, taken as a signed
+number. All time comparisons below are serial-number
+comparisons on these widths: A is not after B when (B - A) modulo 2^n is
+below 2^(n-1).
+
+* The deadline of a tick is d64(tick) + A + 1 modulo 2^16, where A is the age
+  limit of the tick's group in its generation, in 64 ns units (15 bits, up to
+  2.09 ms). The deadline is fixed at insert.
+* The deadline has passed at time X when d64(X) is not before the deadline.
+* A way is reclaimable when its deadline plus the guard (64 units, 4.1 us,
+  more than a 9,216-byte frame plus pipeline delay) has passed at the core's
+  current U. Every operation frees reclaimable ways of the buckets it
+  touches in its own write-back, and an insert treats them as empty. A sweeper
+  visits one bucket pair per bank every 64 core cycles and the stash, and
+  frees what other operations left.
+* A freed VALID entry whose matched flag is clear is counted as an expired
+  tick. A PENDING entry older than the guard is freed and counted as a stale
+  PENDING error, which never happens in correct operation.
+
+Candidates, duplicates and generations
+--------------------------------------
+
+Each group has a first-valid generation FVG, set to the new generation by a
+commit whose shadow group settings have the RESTART bit set. A stored tick is
+eligible for an item of generation g when the tick's generation is not older
+than the FVG of its group in generation g (serial comparison modulo 256,
+older meaning (FVG - gen) modulo 256 is between 1 and 127). Fewer than 128
+commits may occur within one age limit.
+
+* A candidate for an order with SOF time T is an eligible PENDING or VALID
+  entry with the order's key and group whose tick time is not after T and
+  whose deadline has not passed at T.
+* Two ticks with the same key and group are copies when the earlier one is
+  eligible under the later one's generation and its deadline has not passed
+  at the later one's SOF. The test is made this way round whichever of the
+  two commits first.
+* A tick commit compares the new tick only with the VALID copy of earliest
+  SOF. The copy with the earlier SOF survives (on equal times the entry that
+  was already VALID), keeps its own deadline and takes the OR of both matched
+  flags. The other is freed and counted as a duplicate, so a commit writes at
+  most two ways. A copy never extends the life of a tick, and an expired entry
+  is never a copy and stays until it is reclaimed.
+* In a chain of three copies where the first and the third are not copies of
+  each other, the outcome for an order is free: it may give a sample or count
+  unmatched.
+
+Operations
+----------
+
+Operations on one key always go to one bank and are applied in classifier
+order through that bank's queue. The result of every operation equals serial
+execution in issue order. The operations are listed below.
+
+=============  ===========================  ===================================
+Operation      Issued when                  Effect
+=============  ===========================  ===================================
+insert         tick descriptor arrives      allocate a PENDING entry, or
+                                            remember for the commit that the
+                                            table was full
+lookup         order descriptor arrives     find the earliest candidate; if it
+                                            is PENDING, record that tick
+                                            (port, tag) for the order to wait
+                                            for; no write
+tick commit    good tick verdict            mark VALID and resolve a duplicate
+                                            partner; count table full if the
+                                            insert failed
+retract        bad tick verdict or flush    free the entry
+order commit   good order verdict, after    find the earliest candidate; if
+               any tick it waits for        PENDING, wait for that tick to
+               retired                      retire and issue again; if VALID,
+                                            emit a sample and set matched,
+                                            except under first-match when
+                                            matched is already set (count a
+                                            repeat); with no candidate count
+                                            unmatched
+sweep          every 64 core cycles per     free reclaimable ways, count
+               bank                         expired ticks
+=============  ===========================  ===================================
+
+A bad order verdict touches nothing. Under all-match every order commit with a
+VALID candidate emits a sample and sets matched. Under first-match only the
+first order commit that finds the tick unmatched emits a sample, and "first"
+means the first order commit to reach the table.
+
+Rings, waiting and flush tokens
+-------------------------------
+
+Each port has an in-order ring of 128 entries holding its tick and order
+frames from descriptor to retirement. Inserts and lookups are issued at
+descriptor time and never wait for the ring. Retirement (tick commit,
+retract, order commit) is in descriptor order per port. An order whose
+lookup recorded a PENDING tick holds its ring until that tick's port has
+retired the tick. An order whose order commit finds a PENDING earliest
+candidate is set aside in one of four retry slots of its port, and later
+frames of the port go on retiring. When the tick's port has retired the tick,
+the order commit is issued again. When all four retry slots are taken, the
+ring waits. This cannot deadlock: a waited-for
+tick has a SOF not after the order's, and each port retires in SOF order, so
+a cycle of waits would need a SOF earlier than itself. A flush token retracts
+the port's frames that have a descriptor but no verdict, in order. An order
+of the reset port that already has a good verdict and waits for a PENDING
+tick of another port is not retracted and keeps waiting. An order of any
+port waiting on a retracted tick then searches again.
+
+Order-free intervals
+--------------------
+
+Outside the two intervals below every outcome is exact.
+
+* A tick and an order whose SOF times are less than 256 ns apart may give a
+  sample or an unmatched order, because the tick's insert can reach the table
+  after the order's commit.
+* Two orders competing for one first-match tick whose order commits reach the
+  table within 256 ns of each other may give the sample to either.
+
+In both cases every committed pair still gives at most one sample under
+first-match, and exactly one under all-match outside the first interval.
+
+Samples
+-------
+
+A correlator sample carries the fields below.
+
+============  =====  =====================================================
+Field         Width  Meaning
+============  =====  =====================================================
+source        5      group (0 to 15); probe streams are 16 to 23
+latency       32     order t16 minus tick t16, signed, 1/16 ns
+gen           8      generation of the order
+start_gen     8      generation of the tick
+step          1      tick and order epochs differ
+start_locked  1      tick timestamp was taken while its replica was locked
+end_locked    1      same for the order
+start_port    3      tick port
+end_port      3      order port
+start_tag     8      tick frame tag
+end_tag       8      order frame tag
+seq           32     probe sequence number, 0 for correlator samples
+end_ts        83     order SOF timestamp (U, epoch, locked)
+============  =====  =====================================================
+
+Collisions on one way
+---------------------
+
+An operation and a reclaim that meet on one way in one cycle are applied in
+issue order. A reclaimed way cannot be a candidate for any order still in
+flight, because the guard is longer than the delay from an order's SOF to its
+last table operation. Two operations on one bucket never overlap in the
+pipeline with a stale view: the later one sees the earlier one's write-back.
+
+Probes
+======
+
+Probe frames
+------------
+
+A probe frame carries the probe EtherType (0x88B5 after reset, programmable)
+directly after the source MAC address, with no VLAN tag. Its header is listed
+below. Multi-byte fields are big-endian.
+
+==========  =======  =======================================================
+Bytes       Field    Meaning
+==========  =======  =======================================================
+0 to 11     MACs     destination and source
+12 to 13    type     probe EtherType
+14          stream   bits 2:0 stream number, 7:3 zero
+15          flags    bit 0 transmit replica locked, bits 2:1 transmit epoch,
+                     written by the transmitting port
+16 to 19    seq      sequence number, counting per stream
+20 to 27    tx_time  transmit SOF U, ns[47:0] then fraction[15:0], written
+                     by the transmitting port
+28 to 31    \-       zero
+32 to L-5   payload  PRBS words, 64 bits per 8 bytes
+L-4 to L-1  FCS      appended by the transmitting port
+==========  =======  =======================================================
+
+The PRBS (PRBS7, 15, 23 or 31 of ITU-T O.150, not inverted, first bit on the
+wire is bit 0 of the word) runs on across the frames of a stream, 64 bits per
+payload word. The unused bits of a partial last word are discarded, so the
+next frame starts with the sequence after the whole word.
+
+Sequence tracking and latency
+-----------------------------
+
+For every good probe frame the checker compares the sequence number with the
+stream's expected one and a 64-frame window bitmap. A number equal to the
+expected one advances it. A larger one counts the skipped numbers as lost. A
+smaller one inside the window is a reorder (and recovers one loss), or a
+duplicate when its bit is already set. A smaller one outside the window is
+counted as late. Each good probe frame emits a sample with latency equal to
+the receive t16 minus the transmit t16, flagged when the epochs differ.
+
+PRBS lock and relock
+--------------------
+
+One checker lane per receive port checks every payload word of probe frames
+of streams bound to that port, whatever their FCS. Frames of a stream seen on
+another port are counted as misrouted. An unlocked lane seeds its sequence
+from a received word and declares lock after the programmed run of
+error-free words (8 after reset). While locked, each word's bit errors are
+the popcount of the received bits XOR the expected bits, counted exactly, and
+its valid bits are counted as checked bits. When the errors within a window
+of 64 words exceed the threshold (8 after reset), the lane drops lock and
+reseeds. A sequence gap also forces a reseed. Bits received while unlocked
+are counted separately.
+
+Sample routing and histograms
+=============================
+
+Maps and thresholds
+-------------------
+
+The router merges correlator and probe samples, at most one per core cycle.
+Each source (16 groups and 8 probe streams) has, per generation, a map to at
+most one histogram and at most one DMA ring. A sample is mapped with the
+settings of its own generation. A sample whose latency is below its ring's
+threshold is not sent to the DMA.
+
+Intervals and bank swaps
+------------------------
+
+Each histogram has two banks. One is active and counts samples, and the
+other is frozen and can be read. A swap freezes the active bank and opens
+the other with the next interval number. Swaps come from the interval timer,
+from the SWAP command, or from a commit that changes a map. A timer or
+command swap is a token in the sample stream, so every sample before it is
+counted in the old bank and every sample after it in the new one. A timer or
+command swap is held while the scanner is still busy with the previous
+frozen bank.
+
+A commit that changes a router map or a histogram map swaps at the
+generation boundary instead: samples of the new and later generations go to
+the new bank, samples of older generations to the old bank until every older
+generation has drained, and only then is the old bank frozen and scanned. A
+bank therefore never mixes two maps, and no sample is counted twice or lost.
+
+Bin maps
+--------
+
+The histogram value v is the sample latency (signed, 1/16 ns). Bin 0 is the
+underflow bin, bin 511 the overflow bin and bins 1 to 510 the regular bins.
+With the histogram's OFFSET (signed) and SHIFT (0 to 31) in the sample's
+generation:
+
+* x = v - OFFSET, computed exactly. If x < 0 the sample goes to bin 0.
+* y = x >> SHIFT.
+* Linear map: r = y.
+* Log-linear map: r = y when y < 16. Otherwise, with e = floor(log2 y), which
+  is at least 4, r = (e - 3) x 16 + ((y >> (e - 4)) AND 15).
+* If r >= 510 the sample goes to bin 511, otherwise to bin r + 1.
+
+Statistics
+----------
+
+Each histogram and bank keeps the count (48 bits), minimum and maximum
+(signed 32 bits), sum (64 bits) and sum of squares (96 bits) of the latencies
+counted into it. The sums wrap modulo their width. After a swap they describe
+the frozen interval. The bins, including underflow and overflow, add up to
+the count.
+
+Quantiles
+---------
+
+Four quantile fractions Q0 to Q3 (16 bits, q = Q/65536) are programmed for all
+histograms. After a bank freezes, the scanner walks it once and for each
+histogram and quantile finds the smallest bin b whose cumulative count from
+bin 0 is at least max(1, ceil(count x Q / 65536)). A histogram with a count
+of 0 has no quantile, and its valid bits are clear.
+
+Record DMA
+==========
+
+Records
+-------
+
+Each sample sent to a ring becomes a 32-byte record of four little-endian
+64-bit words, laid out below.
+
+======  =======  ===========================================================
+Word    Bits     Field
+======  =======  ===========================================================
+0       31:0     latency, signed, 1/16 ns
+0       36:32    source
+0       47:40    gen
+0       55:48    start_gen
+0       56       step
+0       57       start_locked
+0       58       end_locked
+0       59       probe sample (source 16 or above)
+1       63:0     order or receive SOF in wall time, ns[47:0] then
+                 fraction[15:0]
+2       7:0      start_tag
+2       15:8     end_tag
+2       18:16    start_port
+2       21:19    end_port
+2       23:22    end epoch
+2       39:24    histogram interval number
+3       31:0     probe sequence number
+3       63:32    record number in the ring, from 0 after the ring is enabled
+======  =======  ===========================================================
+
+Unlisted bits are zero.
+
+Ring protocol
+-------------
+
+Each of the four rings has a base address (256-byte aligned), a size in
+records (a power of two from 8 to 2^20), a write index kept by the block and
+a read index written by software, both counted in records modulo twice the
+size. The ring is full when the write index is the read index plus the size.
+Records are staged per ring and written in bursts of 16 beats of 128 bits
+(eight records) that never cross a 256-byte boundary. A flush timer writes a
+shorter burst of whole records. Up to 32 bursts are outstanding, with the
+ring number as the AXI ID. The write index advances when a burst's write
+response arrives. A record is dropped and counted when its ring or its
+staging is full. The DMA never stalls the router.
+
+Interrupt moderation
+--------------------
+
+Each ring raises its interrupt status when the records written since its last
+interrupt reach the programmed count, or when the moderation timer expires
+with at least one such record.
+
+Interrupts
+==========
+
+The control unit collects the sources below into IRQ_STATUS. Each bit is set
+by its event, cleared by writing 1, and drives ``irq`` when its IRQ_ENABLE bit
+is set.
+
+==============  ============================================================
+Source          Event
+==============  ============================================================
+commit_done     the classifier copied a committed rule set
+hist_swap       a histogram bank froze
+quantile_ready  the scan of a frozen bank finished
+lock_change     a replica gained or lost lock
+time_event      PPS captured, or a step or rate change applied
+table_full      an insert found no free way
+error           an error counter moved (stale PENDING, ingress overrun)
+==============  ============================================================
+
+Register map
+============
+
+The register blocks are listed below. An access to an unmapped block returns
+DECERR. An access to an unmapped offset inside a block, or a write to a
+read-only register, returns SLVERR. Reads of write-only fields return 0.
+Offsets 0x8000 to 0xFFFF of a block are shadow registers.
+
+============  =====================  ======================================
+Base          Block                  Contents
+============  =====================  ======================================
+0x00000       control                identification, commit, interrupts
+0x10000       time base              time, rate, steps, PPS
+0x20000       ports                  port p at 0x20000 + p x 0x400
+0x30000       classifier             rules, profiles, counters
+0x40000       correlator             group settings, counters
+0x50000       sample router          maps, thresholds, swaps
+0x60000       histogram engine       maps, quantiles, statistics
+0x70000       probe generator        not present (DECERR)
+0x80000       histogram bins         frozen-bank bins, 0x80000 to 0x9FFFF
+0xA0000       probe checker          not present (DECERR)
+0xB0000       record DMA             not present (DECERR)
+============  =====================  ======================================
+
+.. include:: regs/control.rst
+.. include:: regs/time.rst
+.. include:: regs/port.rst
+.. include:: regs/classifier.rst
+.. include:: regs/correlator.rst
+.. include:: regs/router.rst
+.. include:: regs/histogram.rst
+
+Numbers for verification
+========================
+
+The limits that tests check are gathered below.
+
+===============================================  ==========================
+Quantity                                         Value
+===============================================  ==========================
+byte-lane timestamp resolution                   320 ps
+commit write to T_c, free slot                   at most 64 core cycles
+T_c after acceptance                             32 core cycles
+time sample period                               64 core cycles
+guard before a way is reclaimed                  4,096 ns (64 units)
+order-free interval                              256 ns
+maximum age limit                                32,767 x 64 ns
+stash entries per bank                           16
+ring entries per port                            128
+histogram bins                                   512 (0 underflow,
+                                                 511 overflow)
+probe latency error after lock, +/-100 ppm       at most 1 ns
+ingress overruns at line rate                    0
+===============================================  ==========================
