@@ -20,7 +20,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv
+read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_decide.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv
 prep -top gsb_corr_dup_fv
 
 [files]
@@ -30,5 +30,6 @@ rtl/prim/gsb_sram_1rw.sv
 rtl/corr/gsb_corr_pkg.sv
 rtl/corr/gsb_corr_min_tree.sv
 rtl/corr/gsb_corr_stash.sv
+rtl/corr/gsb_corr_decide.sv
 rtl/corr/gsb_corr_bank.sv
 formal/gsb_corr_dup_fv.sv

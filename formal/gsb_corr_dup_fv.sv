@@ -158,25 +158,39 @@ module gsb_corr_dup_fv
   logic         [GEN_W-1:0] tick_done_gen;
   corr_events_t             events;
   logic         [      0:0] stash_count;
+  logic                     almost_full;
+
+  // Slot table of first-valid generations seen by the bank
+  logic         [GEN_W-1:0] first_valid_gen[NUM_SLOTS][CFG.num_groups];
+
+  always_comb begin
+    for (int n = 0; n < NUM_SLOTS; n++) begin
+      for (int g = 0; g < CFG.num_groups; g++) begin
+        first_valid_gen[n][g] = GEN_W'((n == 1) && restart_q);
+      end
+    end
+  end
 
   gsb_corr_bank #(
       .CFG(CFG)
   ) u_bank (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (now),
-      .push         (push && ready),
-      .push_req     (req),
-      .full         (full),
-      .out_valid    (out_valid),
-      .out_rsp      (out_rsp),
-      .out_pop      (out_pop && out_valid),
-      .ready        (ready),
-      .idle         (idle),
-      .tick_done    (tick_done),
-      .tick_done_gen(tick_done_gen),
-      .events       (events),
-      .stash_count  (stash_count)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .first_valid_gen(first_valid_gen),
+      .push           (push && ready),
+      .push_req       (req),
+      .full           (full),
+      .almost_full    (almost_full),
+      .out_valid      (out_valid),
+      .out_rsp        (out_rsp),
+      .out_pop        (out_pop && out_valid),
+      .ready          (ready),
+      .idle           (idle),
+      .tick_done      (tick_done),
+      .tick_done_gen  (tick_done_gen),
+      .events         (events),
+      .stash_count    (stash_count)
   );
 
   // Reachability of a stored duplicate pair resolution

@@ -9,14 +9,16 @@ module gsb_corr_bank
     parameter  gsb_cfg_t    CFG = GSB_CFG_FULL,
     localparam int unsigned SCW = $clog2(CFG.stash_depth + 1)
 ) (
-    input logic    clk,
-    input logic    rst_n,
-    input gsb_ts_t now,
+    input logic                clk,
+    input logic                rst_n,
+    input gsb_ts_t             now,
+    input logic    [GEN_W-1:0] first_valid_gen[NUM_SLOTS][CFG.num_groups],
 
     // Operation queue
     input  logic      push,
     input  corr_req_t push_req,
     output logic      full,
+    output logic      almost_full,
 
     // Results of lookups and order commits
     output logic      out_valid,
@@ -154,8 +156,9 @@ module gsb_corr_bank
     issue = issue_candidate && !hazard && !conflict && credit_ok;
   end
 
-  assign queue_pop = issue && !sweep_due_q;
-  assign ready     = !init_q;
+  assign queue_pop   = issue && !sweep_due_q;
+  assign almost_full = queue_count == QW'(CFG.bank_queue_depth - 1);
+  assign ready       = !init_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,13 +293,18 @@ module gsb_corr_bank
   // Stage 2: rows and stash snapshot, per-slot flags
   // --------------------------------------------------------------------------
 
-  logic              [ROW_BITS-1:0] row_q     [ 2];
-  corr_stash_entry_t                snapshot_q[NS];
+  logic              [ROW_BITS-1:0] row_q      [        2];
+  corr_stash_entry_t                snapshot_q [       NS];
+
+  logic              [   GEN_W-1:0] group_fvg_q[NUM_SLOTS];
 
   always_ff @(posedge clk) begin
     row_q[0]   <= read_row[0];
     row_q[1]   <= read_row[1];
     snapshot_q <= stash_entries;
+    for (int n = 0; n < NUM_SLOTS; n++) begin
+      group_fvg_q[n] <= first_valid_gen[n][stage_req_q[0].op.group];
+    end
   end
 
   corr_req_t                   flag_req;
@@ -316,13 +324,16 @@ module gsb_corr_bank
   assign op64     = time64(stage_req_q[1].op.time16);
   assign now64    = time64(time16(now.u));
 
-  function automatic logic [SORT_W-1:0] sort_key(logic [TICK_TIME_W-1:0] tick_time,
-                                                 logic [TICK_TIME_W-1:0] op_time, logic pending);
-    logic [TICK_TIME_W-1:0] rel;
-    logic [      REL_W-1:0] sat;
+  function automatic logic [SORT_W-1:0] sort_key(logic [ENTRY_TIME_W-1:0] tick_time,
+                                                 logic [ENTRY_TIME_W-1:0] op_time, logic pending);
+    logic [ENTRY_TIME_W-1:0] rel;
+    logic [       REL_W-1:0] sat;
     rel = tick_time - op_time;
-    if (rel[TICK_TIME_W-1:REL_W-1] == '0 || rel[TICK_TIME_W-1:REL_W-1] == '1) sat = rel[REL_W-1:0];
-    else sat = rel[TICK_TIME_W-1] ? {1'b1, {(REL_W - 1) {1'b0}}} : {1'b0, {(REL_W - 1) {1'b1}}};
+    if (rel[ENTRY_TIME_W-1:REL_W-1] == '0 || rel[ENTRY_TIME_W-1:REL_W-1] == '1) begin
+      sat = rel[REL_W-1:0];
+    end else begin
+      sat = rel[ENTRY_TIME_W-1] ? {1'b1, {(REL_W - 1) {1'b0}}} : {1'b0, {(REL_W - 1) {1'b1}}};
+    end
     // offset binary so that an unsigned compare orders signed offsets
     return {~sat[REL_W-1], sat[REL_W-2:0], pending};
   endfunction
@@ -331,10 +342,14 @@ module gsb_corr_bank
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     gsb_tbl_op_t op;
-    logic [TICK_TIME_W-1:0] before_diff;
+    logic [ENTRY_TIME_W-1:0] op_time;
+    logic [ENTRY_TIME_W-1:0] before_diff;
     logic match_key;
     logic eligible;
     logic live;
+    logic later;
+    logic earlier_copy;
+    logic later_copy;
     logic present;
     logic is_valid;
     logic is_pending;
@@ -343,7 +358,8 @@ module gsb_corr_bank
     gsb_entry_t way;
     corr_stash_entry_t st;
 
-    op = stage_req_q[1].op;
+    op      = stage_req_q[1].op;
+    op_time = op.time16[ENTRY_TIME_W-1:0];
     for (int i = 0; i < NSLOT; i++) begin
       if (i < NW) begin
         way          = gsb_entry_t'(row_q[i/WAYS][(i%WAYS)*ENTRY_W+:ENTRY_W]);
@@ -354,6 +370,7 @@ module gsb_corr_bank
         st.gen       = way.gen;
         st.tick_time = way.tick_time;
         st.epoch     = way.epoch;
+        st.locked    = way.locked;
         st.port      = way.port;
         st.tag       = way.tag;
         st.deadline  = way.deadline;
@@ -370,15 +387,25 @@ module gsb_corr_bank
         st        = snapshot_q[i-NW];
         match_key = st.key == op.key[KEY_W-1:LEFT_IDX_LSB];
       end
-      match_key   = match_key && (st.group == op.group);
-      is_valid    = st.state == ENTRY_VALID;
-      is_pending  = st.state == ENTRY_PENDING;
-      reclaim     = is_valid && passed64(now64, st.deadline + DEADLINE_W'(GUARD64));
-      stale       = is_pending && passed64(now64, time64(st.tick_time) + DEADLINE_W'(STALE64));
-      present     = (is_valid && !reclaim) || (is_pending && !stale);
-      eligible    = !gen_older(st.gen, op.first_valid_gen);
-      live        = !passed64(op64, st.deadline);
-      before_diff = op.time16 - st.tick_time;
+      match_key = match_key && (st.group == op.group);
+      is_valid = st.state == ENTRY_VALID;
+      is_pending = st.state == ENTRY_PENDING;
+      reclaim = is_valid && passed64(now64, st.deadline + DEADLINE_W'(GUARD64));
+      stale = is_pending &&
+          passed64(now64, time64(TICK_TIME_W'(st.tick_time)) + DEADLINE_W'(STALE64));
+      present = (is_valid && !reclaim) || (is_pending && !stale);
+      eligible = !gen_older(st.gen, op.first_valid_gen);
+      live = !passed64(op64, st.deadline);
+      before_diff = op_time - st.tick_time;
+      later = before_diff[ENTRY_TIME_W-1];
+
+      // Copies: the earlier tick must be eligible under the later one's
+      // generation and live at the later one's SOF, whichever commits first.
+      // The later tick's first-valid generation is read from the live slot
+      // table, which holds it while that generation is one of the newest four.
+      earlier_copy = !later && eligible && live;
+      later_copy = later && !gen_older(op.gen, group_fvg_q[gen_slot(st.gen)]) &&
+          !passed64(time64(TICK_TIME_W'(st.tick_time)), op.deadline);
 
       if (i < NW) begin
         way_reclaim[i] = reclaim;
@@ -389,18 +416,20 @@ module gsb_corr_bank
       slot_own[i] = is_pending && present && match_key && (st.port == op.port) && (st.tag == op.tag);
       unique case (op.op)
         OP_LOOKUP, OP_ORDER_COMMIT:
-        slot_candidate[i] = present && match_key && eligible && live && !before_diff[TICK_TIME_W-1];
-        OP_TICK_COMMIT: slot_candidate[i] = present && is_valid && match_key && eligible && live;
+        slot_candidate[i] = present && match_key && eligible && live && !later;
+        OP_TICK_COMMIT:
+        slot_candidate[i] = present && is_valid && match_key && (earlier_copy || later_copy);
         default: slot_candidate[i] = 1'b0;
       endcase
-      slot_key[i] = sort_key(st.tick_time, op.time16, is_pending);
+      slot_key[i] = sort_key(st.tick_time, op_time, is_pending);
       slot_tick[i] = '{
           pending: is_pending,
-          not_after: !before_diff[TICK_TIME_W-1],
+          not_after: !later,
           matched: st.matched,
           gen: st.gen,
           tick_time: st.tick_time,
           epoch: st.epoch,
+          locked: st.locked,
           port: st.port,
           tag: st.tag
       };
@@ -481,176 +510,29 @@ module gsb_corr_bank
   assign decide     = carry_q[LEVELS-1];
   assign decide_req = stage_req_q[DECIDE];
 
-  function automatic gsb_entry_t way_of(logic [1:0][ROW_BITS-1:0] rows, int unsigned i);
-    return gsb_entry_t'(rows[i/WAYS][(i%WAYS)*ENTRY_W+:ENTRY_W]);
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    gsb_tbl_op_t           op;
-    logic        [WAY_W:0] free_left;
-    logic        [WAY_W:0] free_right;
-    logic        [ NW-1:0] insert_way;
-    gsb_entry_t            fresh;
-
-    op          = decide_req.op;
-    row_changed = '0;
-    write_a     = '0;
-    write_b     = '0;
-    alloc       = 1'b0;
-    rsp         = '0;
-    rsp.req     = decide_req;
-    rsp.tick    = win_tick;
-    rsp_push    = 1'b0;
-    ev          = '0;
-    ev.stale    = '0;
-    ev.expired  = '0;
-
-    // Reclaim in the write-back
-    for (int i = 0; i < NW; i++) begin
-      ways_next[i] = way_of(decide.rows, i);
-      if (decide.reclaim[i] || decide.stale[i]) begin
-        ways_next[i].state  = ENTRY_FREE;
-        row_changed[i/WAYS] = 1'b1;
-        if (decide.reclaim[i] && !ways_next[i].matched) ev.expired += 1'b1;
-        if (decide.stale[i]) ev.stale += 1'b1;
-      end
-    end
-
-    fresh                 = '0;
-    fresh.state           = ENTRY_PENDING;
-    fresh.key_hi          = op.key[KEY_W-1:KEY_HI_LSB];
-    fresh.group           = op.group;
-    fresh.gen             = op.gen;
-    fresh.tick_time       = op.time16;
-    fresh.epoch           = op.epoch;
-    fresh.port            = op.port;
-    fresh.tag             = op.tag;
-    fresh.deadline        = op.deadline;
-
-    alloc_entry           = '0;
-    alloc_entry.state     = ENTRY_PENDING;
-    alloc_entry.key       = op.key[KEY_W-1:LEFT_IDX_LSB];
-    alloc_entry.group     = op.group;
-    alloc_entry.gen       = op.gen;
-    alloc_entry.tick_time = op.time16;
-    alloc_entry.epoch     = op.epoch;
-    alloc_entry.port      = op.port;
-    alloc_entry.tag       = op.tag;
-    alloc_entry.deadline  = op.deadline;
-
-    free_left             = '0;
-    free_right            = '0;
-    for (int i = 0; i < WAYS; i++) begin
-      free_left += (WAY_W + 1)'(decide.free[i]);
-      free_right += (WAY_W + 1)'(decide.free[WAYS+i]);
-    end
-
-    insert_way = '0;
-    unique case (op.op)
-      OP_INSERT: begin
-        if (free_left != '0 && free_left >= free_right) begin
-          for (int i = WAYS - 1; i >= 0; i--) if (decide.free[i]) insert_way = NW'(1) << i;
-          fresh.key_alt = op.key[RIGHT_IDX_LSB+:BUCKET_W];
-        end else if (free_right != '0) begin
-          for (int i = WAYS - 1; i >= 0; i--)
-          if (decide.free[WAYS+i]) insert_way = NW'(1) << (WAYS + i);
-          fresh.key_alt = op.key[LEFT_IDX_LSB+:BUCKET_W];
-        end else begin
-          alloc = 1'b1;
-        end
-        for (int i = 0; i < NW; i++) begin
-          if (insert_way[i]) begin
-            ways_next[i]        = fresh;
-            row_changed[i/WAYS] = 1'b1;
-          end
-        end
-      end
-
-      OP_LOOKUP: begin
-        rsp_push = 1'b1;
-        if (win_found && win_tick.pending) begin
-          rsp.wait_valid = 1'b1;
-          ev.waited      = 1'b1;
-        end
-      end
-
-      OP_TICK_COMMIT: begin
-        if (!decide.own_found) begin
-          ev.table_full = 1'b1;
-        end else if (!win_found) begin
-          write_a = slot_write(decide.own_index, op.port, op.tag, ENTRY_PENDING, ENTRY_VALID, 1'b0);
-        end else if (win_tick.not_after) begin
-          ev.duplicate = 1'b1;
-          write_a = slot_write(decide.own_index, op.port, op.tag, ENTRY_PENDING, ENTRY_FREE, 1'b0);
-        end else begin
-          ev.duplicate = 1'b1;
-          write_a = slot_write(decide.own_index, op.port, op.tag, ENTRY_PENDING, ENTRY_VALID,
-                               win_tick.matched);
-          write_b = slot_write(win_index, win_tick.port, win_tick.tag, ENTRY_VALID, ENTRY_FREE,
-                               win_tick.matched);
-        end
-      end
-
-      OP_RETRACT: begin
-        ev.retract = 1'b1;
-        if (decide.own_found) begin
-          write_a = slot_write(decide.own_index, op.port, op.tag, ENTRY_PENDING, ENTRY_FREE, 1'b0);
-        end
-      end
-
-      OP_ORDER_COMMIT: begin
-        rsp_push = 1'b1;
-        if (!win_found) begin
-          ev.unmatched = 1'b1;
-        end else if (win_tick.pending) begin
-          rsp.wait_valid = 1'b1;
-          ev.waited      = 1'b1;
-        end else if (op.policy_first && win_tick.matched) begin
-          ev.repeated = 1'b1;
-        end else begin
-          rsp.sample_valid = 1'b1;
-          write_a =
-              slot_write(win_index, win_tick.port, win_tick.tag, ENTRY_VALID, ENTRY_VALID, 1'b1);
-        end
-      end
-
-      default: ;
-    endcase
-    rsp.wait_port = win_tick.port;
-    rsp.wait_tag  = win_tick.tag;
-
-    // Way targets of the slot writes
-    for (int i = 0; i < NW; i++) begin
-      if (write_a.valid && (int'(write_a.index) == i)) begin
-        ways_next[i].state   = write_a.state;
-        ways_next[i].matched = write_a.matched;
-        row_changed[i/WAYS]  = 1'b1;
-      end
-      if (write_b.valid && (int'(write_b.index) == i)) begin
-        ways_next[i].state   = write_b.state;
-        ways_next[i].matched = write_b.matched;
-        row_changed[i/WAYS]  = 1'b1;
-      end
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Slot write: ways are written through the row, stash entries by index
-  function automatic corr_stash_write_t slot_write(
-      logic [SIW-1:0] index, logic [PORT_W-1:0] port, logic [TAG_W-1:0] tag,
-      gsb_entry_state_e expect_state, gsb_entry_state_e state, logic matched);
-    corr_stash_write_t w;
-    w              = '0;
-    w.valid        = 1'b1;
-    w.index        = STASH_IDX_W'(index);
-    w.port         = port;
-    w.tag          = tag;
-    w.expect_state = expect_state;
-    w.state        = state;
-    w.matched      = matched;
-    return w;
-  endfunction
+  gsb_corr_decide #(
+      .CFG(CFG)
+  ) u_decide (
+      .req        (decide_req),
+      .rows       (decide.rows),
+      .reclaim    (decide.reclaim),
+      .stale      (decide.stale),
+      .free       (decide.free),
+      .own_found  (decide.own_found),
+      .own_index  (decide.own_index),
+      .win_found  (win_found),
+      .win_index  (win_index),
+      .win_tick   (win_tick),
+      .ways_next  (ways_next),
+      .row_changed(row_changed),
+      .write_a    (write_a),
+      .write_b    (write_b),
+      .alloc      (alloc),
+      .alloc_entry(alloc_entry),
+      .rsp        (rsp),
+      .rsp_push   (rsp_push),
+      .events     (ev)
+  );
 
   // --------------------------------------------------------------------------
   // Write-back
@@ -840,6 +722,9 @@ module gsb_corr_bank
 `ifndef SYNTHESIS
   a_ways_are_four :
   assert property (@(posedge clk) WAYS == (1 << WAY_W));
+
+  a_entry_width :
+  assert property (@(posedge clk) $bits(gsb_entry_t) == ENTRY_W);
 
   a_no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);

@@ -37,8 +37,9 @@ package gsb_corr_pkg;
     logic [KEY_W-1:LEFT_IDX_LSB] key;
     logic [GROUP_W-1:0]          group;
     logic [GEN_W-1:0]            gen;
-    logic [TICK_TIME_W-1:0]      tick_time;
+    logic [ENTRY_TIME_W-1:0]     tick_time;
     logic [EPOCH_W-1:0]          epoch;
+    logic                        locked;
     logic [PORT_W-1:0]           port;
     logic [TAG_W-1:0]            tag;
     logic [DEADLINE_W-1:0]       deadline;
@@ -46,14 +47,15 @@ package gsb_corr_pkg;
 
   // Stored tick as seen by the selection tree and the sample
   typedef struct packed {
-    logic                   pending;
-    logic                   not_after;  // tick time not after the operation time
-    logic                   matched;
-    logic [GEN_W-1:0]       gen;
-    logic [TICK_TIME_W-1:0] tick_time;
-    logic [EPOCH_W-1:0]     epoch;
-    logic [PORT_W-1:0]      port;
-    logic [TAG_W-1:0]       tag;
+    logic                    pending;
+    logic                    not_after;  // tick time not after the operation time
+    logic                    matched;
+    logic [GEN_W-1:0]        gen;
+    logic [ENTRY_TIME_W-1:0] tick_time;
+    logic [EPOCH_W-1:0]      epoch;
+    logic                    locked;
+    logic [PORT_W-1:0]       port;
+    logic [TAG_W-1:0]        tag;
   } corr_tick_t;
 
   typedef struct packed {
@@ -90,14 +92,15 @@ package gsb_corr_pkg;
   } corr_events_t;
 
   typedef struct packed {
-    logic               is_order;
-    logic [KEY_W-1:0]   key;
-    logic [GROUP_W-1:0] group;
-    logic [GEN_W-1:0]   gen;
-    gsb_ts_t            ts;
-    logic [TAG_W-1:0]   tag;
-    logic [GEN_W-1:0]   first_valid_gen;
-    logic               policy_first;
+    logic                  is_order;
+    logic [KEY_W-1:0]      key;
+    logic [GROUP_W-1:0]    group;
+    logic [GEN_W-1:0]      gen;
+    gsb_ts_t               ts;
+    logic [TAG_W-1:0]      tag;
+    logic [GEN_W-1:0]      first_valid_gen;
+    logic                  policy_first;
+    logic [DEADLINE_W-1:0] deadline;
   } corr_ring_entry_t;
 
   // --------------------------------------------------------------------------

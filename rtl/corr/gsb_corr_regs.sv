@@ -44,7 +44,10 @@ module gsb_corr_regs
   localparam logic [15:0] REG_GROUP = 16'h8000;
   localparam int unsigned NUM_COUNTERS = 8;
   localparam int unsigned CNT_W = 32;
-  localparam int unsigned WIDE_W = 64;
+  localparam int unsigned WIDE_SAMPLES = 0;
+  localparam int unsigned WIDE_CYCLES = 1;
+  localparam int unsigned WIDE_BANK = 2;
+  localparam int unsigned NUM_WIDE = WIDE_BANK + NB;
   localparam int unsigned AGE_LSB = 0;
   localparam int unsigned POLICY_BIT = 16;
   localparam int unsigned RESTART_BIT = 17;
@@ -121,14 +124,15 @@ module gsb_corr_regs
   // Counters
   // --------------------------------------------------------------------------
 
-  logic [  CNT_W-1:0] counter_q  [NUM_COUNTERS];
-  logic [EVENT_W+2:0] increment  [NUM_COUNTERS];
-  logic [EVENT_W+2:0] increment_q[NUM_COUNTERS];
-  logic [ WIDE_W-1:0] samples_q;
-  logic [ WIDE_W-1:0] cycles_q;
-  logic [ WIDE_W-1:0] bank_ops_q [          NB];
-  logic [    SCW-1:0] peak_q     [          NB];
-  logic [  CNT_W-1:0] hi_latch_q;
+  logic [   CNT_W-1:0] counter_q    [NUM_COUNTERS];
+  logic [ EVENT_W+2:0] increment    [NUM_COUNTERS];
+  logic [ EVENT_W+2:0] increment_q  [NUM_COUNTERS];
+  logic [   CNT_W-1:0] wide_lo_q    [    NUM_WIDE];
+  logic [   CNT_W-1:0] wide_hi_q    [    NUM_WIDE];
+  logic [NUM_WIDE-1:0] wide_carry_q;
+  logic [NUM_WIDE-1:0] wide_step;
+  logic [     SCW-1:0] peak_q       [          NB];
+  logic [   CNT_W-1:0] hi_latch_q;
 
   always_comb begin
     for (int c = 0; c < NUM_COUNTERS; c++) increment[c] = '0;
@@ -157,19 +161,23 @@ module gsb_corr_regs
     if (!rst_n) begin
       for (int c = 0; c < NUM_COUNTERS; c++) counter_q[c] <= '0;
       for (int b = 0; b < NB; b++) begin
-        bank_ops_q[b] <= '0;
-        peak_q[b]     <= '0;
+        peak_q[b] <= '0;
       end
-      samples_q <= '0;
-      cycles_q  <= '0;
+      for (int w = 0; w < NUM_WIDE; w++) begin
+        wide_lo_q[w] <= '0;
+        wide_hi_q[w] <= '0;
+      end
+      wide_carry_q <= '0;
     end else if (clear) begin
       for (int c = 0; c < NUM_COUNTERS; c++) counter_q[c] <= '0;
       for (int b = 0; b < NB; b++) begin
-        bank_ops_q[b] <= '0;
-        peak_q[b]     <= '0;
+        peak_q[b] <= '0;
       end
-      samples_q <= '0;
-      cycles_q  <= '0;
+      for (int w = 0; w < NUM_WIDE; w++) begin
+        wide_lo_q[w] <= '0;
+        wide_hi_q[w] <= '0;
+      end
+      wide_carry_q <= '0;
     end else begin
       for (int c = 0; c < NUM_COUNTERS; c++) begin
         logic [CNT_W+EVENT_W+2:0] sum;
@@ -177,20 +185,36 @@ module gsb_corr_regs
         counter_q[c] <= (sum > (CNT_W + EVENT_W + 3)'({CNT_W{1'b1}})) ? '1 : sum[CNT_W-1:0];
       end
       for (int b = 0; b < NB; b++) begin
-        bank_ops_q[b] <= bank_ops_q[b] + WIDE_W'(bank_events[b].operation);
         if (stash_count[b] > peak_q[b]) peak_q[b] <= stash_count[b];
       end
-      samples_q <= samples_q + WIDE_W'(sample_sent);
-      cycles_q  <= cycles_q + 1'b1;
+      // 64-bit counters as two halves, the upper one a cycle late on a
+      // registered carry; a read adds the pending carry back in
+      for (int w = 0; w < NUM_WIDE; w++) begin
+        wide_lo_q[w]    <= wide_lo_q[w] + CNT_W'(wide_step[w]);
+        wide_carry_q[w] <= wide_step[w] && (wide_lo_q[w] == '1);
+        wide_hi_q[w]    <= wide_hi_q[w] + CNT_W'(wide_carry_q[w]);
+      end
     end
+  end
+
+  always_comb begin
+    wide_step[WIDE_SAMPLES] = sample_sent;
+    wide_step[WIDE_CYCLES]  = 1'b1;
+    for (int b = 0; b < NB; b++) wide_step[WIDE_BANK+b] = bank_events[b].operation;
+  end
+
+  logic [CNT_W-1:0] wide_hi[NUM_WIDE];
+
+  always_comb begin
+    for (int w = 0; w < NUM_WIDE; w++) wide_hi[w] = wide_hi_q[w] + CNT_W'(wide_carry_q[w]);
   end
 
   logic unused_commit;
   assign unused_commit = commit.map_swap;
 
   assign irq_src = '{
-          table_full: increment[CNT_TABLE_FULL] != '0,
-          error: increment[CNT_STALE] != '0,
+          table_full: increment_q[CNT_TABLE_FULL] != '0,
+          error: increment_q[CNT_STALE] != '0,
           default: 1'b0
       };
 
@@ -229,14 +253,14 @@ module gsb_corr_regs
       read_data  = counter_q[offset[4:2]-3'(REG_COUNTERS[4:2])];
       read_error = reg_req.write;
     end else if (offset == REG_SAMPLES_LO) begin
-      read_data  = samples_q[CNT_W-1:0];
+      read_data  = wide_lo_q[WIDE_SAMPLES];
       latch_hi   = 1'b1;
-      hi_value   = samples_q[WIDE_W-1:CNT_W];
+      hi_value   = wide_hi[WIDE_SAMPLES];
       read_error = reg_req.write;
     end else if (offset == REG_CYCLES_LO) begin
-      read_data  = cycles_q[CNT_W-1:0];
+      read_data  = wide_lo_q[WIDE_CYCLES];
       latch_hi   = 1'b1;
-      hi_value   = cycles_q[WIDE_W-1:CNT_W];
+      hi_value   = wide_hi[WIDE_CYCLES];
       read_error = reg_req.write;
     end else if ((offset == REG_SAMPLES_HI) || (offset == REG_CYCLES_HI)) begin
       read_data  = hi_latch_q;
@@ -247,9 +271,9 @@ module gsb_corr_regs
     end else if ((offset >= REG_BANK_OPS) && (offset < REG_BANK_OPS + 16'(8 * NB))) begin
       read_error = reg_req.write;
       if (!offset[2]) begin
-        read_data = bank_ops_q[offset[4:3]][CNT_W-1:0];
+        read_data = wide_lo_q[WIDE_BANK+32'(offset[4:3])];
         latch_hi  = 1'b1;
-        hi_value  = bank_ops_q[offset[4:3]][WIDE_W-1:CNT_W];
+        hi_value  = wide_hi[WIDE_BANK+32'(offset[4:3])];
       end else begin
         read_data = hi_latch_q;
       end

@@ -17,6 +17,7 @@ module gsb_corr_ring
     input  logic                              push,
     input  corr_ring_entry_t                  push_entry,
     output logic                              full,
+    output logic                              almost_full,
     output logic             [RING_IDX_W-1:0] push_index,
 
     // Verdicts and flush token
@@ -95,6 +96,7 @@ module gsb_corr_ring
   assign tail_index    = tail_q[RIW-1:0];
   assign verdict_index = verdict_q[RIW-1:0];
   assign full          = (head_q ^ tail_q) == {1'b1, {RIW{1'b0}}};
+  assign almost_full   = pointer_t'(tail_q - head_q) == pointer_t'(RD - 1);
   assign push_index    = RING_IDX_W'(tail_index);
   assign has_entry     = head_q != tail_q;
   assign has_verdict   = head_q != verdict_q;
@@ -252,6 +254,7 @@ module gsb_corr_ring
     head_req.op.tag             = entry_q.tag;
     head_req.op.policy_first    = entry_q.policy_first;
     head_req.op.first_valid_gen = entry_q.first_valid_gen;
+    head_req.op.deadline        = entry_q.deadline;
     head_req.ts                 = entry_q.ts;
     head_req.ring_index         = RING_IDX_W'(head_index);
     head_req.retry_slot         = free_slot;

@@ -85,7 +85,7 @@ module gsb_corr_stash
             now64, entry_q[j].deadline + DEADLINE_W'(GUARD64)
         );
         stale_q[j] <= (entry_q[j].state == ENTRY_PENDING) && passed64(
-            now64, time64(entry_q[j].tick_time) + DEADLINE_W'(STALE64)
+            now64, time64(TICK_TIME_W'(entry_q[j].tick_time)) + DEADLINE_W'(STALE64)
         );
       end
     end

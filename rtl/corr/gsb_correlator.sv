@@ -76,59 +76,140 @@ module gsb_correlator
   // Descriptor intake
   // --------------------------------------------------------------------------
 
-  logic                              ring_push   [NP];
-  logic                              ring_full   [NP];
-  logic             [RING_IDX_W-1:0] ring_index  [NP];
-  corr_ring_entry_t                  desc_entry;
-  corr_req_t                         desc_req;
-  logic             [        BW-1:0] desc_bank;
-  logic                              bank_full   [NB];
-  logic                              bank_ready  [NB];
-  logic                              desc_accept;
-  logic                              desc_table;
-  logic             [    SLOT_W-1:0] desc_slot;
+  logic                       ring_push       [NP];
+  logic                       ring_full       [NP];
+  logic                       ring_almost_full[NP];
+  logic      [RING_IDX_W-1:0] ring_index      [NP];
+  logic                       bank_push       [NB];
+  logic                       bank_full       [NB];
+  logic                       bank_almost_full[NB];
+  logic                       bank_ready      [NB];
 
-  assign desc_bank  = BW'(desc.key[BANK_W-1:0]);
-  assign desc_slot  = gen_slot(desc.gen);
-  assign desc_table = (desc.role == ROLE_TICK) || (desc.role == ROLE_ORDER);
+  // Input skid buffer, so desc_ready comes from a flop
+  logic                       intake_valid_q  [ 2];
+  gsb_desc_t                  intake_q        [ 2];
+  logic                       intake_push;
+  logic                       intake_pop;
+  gsb_desc_t                  head;
+
+  // Closed in reset and during the table clear
+  logic                       intake_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) intake_open_q <= 1'b0;
+    else intake_open_q <= all_ready;
+  end
+
+  assign desc_ready  = intake_open_q && !intake_valid_q[1];
+  assign intake_push = desc_valid && desc_ready;
+  assign head        = intake_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_valid_q[0] <= 1'b0;
+      intake_valid_q[1] <= 1'b0;
+    end else if (intake_pop) begin
+      intake_valid_q[0] <= intake_valid_q[1] || intake_push;
+      intake_valid_q[1] <= 1'b0;
+    end else if (intake_push) begin
+      intake_valid_q[0] <= 1'b1;
+      intake_valid_q[1] <= intake_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_pop) begin
+      intake_q[0] <= intake_valid_q[1] ? intake_q[1] : desc;
+    end else if (intake_push && !intake_valid_q[0]) begin
+      intake_q[0] <= desc;
+    end
+    if (intake_push && intake_valid_q[0] && !intake_pop) intake_q[1] <= desc;
+  end
+
+  // Request, deadline and room checks on the buffered descriptor
+  corr_ring_entry_t              head_entry;
+  corr_req_t                     head_req;
+  logic             [    BW-1:0] head_bank;
+  logic             [    PW-1:0] head_port;
+  logic             [SLOT_W-1:0] head_slot;
+  logic                          head_table;
+  logic                          head_room;
+
+  assign head_bank  = BW'(head.key[BANK_W-1:0]);
+  assign head_port  = PW'(head.port);
+  assign head_slot  = gen_slot(head.gen);
+  assign head_table = (head.role == ROLE_TICK) || (head.role == ROLE_ORDER);
 
   always_comb begin
     logic [DEADLINE_W-1:0] deadline;
-    deadline = time64(time16(desc.ts.u)) + DEADLINE_W'(age_limit[desc_slot][desc.group]) + 1'b1;
+    deadline = time64(time16(head.ts.u)) + DEADLINE_W'(age_limit[head_slot][head.group]) + 1'b1;
 
-    desc_entry = '0;
-    desc_entry.is_order = desc.role == ROLE_ORDER;
-    desc_entry.key = desc.key;
-    desc_entry.group = desc.group;
-    desc_entry.gen = desc.gen;
-    desc_entry.ts = desc.ts;
-    desc_entry.tag = desc.tag;
-    desc_entry.first_valid_gen = first_valid_gen[desc_slot][desc.group];
-    desc_entry.policy_first = policy_first[desc_slot][desc.group];
+    head_entry = '0;
+    head_entry.is_order = head.role == ROLE_ORDER;
+    head_entry.key = head.key;
+    head_entry.group = head.group;
+    head_entry.gen = head.gen;
+    head_entry.ts = head.ts;
+    head_entry.tag = head.tag;
+    head_entry.first_valid_gen = first_valid_gen[head_slot][head.group];
+    head_entry.policy_first = policy_first[head_slot][head.group];
+    head_entry.deadline = deadline;
 
-    desc_req = '0;
-    desc_req.op.op = (desc.role == ROLE_ORDER) ? OP_LOOKUP : OP_INSERT;
-    desc_req.op.key = desc.key;
-    desc_req.op.group = desc.group;
-    desc_req.op.gen = desc.gen;
-    desc_req.op.time16 = time16(desc.ts.u);
-    desc_req.op.epoch = desc.ts.epoch;
-    desc_req.op.locked = desc.ts.locked;
-    desc_req.op.port = desc.port;
-    desc_req.op.tag = desc.tag;
-    desc_req.op.deadline = deadline;
-    desc_req.op.policy_first = desc_entry.policy_first;
-    desc_req.op.first_valid_gen = desc_entry.first_valid_gen;
-    desc_req.ts = desc.ts;
-    desc_req.ring_index = ring_index[PW'(desc.port)];
+    head_req = '0;
+    head_req.op.op = (head.role == ROLE_ORDER) ? OP_LOOKUP : OP_INSERT;
+    head_req.op.key = head.key;
+    head_req.op.group = head.group;
+    head_req.op.gen = head.gen;
+    head_req.op.time16 = time16(head.ts.u);
+    head_req.op.epoch = head.ts.epoch;
+    head_req.op.locked = head.ts.locked;
+    head_req.op.port = head.port;
+    head_req.op.tag = head.tag;
+    head_req.op.deadline = deadline;
+    head_req.op.policy_first = head_entry.policy_first;
+    head_req.op.first_valid_gen = head_entry.first_valid_gen;
+    head_req.ts = head.ts;
 
-    // Descriptors of other roles are not expected and are dropped
-    desc_ready = all_ready;
-    if (desc_table) desc_ready = all_ready && !ring_full[PW'(desc.port)] && !bank_full[desc_bank];
-    desc_accept = desc_valid && desc_ready && desc_table;
-
-    for (int p = 0; p < NP; p++) ring_push[p] = desc_accept && (PW'(desc.port) == PW'(p));
+    // The enqueue is a cycle later, so room is counted after this cycle's
+    // pushes. Descriptors of other roles are not expected and are dropped.
+    head_room = !ring_full[head_port] && !(ring_push[head_port] && ring_almost_full[head_port]) &&
+        !bank_full[head_bank] && !(bank_push[head_bank] && bank_almost_full[head_bank]);
+    intake_pop = intake_valid_q[0] && all_ready && (!head_table || head_room);
   end
+
+  // Enqueue into the ring and the bank queue
+  corr_ring_entry_t              desc_entry;
+  corr_req_t                     desc_req;
+  logic             [    BW-1:0] desc_bank;
+  logic             [    PW-1:0] desc_port;
+  logic             [SLOT_W-1:0] desc_slot;
+  logic                          desc_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) desc_accept <= 1'b0;
+    else desc_accept <= intake_pop && head_table;
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_pop) begin
+      desc_entry <= head_entry;
+      desc_req   <= head_req;
+      desc_bank  <= head_bank;
+      desc_port  <= head_port;
+      desc_slot  <= head_slot;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) ring_push[p] = desc_accept && (desc_port == PW'(p));
+  end
+
+  // A verdict or flush waits while a descriptor of its port is in the intake
+  logic vrd_held;
+
+  assign vrd_held = (intake_valid_q[0] && (PW'(intake_q[0].port) == PW'(vrd.port))) ||
+      (intake_valid_q[1] && (PW'(intake_q[1].port) == PW'(vrd.port))) ||
+      (desc_accept && (desc_port == PW'(vrd.port)));
 
   // --------------------------------------------------------------------------
   // Rings
@@ -157,6 +238,7 @@ module gsb_correlator
         .push            (ring_push[p]),
         .push_entry      (desc_entry),
         .full            (ring_full[p]),
+        .almost_full     (ring_almost_full[p]),
         .push_index      (ring_index[p]),
         .vrd_valid       (vrd_valid && vrd_ready && (PW'(vrd.port) == PW'(p))),
         .vrd             (vrd),
@@ -179,7 +261,7 @@ module gsb_correlator
   end
 
   // No verdict is taken before the table clear after reset has finished
-  assign vrd_ready = ring_vrd_ready[PW'(vrd.port)] && all_ready;
+  assign vrd_ready = ring_vrd_ready[PW'(vrd.port)] && all_ready && !vrd_held;
 
   // --------------------------------------------------------------------------
   // Retirement arbiter into the bank queues
@@ -217,7 +299,6 @@ module gsb_correlator
   // Banks
   // --------------------------------------------------------------------------
 
-  logic                  bank_push     [NB];
   corr_req_t             bank_push_req [NB];
   logic                  bank_out_valid[NB];
   corr_rsp_t             bank_out_rsp  [NB];
@@ -237,26 +318,31 @@ module gsb_correlator
         bank_push[b]     = 1'b1;
         bank_push_req[b] = port_op_req[port_grant_index];
       end
+      if (desc_accept && (desc_bank == BW'(b))) begin
+        bank_push_req[b].ring_index = ring_index[desc_port];
+      end
     end
 
     gsb_corr_bank #(
         .CFG(CFG)
     ) u_bank (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now          (now),
-        .push         (bank_push[b]),
-        .push_req     (bank_push_req[b]),
-        .full         (bank_full[b]),
-        .out_valid    (bank_out_valid[b]),
-        .out_rsp      (bank_out_rsp[b]),
-        .out_pop      (bank_out_pop[b]),
-        .ready        (bank_ready[b]),
-        .idle         (bank_idle[b]),
-        .tick_done    (tick_done[b]),
-        .tick_done_gen(tick_done_gen[b]),
-        .events       (bank_events[b]),
-        .stash_count  (stash_count[b])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .now            (now),
+        .first_valid_gen(first_valid_gen),
+        .push           (bank_push[b]),
+        .push_req       (bank_push_req[b]),
+        .full           (bank_full[b]),
+        .almost_full    (bank_almost_full[b]),
+        .out_valid      (bank_out_valid[b]),
+        .out_rsp        (bank_out_rsp[b]),
+        .out_pop        (bank_out_pop[b]),
+        .ready          (bank_ready[b]),
+        .idle           (bank_idle[b]),
+        .tick_done      (tick_done[b]),
+        .tick_done_gen  (tick_done_gen[b]),
+        .events         (bank_events[b]),
+        .stash_count    (stash_count[b])
     );
   end
 
@@ -304,14 +390,18 @@ module gsb_correlator
     end
   end
 
+  // Latency modulo 2^31, sign-extended
+  logic [ENTRY_TIME_W-1:0] latency;
+  assign latency = merged_rsp.req.op.time16[ENTRY_TIME_W-1:0] - merged_rsp.tick.tick_time;
+
   always_comb begin
     sample              = '0;
     sample.source       = SOURCE_W'(merged_rsp.req.op.group);
-    sample.latency      = merged_rsp.req.op.time16 - merged_rsp.tick.tick_time;
+    sample.latency      = LATENCY_W'(signed'(latency));
     sample.gen          = merged_rsp.req.op.gen;
     sample.start_gen    = merged_rsp.tick.gen;
     sample.step         = merged_rsp.tick.epoch != merged_rsp.req.ts.epoch;
-    sample.start_locked = 1'b0;
+    sample.start_locked = merged_rsp.tick.locked;
     sample.end_locked   = merged_rsp.req.ts.locked;
     sample.start_port   = merged_rsp.tick.port;
     sample.end_port     = merged_rsp.req.op.port;
@@ -377,18 +467,24 @@ module gsb_correlator
   end
 
   always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) busy_slot[s] = held_q[s] != '0;
+    // Descriptors in the intake hold their slot as well
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      busy_slot[s] = (held_q[s] != '0) || (desc_accept && (desc_slot == SLOT_W'(s)));
+      for (int i = 0; i < 2; i++) begin
+        if (intake_valid_q[i] && (gen_slot(intake_q[i].gen) == SLOT_W'(s))) busy_slot[s] = 1'b1;
+      end
+    end
     all_idle  = 1'b1;
     all_ready = 1'b1;
     for (int b = 0; b < NB; b++) begin
       all_idle &= bank_idle[b];
       all_ready &= bank_ready[b];
     end
-    all_idle = all_idle && (&ring_idle) && smp_empty;
+    all_idle = all_idle && (&ring_idle) && smp_empty && !intake_valid_q[0] && !desc_accept;
   end
 
   logic unused;
-  assign unused = ^{smp_count, vrd.length, vrd.errors, vrd.tag, desc.rule, desc.probe};
+  assign unused = ^{smp_count, vrd.length, vrd.errors, vrd.tag, head.rule, head.probe};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -414,7 +510,13 @@ module gsb_correlator
   ));
 
   a_table_roles_only :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> desc_table);
+  assert property (@(posedge clk) disable iff (!rst_n) intake_valid_q[0] |-> head_table);
+
+  a_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_accept |-> !ring_full[desc_port]);
+
+  a_bank_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_accept |-> !bank_full[desc_bank]);
 
   a_tokens_never_negative :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -133,9 +133,11 @@ module corr_env
     bit [7:0]  gen;
     bit [31:0] t16;
     bit [1:0]  epoch;
+    bit        locked;
     bit [2:0]  port;
     bit [7:0]  tag;
     bit [15:0] deadline;
+    bit [7:0]  fvg;       // first-valid generation of the tick's generation
   } m_entry_t;
 
   // Locations: bank, half (0 left, 1 right, 2 stash), bucket, way
@@ -213,6 +215,7 @@ module corr_env
     bit [7:0]        gen;
     bit [7:0]        start_gen;
     bit              step;
+    bit              start_locked;
     bit              end_locked;
     bit [2:0]        start_port;
     bit [2:0]        end_port;
@@ -232,6 +235,11 @@ module corr_env
     bit [15:0] d;
     d = x - dl;
     return d < 16'h8000;
+  endfunction
+
+  // Latency modulo 2^31, sign-extended
+  function automatic bit [31:0] lat31(bit [31:0] diff);
+    return {diff[30], diff[30:0]};
   endfunction
 
   function automatic bit older(bit [7:0] gen, bit [7:0] fvg);
@@ -293,9 +301,11 @@ module corr_env
         gen: f.gen,
         t16: f.t16,
         epoch: f.epoch,
+        locked: f.locked,
         port: f.port,
         tag: f.tag,
-        deadline: f.deadline
+        deadline: f.deadline,
+        fvg: f.fvg
     };
     if (fl > 0 && fl >= fr) begin
       for (way = 0; table_m.exists(loc(bank, 0, l, way)); way++);
@@ -314,7 +324,9 @@ module corr_env
   endfunction
 
   // Earliest entry among those selected by kind: 0 candidates of an order,
-  // 1 duplicate partners of a tick. Ties go to VALID.
+  // 1 duplicate partners of a tick. Ties go to VALID. Two ticks are copies
+  // when the earlier one is eligible under the later one's generation and
+  // live at the later one's SOF, tested that way round for either order.
   function automatic int m_earliest(m_frame_t f, int kind);
     int best;
     int signed best_rel;
@@ -326,13 +338,18 @@ module corr_env
       int signed rel;
       bit ok;
       int l;
-      l = by_key[f.key][i];
-      e = table_m[l];
+      l   = by_key[f.key][i];
+      e   = table_m[l];
       rel = int'(e.t16 - f.t16);
-      ok = (e.key == f.key) && (e.group == f.group) && !older(e.gen, f.fvg) &&
-          !passed(d64(f.t16), e.deadline);
-      if (kind == 0) ok = ok && (e.state != M_FREE) && (rel <= 0);
-      else ok = ok && (e.state == M_VALID);
+      ok  = (e.key == f.key) && (e.group == f.group);
+      if (kind == 0) begin
+        ok = ok && !older(e.gen, f.fvg) && !passed(d64(f.t16), e.deadline) && (e.state != M_FREE) &&
+            (rel <= 0);
+      end else if (rel <= 0) begin
+        ok = ok && !older(e.gen, f.fvg) && !passed(d64(f.t16), e.deadline) && (e.state == M_VALID);
+      end else begin
+        ok = ok && !older(f.gen, e.fvg) && !passed(d64(e.t16), f.deadline) && (e.state == M_VALID);
+      end
       if (ok) begin
         if (best < 0 || rel < best_rel || (rel == best_rel && best_pending && e.state == M_VALID)) begin
           best = l;
@@ -409,10 +426,11 @@ module corr_env
     table_m[c].matched = 1;
     s = '{
         source: 5'(f.group),
-        latency: f.t16 - table_m[c].t16,
+        latency: lat31(f.t16 - table_m[c].t16),
         gen: f.gen,
         start_gen: table_m[c].gen,
         step: table_m[c].epoch != f.epoch,
+        start_locked: table_m[c].locked,
         end_locked: f.locked,
         start_port: table_m[c].port,
         end_port: f.port,
@@ -569,6 +587,10 @@ module corr_env
 
   bit [7:0] tag_next[NP];
 
+  // Set by a case whose descriptors and verdicts follow each other without
+  // waiting for the core to go quiet
+  bit back_to_back = 0;
+
   // Descriptor of a new frame; returns its tag
   // Model side of a descriptor
   function automatic m_frame_t model_desc(bit is_order, int port, bit [7:0] tag, bit [63:0] key,
@@ -634,7 +656,7 @@ module corr_env
     drive_desc(is_order, port, tag, key, group, sof16, epoch, locked);
     do @(posedge clk); while (!desc_ready);
     desc_valid <= 1'b0;
-    settle();
+    if (!back_to_back) settle();
   endtask
 
   function automatic void model_verdict(int port, bit [7:0] tag, bit good);
@@ -664,7 +686,7 @@ module corr_env
     vrd.good  <= good;
     do @(posedge clk); while (!vrd_ready);
     vrd_valid <= 1'b0;
-    settle();
+    if (!back_to_back) settle();
   endtask
 
   task automatic send_flush(int port);
@@ -682,7 +704,10 @@ module corr_env
   endtask
 
   // Let time run with no traffic so that sweeps and reclaim catch up
+  // Operations still in flight finish before the time jump, as the model
+  // applied them at their own time
   task automatic idle_time(longint unsigned t16);
+    settle();
     advance_to(now16 + t16);
     m_reclaim();
     repeat (BPH * 64 + 200) @(posedge clk);
@@ -714,12 +739,13 @@ module corr_env
         expected_count--;
         if (smp.source != s.source || smp.latency != s.latency || smp.gen != s.gen ||
             smp.start_gen != s.start_gen || smp.step != s.step || smp.end_locked != s.end_locked ||
+            smp.start_locked != s.start_locked ||
             smp.start_port != s.start_port || smp.start_tag != s.start_tag ||
             smp.end_ts.u != u_of(
                 s.end16
             ) || smp.seq != 0) begin
           fail($sformatf(
-               "sample port %0d tag %0d: got lat %0d gen %0d/%0d step %0d from %0d/%0d, want lat %0d gen %0d/%0d step %0d from %0d/%0d",
+               "sample port %0d tag %0d: got lat %0d gen %0d/%0d step %0d lock %0d from %0d/%0d, want lat %0d gen %0d/%0d step %0d lock %0d from %0d/%0d",
                smp.end_port,
                smp.end_tag,
                $signed(
@@ -728,6 +754,7 @@ module corr_env
                smp.gen,
                smp.start_gen,
                smp.step,
+               smp.start_locked,
                smp.start_port,
                smp.start_tag,
                $signed(
@@ -736,6 +763,7 @@ module corr_env
                s.gen,
                s.start_gen,
                s.step,
+               s.start_locked,
                s.start_port,
                s.start_tag
                ));
@@ -971,13 +999,14 @@ module corr_env
     end
     events.delete();
     frames.delete();
+    back_to_back = 0;
   endtask
 
   // --------------------------------------------------------------------------
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 16;
+  localparam int NUM_CASES = 21;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -996,7 +1025,12 @@ module corr_env
         "sweep collision",
         "random",
         "stream",
-        "final"
+        "final",
+        "core reset",
+        "earlier copy commits second",
+        "copy chain",
+        "flush of a waiting order",
+        "stash commit"
     };
     return names[c];
   endfunction
@@ -1122,6 +1156,51 @@ module corr_env
         add_frame(0, 0, k1, 3, t0, 64, 1);
         add_simple(EV_SWEEP_SYNC, t0 + 100 * NS16, 0, 0, k1);
         add_frame(1, 4, k1, 3, ((t0 >> 10) + 16) << 10, 64, 1, ((t0 >> 10) + 17 + GUARD64) << 10);
+      end
+      // The long earlier tick commits after the later short one, and its
+      // deadline has passed at the later SOF (group 3, about 1 us), so the
+      // two are no copies: the later tick gives the sample, the earlier one
+      // expires unmatched
+      17: begin
+        add_frame(0, 0, k1, 3, t0, 9000, 1);
+        add_frame(0, 1, k1, 3, t0 + 1500 * NS16, 64, 1);
+        add_frame(1, 4, k1, 3, t0 + 2000 * NS16, 64, 1);
+        add_simple(EV_IDLE, t0 + 4000 * NS16, 0, 20 * US16);
+      end
+      // Three ticks in a chain: the middle one commits last and meets the
+      // earlier VALID copy first, so it is the duplicate and the third
+      // tick stays for the order
+      18: begin
+        add_frame(0, 0, k1, 3, t0, 64, 1);
+        add_frame(0, 1, k1, 3, t0 + 800 * NS16, 9000, 1);
+        add_frame(0, 2, k1, 3, t0 + 1500 * NS16, 64, 1);
+        add_frame(1, 4, k1, 3, t0 + 1800 * NS16, 64, 1);
+        add_simple(EV_IDLE, t0 + 5000 * NS16, 0, 20 * US16);
+      end
+      // The order of port 5 waits for the long tick of port 0 with its good
+      // verdict in; the flush of port 5 retracts only the frame without a
+      // verdict, and the order then samples the tick
+      19: begin
+        add_frame(0, 0, k1, 2, t0, 9000, 1);
+        add_frame(1, 5, k1, 2, t0 + 200 * NS16, 64, 1);
+        add_frame(0, 5, k2, 2, t0 + 400 * NS16, 9000, 2);
+        add_simple(EV_FLUSH, t0 + 1000 * NS16, 5);
+      end
+      // A full bucket pair sends a tick to the stash, its commit follows
+      // the insert directly, and a copy committed later is merged into it
+      20: begin
+        int n;
+        back_to_back = 1;
+        n = 2 * WAYS;
+        for (int i = 0; i < n; i++) begin
+          bit [63:0] k;
+          k = {k1[63:40] + 24'(i + 1), k1[39:0]};
+          add_frame(0, i % 4, k, 2, t0 + longint'(i) * 100 * NS16, 64, 1);
+        end
+        add_frame(0, 0, k1, 2, t0 + 2000 * NS16, 64, 1);
+        add_frame(0, 1, k1, 2, t0 + 2100 * NS16, 64, 1);
+        add_frame(1, 4, k1, 2, t0 + 2500 * NS16, 64, 1);
+        add_simple(EV_IDLE, t0 + 3000 * NS16, 0, 200 * US16);
       end
       13: random_traffic(frames_total);
       15: add_simple(EV_IDLE, now16 + 100 * NS16, 0, 300 * US16);
