@@ -396,8 +396,9 @@ below 2^(n-1).
   visits one bucket pair per bank every 64 core cycles and the stash, and
   frees what other operations left.
 * A freed VALID entry whose matched flag is clear is counted as an expired
-  tick. A PENDING entry older than the guard is freed and counted as a stale
-  PENDING error, which never happens in correct operation.
+  tick. A PENDING entry whose tick time is more than twice the guard (128
+  units, 8.2 us) in the past is freed and counted as a stale PENDING error,
+  which never happens in correct operation.
 
 Candidates, duplicates and generations
 --------------------------------------
