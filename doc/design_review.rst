@@ -94,8 +94,9 @@ The findings of the first review are listed below.
      - Deadlines are fixed at insert and DMA thresholds applied at entry, so
        neither holds settings. Four settings slots by generation.
      - Unit test ``ctrl_commit`` (three commits back to back, each within 64
-       cycles). The case of a full DMA ring is not yet covered: the record
-       DMA is not present.
+       cycles). Top-level ``top_sys`` run ``commit``. Run ``commit_b2b`` fails
+       and is a known issue (late generation tags at the ports). The case of a
+       full DMA ring is not yet covered: the record DMA is not present.
    * - 8
      - A sweeper alone reclaims too slowly, so the table fills and ticks are
        rejected at the worst case.
@@ -104,7 +105,7 @@ The findings of the first review are listed below.
        inserts treat them as empty.
      - Unit tests ``corr_table`` and ``corr_full`` (runs ``stream``, 100 us age
        limit, table full and stash peak zero). Top-level ``top_sys`` run
-       ``worst``.
+       ``worst`` (about 10 us age limit, reduced table).
    * - 9
      - Separate start and end entries exceed the push rate for frames of 65
        to 123 bytes, so the frame-record FIFO overflows.
@@ -171,14 +172,16 @@ The cases of the second reading are listed below.
      - serious
      - Entries keep the tick's generation. A group's RESTART bit sets its
        first-valid generation, and older ticks are excluded.
-     - Unit test ``corr_table`` (RESTART case).
+     - Unit test ``corr_table`` (RESTART case). Top-level ``top_sys`` run
+       ``review``.
    * - S3
      - An order waits for one pending tick only, and when that copy is
        retracted a second pending copy is missed.
      - serious
      - After each resolved wait the order searches again and waits for the
        next pending candidate.
-     - Unit test ``corr_table`` (second pending copy).
+     - Unit test ``corr_table`` (second pending copy). Top-level ``top_sys``
+       runs ``review`` and ``flush``.
    * - S4
      - A time step makes live ticks look expired or future, and keeps stale
        ones in the table.
@@ -192,10 +195,12 @@ The cases of the second reading are listed below.
        writes for the size of the step.
      - serious
      - T_c is defined in U, which is never stepped.
-     - Unit test ``time_base`` (commit time in U across a step).
+     - Unit test ``time_base`` (commit time in U across a step). Top-level
+       ``top_sys`` run ``step`` (backward step just after T_c).
    * - S6
      - An expired tick held for the guard swallows a fresh tick with the same
        key as its duplicate.
      - serious
      - A duplicate partner must not have expired at the new tick's SOF.
      - Unit test ``corr_table`` (expired partner held for the guard).
+       Top-level ``top_sys`` run ``review``.

@@ -116,7 +116,7 @@ module corr_env
   endtask
 
   // --------------------------------------------------------------------------
-  // Reference model of the table (decisions D2 and D3)
+  // Reference model of the table semantics
   // --------------------------------------------------------------------------
 
   typedef enum int {
