@@ -82,4 +82,34 @@ layout flow (`make pnr`) does not exist yet.
 
 ## Measured results
 
+Each figure below names the test (run by `make test`) or target that
+measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
+256 buckets per half, 16 rules, 4 histograms) to fit the CI time.
+
+| Quantity | Target | Measured | Where |
+|---|---|---|---|
+| Replica timestamp error after lock, +/-100 ppm | within 1 ns | 139.8 ps worst | `make test`, `time_replica` runs `pos100`, `neg100`, `mixed` |
+| SOF error against the testbench's own time | within 1 ns | 0.164 ns worst, latency 0.221 ns | `make test`, `top_sys` (all runs) |
+| Commit write to generation boundary, full load | 64 core cycles | 35 cycles (register), 34.0 to 36.5 (frames) | `make test`, `top_sys` run `commit` |
+| Eight ports of 64-byte frames at line rate | nothing lost | 0 table full, 0 ingress overruns, stash peak 0, bank use 0.31 to 0.33 | `make test`, `top_sys` run `worst` (14 us, about 10 us age limit) |
+| Full-size table at full rate, 100 us age limit | nothing lost | 0 table full, stash peak 0, 0.28 to 0.32 operations per cycle per bank | `make test`, `corr_full` run `stream` |
+| Record FIFO at line rate, 65 to 123 bytes | 0 overruns | 0 | `make test`, `port_rx` run `push_rate_65_123` |
+| Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 0 | port +738 ps, time base +598, classifier +32, correlator +51, control +824, router +476, histogram +621 | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
+
+The full-size `gsb_top` has not been synthesized, placed or routed.
+
 ## Known issues
+
+| Item | Reason |
+|---|---|
+| Test `top_sys/commit_b2b` fails | Each port keeps one pending commit. Commits accepted a few cycles apart reach a port after their commit time, so frames are tagged one or two generations late, and samples carry the old generation. |
+| Design assertions gated for ten cycles at the start of `top_sys` | Gray-pointer and reset-synchronizer assertions of the asynchronous FIFO fire at time 0 on random initial state (`+assert_from_zero` shows it). |
+| Probe generator, probe checker and record DMA not built | The transmit ports send idles, probe frames give no samples, the AXI4 master stays idle, and their register blocks answer DECERR. Review finding 10 and 14 and the DMA-ring-full commit case are not covered. |
+| Record FIFO in flops over 4,096 bits | Each port's 128 x 201-bit frame-record FIFO would be refused as a memory by the layout flow. |
+| No layout (`make pnr`), no full-size synthesis | Only per-unit timing estimates exist. |
+| Coverage target not built | Line and branch coverage is not measured. |
+| Correlator first-valid generation per slot | A copy check uses the first-valid generation of the stored tick's slot, so four commits between two copies of one tick can use a newer value than the specification's. |
+| Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
+| Port record FIFO waits not counted | The FIFO can still fill mid-frame when the assembler waits on a marker or on a stalled verdict lane for longer than the FIFO covers. |
+| Correlator no-duplicate proof | Bounded, depth 29 on the earlier bank and depth 26 after the copy-rule change; the cover first reaches a resolved duplicate at step 27. |
+| Top-level PPS | `pps_in` is tied low in the top-level testbench; PPS is tested only in `time_base`. |
