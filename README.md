@@ -112,5 +112,5 @@ The full-size `gsb_top` has not been synthesized, placed or routed.
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | Port record FIFO waits not counted | The FIFO can still fill mid-frame when the assembler waits on a marker or on a stalled verdict lane for longer than the FIFO covers. |
 | Correlator no-duplicate proof | Bounded, depth 29 on the earlier bank and depth 26 after the copy-rule change; the cover first reaches a resolved duplicate at step 27. |
-| Mutants M029 and M031 survive | Two correlator faults (a lookup result recorded for the wrong port, a wrong stash index on the second write-back) are not caught by any test yet. They are listed in `dv/mutants/known_survivors.txt` and reported by `make mutants` without failing it. |
+| Mutants M029, M031 and M033 survive | Three correlator faults (a lookup result recorded for the wrong port, a wrong stash index on the second write-back, a missing latch of a counter high word) are not caught by any test yet. They are listed in `dv/mutants/known_survivors.txt` and reported by `make mutants` without failing it. |
 | Top-level PPS | `pps_in` is tied low in the top-level testbench; PPS is tested only in `time_base`. |
