@@ -531,61 +531,7 @@ flight, because the guard is longer than the delay from an order's SOF to its
 last table operation. Two operations on one bucket never overlap in the
 pipeline with a stale view: the later one sees the earlier one's write-back.
 
-Probes
-======
-
-Probe frames
-------------
-
-A probe frame carries the probe EtherType (0x88B5 after reset, programmable)
-directly after the source MAC address, with no VLAN tag. Its header is listed
-below. Multi-byte fields are big-endian.
-
-==========  =======  =======================================================
-Bytes       Field    Meaning
-==========  =======  =======================================================
-0 to 11     MACs     destination and source
-12 to 13    type     probe EtherType
-14          stream   bits 2:0 stream number, 7:3 zero
-15          flags    bit 0 transmit replica locked, bits 2:1 transmit epoch,
-                     written by the transmitting port
-16 to 19    seq      sequence number, counting per stream
-20 to 27    tx_time  transmit SOF U, ns[47:0] then fraction[15:0], written
-                     by the transmitting port
-28 to 31    \-       zero
-32 to L-5   payload  PRBS words, 64 bits per 8 bytes
-L-4 to L-1  FCS      appended by the transmitting port
-==========  =======  =======================================================
-
-The PRBS (PRBS7, 15, 23 or 31 of ITU-T O.150, not inverted, first bit on the
-wire is bit 0 of the word) runs on across the frames of a stream, 64 bits per
-payload word. The unused bits of a partial last word are discarded, so the
-next frame starts with the sequence after the whole word.
-
-Sequence tracking and latency
------------------------------
-
-For every good probe frame the checker compares the sequence number with the
-stream's expected one and a 64-frame window bitmap. A number equal to the
-expected one advances it. A larger one counts the skipped numbers as lost. A
-smaller one inside the window is a reorder (and recovers one loss), or a
-duplicate when its bit is already set. A smaller one outside the window is
-counted as late. Each good probe frame emits a sample with latency equal to
-the receive t16 minus the transmit t16, flagged when the epochs differ.
-
-PRBS lock and relock
---------------------
-
-One checker lane per receive port checks every payload word of probe frames
-of streams bound to that port, whatever their FCS. Frames of a stream seen on
-another port are counted as misrouted. An unlocked lane seeds its sequence
-from a received word and declares lock after the programmed run of
-error-free words (8 after reset). While locked, each word's bit errors are
-the popcount of the received bits XOR the expected bits, counted exactly, and
-its valid bits are counted as checked bits. When the errors within a window
-of 64 words exceed the threshold (8 after reset), the lane drops lock and
-reseeds. A sequence gap also forces a reseed. Bits received while unlocked
-are counted separately.
+.. include:: probes.rst
 
 Sample routing and histograms
 =============================
@@ -650,60 +596,7 @@ histogram and quantile finds the smallest bin b whose cumulative count from
 bin 0 is at least max(1, ceil(count x Q / 65536)). A histogram with a count
 of 0 has no quantile, and its valid bits are clear.
 
-Record DMA
-==========
-
-Records
--------
-
-Each sample sent to a ring becomes a 32-byte record of four little-endian
-64-bit words, laid out below.
-
-======  =======  ===========================================================
-Word    Bits     Field
-======  =======  ===========================================================
-0       31:0     latency, signed, 1/16 ns
-0       36:32    source
-0       47:40    gen
-0       55:48    start_gen
-0       56       step
-0       57       start_locked
-0       58       end_locked
-0       59       probe sample (source 16 or above)
-1       63:0     order or receive SOF in wall time, ns[47:0] then
-                 fraction[15:0]
-2       7:0      start_tag
-2       15:8     end_tag
-2       18:16    start_port
-2       21:19    end_port
-2       23:22    end epoch
-2       39:24    histogram interval number
-3       31:0     probe sequence number
-3       63:32    record number in the ring, from 0 after the ring is enabled
-======  =======  ===========================================================
-
-Unlisted bits are zero.
-
-Ring protocol
--------------
-
-Each of the four rings has a base address (256-byte aligned), a size in
-records (a power of two from 8 to 2^20), a write index kept by the block and
-a read index written by software, both counted in records modulo twice the
-size. The ring is full when the write index is the read index plus the size.
-Records are staged per ring and written in bursts of 16 beats of 128 bits
-(eight records) that never cross a 256-byte boundary. A flush timer writes a
-shorter burst of whole records. Up to 32 bursts are outstanding, with the
-ring number as the AXI ID. The write index advances when a burst's write
-response arrives. A record is dropped and counted when its ring or its
-staging is full. The DMA never stalls the router.
-
-Interrupt moderation
---------------------
-
-Each ring raises its interrupt status when the records written since its last
-interrupt reach the programmed count, or when the moderation timer expires
-with at least one such record.
+.. include:: dma.rst
 
 Interrupts
 ==========

@@ -33,13 +33,16 @@ module gsb_commit_router_fv
       num_hists: GSB_CFG_SMALL.num_hists,
       num_bins: GSB_CFG_SMALL.num_bins,
       rec_fifo_depth: GSB_CFG_SMALL.rec_fifo_depth,
+      rec_cdc_depth: GSB_CFG_SMALL.rec_cdc_depth,
       tc_fifo_depth: GSB_CFG_SMALL.tc_fifo_depth,
       ptx_fifo_depth: GSB_CFG_SMALL.ptx_fifo_depth,
       bank_queue_depth: GSB_CFG_SMALL.bank_queue_depth,
       sample_fifo_depth: 2,
       probe_lanes: 1,
       dma_rings: GSB_CFG_SMALL.dma_rings,
-      dma_outstanding: GSB_CFG_SMALL.dma_outstanding
+      dma_outstanding: GSB_CFG_SMALL.dma_outstanding,
+      dma_stage_records: GSB_CFG_SMALL.dma_stage_records,
+      probe_streams: GSB_CFG_SMALL.probe_streams
   };
   localparam int unsigned NUM_SOURCES = PROBE_SOURCE0 + CFG.probe_lanes;
   localparam logic [REG_ADDR_W-1:0] ROUTER_BASE = REG_ADDR_W'(BLK_ROUTER) << BLK_LSB;

@@ -35,13 +35,16 @@ module gsb_corr_dup_fv
       num_hists: GSB_CFG_SMALL.num_hists,
       num_bins: GSB_CFG_SMALL.num_bins,
       rec_fifo_depth: GSB_CFG_SMALL.rec_fifo_depth,
+      rec_cdc_depth: GSB_CFG_SMALL.rec_cdc_depth,
       tc_fifo_depth: GSB_CFG_SMALL.tc_fifo_depth,
       ptx_fifo_depth: GSB_CFG_SMALL.ptx_fifo_depth,
       bank_queue_depth: 2,
       sample_fifo_depth: GSB_CFG_SMALL.sample_fifo_depth,
       probe_lanes: GSB_CFG_SMALL.probe_lanes,
       dma_rings: GSB_CFG_SMALL.dma_rings,
-      dma_outstanding: GSB_CFG_SMALL.dma_outstanding
+      dma_outstanding: GSB_CFG_SMALL.dma_outstanding,
+      dma_stage_records: GSB_CFG_SMALL.dma_stage_records,
+      probe_streams: GSB_CFG_SMALL.probe_streams
   };
   localparam int unsigned TAGS = 3;
 

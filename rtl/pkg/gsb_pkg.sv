@@ -20,7 +20,8 @@ package gsb_pkg;
     int unsigned ring_depth;        // order ring entries per port
     int unsigned num_hists;         // histograms
     int unsigned num_bins;          // bins per histogram
-    int unsigned rec_fifo_depth;    // frame-record FIFO per port
+    int unsigned rec_fifo_depth;    // frame-record RAM FIFO per port
+    int unsigned rec_cdc_depth;     // frame-record clock-crossing FIFO per port
     int unsigned tc_fifo_depth;     // time/control FIFO per port
     int unsigned ptx_fifo_depth;    // probe transmit FIFO per port
     int unsigned bank_queue_depth;  // correlator per-bank operation queue
@@ -28,6 +29,8 @@ package gsb_pkg;
     int unsigned probe_lanes;       // probe generator and checker lanes
     int unsigned dma_rings;         // host rings
     int unsigned dma_outstanding;   // outstanding AXI4 bursts
+    int unsigned dma_stage_records; // staged records per ring
+    int unsigned probe_streams;     // probe streams
   } gsb_cfg_t;
 
   localparam gsb_cfg_t GSB_CFG_FULL = '{
@@ -43,13 +46,16 @@ package gsb_pkg;
     num_hists:         32,
     num_bins:          512,
     rec_fifo_depth:    128,
+    rec_cdc_depth:     16,
     tc_fifo_depth:     16,
     ptx_fifo_depth:    32,
     bank_queue_depth:  16,
     sample_fifo_depth: 16,
     probe_lanes:       8,
     dma_rings:         4,
-    dma_outstanding:   32
+    dma_outstanding:   32,
+    dma_stage_records: 64,
+    probe_streams:     8
   };
 
   // Reduced sizes for unit tests, formal and layout trials. Table and
@@ -67,13 +73,16 @@ package gsb_pkg;
     num_hists:         4,
     num_bins:          512,
     rec_fifo_depth:    128,
+    rec_cdc_depth:     16,
     tc_fifo_depth:     16,
     ptx_fifo_depth:    32,
     bank_queue_depth:  16,
     sample_fifo_depth: 16,
     probe_lanes:       8,
     dma_rings:         4,
-    dma_outstanding:   32
+    dma_outstanding:   32,
+    dma_stage_records: 64,
+    probe_streams:     8
   };
 
   // --------------------------------------------------------------------------
@@ -506,13 +515,16 @@ package gsb_pkg;
 
   // Register ports of the control unit's fan-out
   typedef enum int unsigned {
-    REGP_TIME     = 0,
-    REGP_PORT0    = 1,  // ports 0..7 at REGP_PORT0 + port
-    REGP_CLASSIFY = 9,
-    REGP_CORR     = 10,
-    REGP_ROUTER   = 11,
-    REGP_HIST     = 12,  // BLK_HIST and BLK_HIST_BINS
-    REGP_COUNT    = 13
+    REGP_TIME      = 0,
+    REGP_PORT0     = 1,   // ports 0..7 at REGP_PORT0 + port
+    REGP_CLASSIFY  = 9,
+    REGP_CORR      = 10,
+    REGP_ROUTER    = 11,
+    REGP_HIST      = 12,  // BLK_HIST and BLK_HIST_BINS
+    REGP_PROBE_GEN = 13,
+    REGP_PROBE_CHK = 14,
+    REGP_DMA       = 15,
+    REGP_COUNT     = 16
   } gsb_regp_e;
 
   localparam int unsigned PORT_REG_LSB = 10;  // 1 KiB of BLK_PORT per port
@@ -525,6 +537,8 @@ package gsb_pkg;
 
   // Interrupt sources, one-cycle events from the units
   typedef struct packed {
+    logic dma_ring;        // a ring's moderation count or timer fired
+    logic probe_event;     // a PRBS lane gained or lost lock
     logic commit_done;     // classifier copied the committed rule set
     logic hist_swap;       // a bank froze
     logic quantile_ready;  // scan of the frozen bank finished

@@ -34,6 +34,7 @@ module gsb_time_base
 
     // Time
     output gsb_ts_t      now,
+    output gsb_time_t    wall_offset  [2**EPOCH_W],
     input  logic         pps_in,
     output logic         pps_out,
     output gsb_irq_src_t irq_src
@@ -212,6 +213,7 @@ module gsb_time_base
   end
 
   assign now = now_q;
+  assign wall_offset = offsets_q;
 
   // --------------------------------------------------------------------------
   // Wall time

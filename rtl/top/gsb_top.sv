@@ -77,6 +77,7 @@ module gsb_top
   gsb_reg_rsp_t    reg_rsp [REGP_COUNT];
   gsb_commit_t     commit;
   gsb_ts_t         now;
+  gsb_time_t       wall_offset [2**EPOCH_W];
   logic [GEN_W-1:0] live_floor;
   logic            barrier_done;
   logic            barrier_pending;
@@ -212,6 +213,7 @@ module gsb_top
     .tc_msg          (tc_msg),
     .tc_ready        (tc_ready),
     .now             (now),
+    .wall_offset     (wall_offset),
     .pps_in          (pps_in),
     .pps_out         (pps_out),
     .irq_src         (time_irq)
@@ -409,7 +411,7 @@ module gsb_top
   logic absent_unit_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
   assign absent_unit_inputs = ^{m_axi_awready, m_axi_wready, m_axi_bvalid, m_axi_bid, m_axi_bresp,
-                                pdesc_valid, pdesc, pvrd_valid, pvrd, psmp_ready, dma_valid, dma_req,
+                                pdesc_valid, pdesc, pvrd_valid, pvrd, psmp_ready, dma_valid, dma_req, wall_offset,
                                 port_locked};
   for (genvar p = 0; p < NP; p++) begin : g_absent_probe
     /* verilator lint_off UNUSEDSIGNAL */  // sink until the probe checker is present
