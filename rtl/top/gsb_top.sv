@@ -411,7 +411,8 @@ module gsb_top
   logic absent_unit_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
   assign absent_unit_inputs = ^{m_axi_awready, m_axi_wready, m_axi_bvalid, m_axi_bid, m_axi_bresp,
-                                pdesc_valid, pdesc, pvrd_valid, pvrd, psmp_ready, dma_valid, dma_req, wall_offset,
+                                pdesc_valid, pdesc, pvrd_valid, pvrd, psmp_ready, dma_valid, dma_req, wall_offset[0], wall_offset[1],
+                                wall_offset[2], wall_offset[3],
                                 port_locked};
   for (genvar p = 0; p < NP; p++) begin : g_absent_probe
     /* verilator lint_off UNUSEDSIGNAL */  // sink until the probe checker is present
