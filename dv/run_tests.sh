@@ -12,6 +12,14 @@ jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-300}
 known=dv/known_failures.txt
 
+# Compiler cache shared by every build of this tree and its mutant copies
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root
+  export CCACHE_NOHASHDIR=1
+fi
+
 # One test: build
 build_one() {
   local dir=$1 name

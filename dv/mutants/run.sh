@@ -11,6 +11,9 @@ table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.txt
 out=build/mutants
 
+# Mutant builds share the compiler cache of the tree's own test builds
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+
 # One test on a mutated copy: <copy> <test>; prints its verdict
 run_test() {
   local copy=$1 test=$2 log=$1/run.$2.log

@@ -95,62 +95,27 @@ module gsb_hist_stats
   // Bank pins come from registers, with the owner chosen a cycle ahead as in
   // the bin banks.
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic                 own_read;
-    logic                 own_write;
-    logic                 ren_q;
-    logic        [HW-1:0] raddr_q;
-    logic                 wen_q;
-    logic        [HW-1:0] waddr_q;
-    stats_word_t          wdata_q;
-    stats_word_t          rdata;
-
-    assign own_read  = in_valid && (in_bank == 1'(b));
-    assign own_write = up_valid_q && (up_key_q.bank == 1'(b));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ren_q <= 1'b0;
-        wen_q <= 1'b0;
-      end else begin
-        ren_q <= own_read || ext_ren[b];
-        wen_q <= own_write || ext_wen[b];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      raddr_q <= own_read ? in_hist : ext_raddr[b];
-      waddr_q <= own_write ? up_key_q.hist : ext_waddr[b];
-      wdata_q <= own_write ? up_new_word : ext_wdata[b];
-    end
-
-    gsb_sram_1r1w #(
-        .WORDS(NUM_HISTS),
-        .WIDTH(STATS_W)
-    ) u_ram (
-        .clk  (clk),
-        .ren  (ren_q),
-        .raddr(raddr_q),
-        .rdata(rdata),
-        .wen  (wen_q),
-        .waddr(waddr_q),
-        .wdata(wdata_q)
+    gsb_hist_bank_port #(
+        .WORDS (NUM_HISTS),
+        .WIDTH (STATS_W),
+        .word_t(stats_word_t)
+    ) u_port (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .own_read (in_valid && (in_bank == 1'(b))),
+        .own_raddr(in_hist),
+        .own_write(up_valid_q && (up_key_q.bank == 1'(b))),
+        .own_waddr(up_key_q.hist),
+        .own_wdata(up_new_word),
+        .ext_ren  (ext_ren[b]),
+        .ext_raddr(ext_raddr[b]),
+        .ext_wen  (ext_wen[b]),
+        .ext_waddr(ext_waddr[b]),
+        .ext_wdata(ext_wdata[b]),
+        .rdata    (bank_rdata[b])
     );
 
-    assign bank_rdata[b] = rdata;
-    assign ext_rdata[b]  = rdata;
-
-`ifndef SYNTHESIS
-    a_read_port_owner :
-    assert property (@(posedge clk) disable iff (!rst_n) !(own_read && ext_ren[b]));
-
-    a_write_port_owner :
-    assert property (@(posedge clk) disable iff (!rst_n) !(own_write && ext_wen[b]));
-
-    a_own_write_pins :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid_q && (wr_key_q.bank == 1'(b))
-      |-> wen_q && (waddr_q == wr_key_q.hist) && (wdata_q == wr_word_q));
-`endif
+    assign ext_rdata[b] = bank_rdata[b];
   end
 
   // --------------------------------------------------------------------------

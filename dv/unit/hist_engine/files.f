@@ -3,6 +3,7 @@ rtl/prim/gsb_sram_1r1w.sv
 rtl/hist/gsb_hist_pkg.sv
 rtl/hist/gsb_hist_map.sv
 rtl/hist/gsb_hist_square.sv
+rtl/hist/gsb_hist_bank_port.sv
 rtl/hist/gsb_hist_bins.sv
 rtl/hist/gsb_hist_stats.sv
 rtl/hist/gsb_hist_scan.sv

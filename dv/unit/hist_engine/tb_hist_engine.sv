@@ -457,12 +457,12 @@ module tb_hist_engine
     gsb_hist_pkg::bin_word_t   bin_word;
     gsb_hist_pkg::stats_word_t stats_word;
     for (int h = 0; h < NH; h++) begin
-      stats_word = (bank == 0) ? u_dut.u_stats.g_bank[0].u_ram.storage_q[h]
-                               : u_dut.u_stats.g_bank[1].u_ram.storage_q[h];
+      stats_word = (bank == 0) ? u_dut.u_stats.g_bank[0].u_port.u_ram.storage_q[h]
+                               : u_dut.u_stats.g_bank[1].u_port.u_ram.storage_q[h];
       if (stats_word.epoch != 16'(model_interval[bank])) fail("stale statistics word left");
       for (int b = 0; b < NB; b += 7) begin
-        bin_word = (bank == 0) ? u_dut.u_bins.g_bank[0].u_ram.storage_q[h*NB+b]
-                               : u_dut.u_bins.g_bank[1].u_ram.storage_q[h*NB+b];
+        bin_word = (bank == 0) ? u_dut.u_bins.g_bank[0].u_port.u_ram.storage_q[h*NB+b]
+                               : u_dut.u_bins.g_bank[1].u_port.u_ram.storage_q[h*NB+b];
         if (bin_word.epoch != 16'(model_interval[bank])) fail("stale bin word left");
         rewrite_checks++;
       end
@@ -745,8 +745,8 @@ module tb_hist_engine
     stats.count                                         = START;
     stats.min                                           = 32'sh7fff_ffff;
     stats.max                                           = 32'sh8000_0000;
-    u_dut.u_bins.g_bank[0].u_ram.storage_q[HIST*NB+BIN] = {16'd21, 48'(START)};
-    u_dut.u_stats.g_bank[0].u_ram.storage_q[HIST]       = stats;
+    u_dut.u_bins.g_bank[0].u_port.u_ram.storage_q[HIST*NB+BIN] = {16'd21, 48'(START)};
+    u_dut.u_stats.g_bank[0].u_port.u_ram.storage_q[HIST]       = stats;
     model_bins[0][HIST][BIN]                            = START;
     model_count[0][HIST]                                = START;
     model_min[0][HIST]                                  = 32'sh7fff_ffff;

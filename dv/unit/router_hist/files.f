@@ -12,6 +12,7 @@ rtl/ctrl/gsb_control.sv
 rtl/hist/gsb_hist_pkg.sv
 rtl/hist/gsb_hist_map.sv
 rtl/hist/gsb_hist_square.sv
+rtl/hist/gsb_hist_bank_port.sv
 rtl/hist/gsb_hist_bins.sv
 rtl/hist/gsb_hist_stats.sv
 rtl/hist/gsb_hist_scan.sv
