@@ -1,6 +1,4 @@
++incdir+dv/unit/ctrl_env
 rtl/pkg/gsb_pkg.sv
-rtl/ctrl/gsb_axil_slave.sv
-rtl/ctrl/gsb_commit.sv
-rtl/ctrl/gsb_irq.sv
-rtl/ctrl/gsb_control.sv
+-f rtl/ctrl/ctrl.f
 dv/unit/ctrl_commit/tb_ctrl_commit.sv

@@ -4,9 +4,9 @@
 
 module tb_ctrl_commit;
 
-  import gsb_pkg::*;
-
   timeunit 1ns; timeprecision 1ps;
+
+  import gsb_pkg::*;
 
   localparam gsb_cfg_t CFG = GSB_CFG_FULL;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -14,109 +14,16 @@ module tb_ctrl_commit;
   localparam int PROGRESS_LIMIT = 4;
   localparam int MAP_SETTLE = 16;
 
-  localparam logic [1:0] OKAY = 2'b00;
-  localparam logic [1:0] SLVERR = 2'b10;
-
-  localparam logic [19:0] REG_COMMIT = 20'h00010;
-  localparam logic [19:0] REG_COMMIT_STATUS = 20'h00014;
-  localparam logic [19:0] REG_GENERATION = 20'h00018;
-  localparam logic [19:0] REG_LATENCY = 20'h0001C;
-  localparam logic [19:0] REG_LATENCY_MAX = 20'h00020;
-  localparam logic [19:0] REG_COMMIT_COUNT = 20'h00028;
-  localparam logic [19:0] REG_ERROR_STATUS = 20'h00034;
-  localparam logic [19:0] REG_SCRATCH = 20'h00038;
-
   localparam int STATUS_PENDING = 0;
   localparam int STATUS_HELD_SLOT = 1;
   localparam int STATUS_HELD_SCAN = 2;
   localparam int STATUS_BARRIER = 3;
   localparam int STATUS_MAP_DIRTY = 4;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
+  `include "ctrl_alone.svh"
 
-  always #1.0 clk = !clk;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // --------------------------------------------------------------------------
-  // DUT
-  // --------------------------------------------------------------------------
-
-  logic                           awvalid = 1'b0;
-  logic                           awready;
-  logic         [AXIL_ADDR_W-1:0] awaddr = '0;
-  logic                           wvalid = 1'b0;
-  logic                           wready;
-  logic         [ REG_DATA_W-1:0] wdata = '0;
-  logic                           bvalid;
-  logic         [            1:0] bresp;
-  logic                           arvalid = 1'b0;
-  logic                           arready;
-  logic         [AXIL_ADDR_W-1:0] araddr = '0;
-  logic                           rvalid;
-  logic         [ REG_DATA_W-1:0] rdata;
-  logic         [            1:0] rresp;
-
-  gsb_reg_req_t                   reg_req             [REGP_COUNT];
-  gsb_reg_rsp_t                   reg_rsp             [REGP_COUNT];
-  gsb_commit_t                    commit;
-  logic         [      GEN_W-1:0] generation;
-  logic                           barrier_done = 1'b0;
-  logic                           barrier_pending;
-  logic         [  NUM_SLOTS-1:0] slot_busy = '0;
-  logic                           scan_busy = 1'b0;
-  logic         [      GEN_W-1:0] live_floor;
-  logic                           irq;
-
-  gsb_control #(
-      .CFG      (CFG),
-      .reg_req_t(gsb_reg_req_t),
-      .reg_rsp_t(gsb_reg_rsp_t)
-  ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awvalid (awvalid),
-      .s_axil_awready (awready),
-      .s_axil_awaddr  (awaddr),
-      .s_axil_wvalid  (wvalid),
-      .s_axil_wready  (wready),
-      .s_axil_wdata   (wdata),
-      .s_axil_wstrb   (4'hF),
-      .s_axil_bvalid  (bvalid),
-      .s_axil_bready  (1'b1),
-      .s_axil_bresp   (bresp),
-      .s_axil_arvalid (arvalid),
-      .s_axil_arready (arready),
-      .s_axil_araddr  (araddr),
-      .s_axil_rvalid  (rvalid),
-      .s_axil_rready  (1'b1),
-      .s_axil_rdata   (rdata),
-      .s_axil_rresp   (rresp),
-      .reg_req        (reg_req),
-      .reg_rsp        (reg_rsp),
-      .commit         (commit),
-      .generation     (generation),
-      .barrier_done   (barrier_done),
-      .barrier_pending(barrier_pending),
-      .slot_busy      (slot_busy),
-      .scan_busy      (scan_busy),
-      .live_floor     (live_floor),
-      .irq_src        ('0),
-      .irq            (irq)
-  );
-
-  task automatic check(bit condition, string message);
-    if (!condition) begin
-      errors++;
-      $display("ERROR at cycle %0d: %s", cycle, message);
-    end
-  endtask
-
-  function automatic bit older(int a, int b);
-    return gen_older(GEN_W'(a), GEN_W'(b));
-  endfunction
+  // Units answer 0 to 3 cycles late
+  initial stub_delay = '{default: STUB_RANDOM};
 
   // --------------------------------------------------------------------------
   // Environment model: barriers and in-flight items
@@ -139,9 +46,6 @@ module tb_ctrl_commit;
   int accepted_gen[$];
   int free_since = 0;
   bit was_free = 0;
-  int writes_seen_during_hold = 0;
-  bit commit_queued = 0;  // from a COMMIT handshake to its acceptance
-  int commit_handshake = 0;
   bit scan_at_edge = 0;
 
   bit scan_random = 0;
@@ -278,114 +182,20 @@ module tb_ctrl_commit;
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Stub units with shadow-write hold check
-  // --------------------------------------------------------------------------
-
-  for (genvar p = 0; p < REGP_COUNT; p++) begin : g_stub
-    logic busy = 1'b0;
-    int   wait_left = 0;
-    initial reg_rsp[p] = '0;
-
-    always @(negedge clk) begin
-      reg_rsp[p] <= '0;
-      if (!rst_n) begin
-        busy <= 1'b0;
-      end else if (!busy && reg_req[p].valid) begin
-        busy      <= 1'b1;
-        wait_left <= $urandom_range(3, 0);
-        if (reg_req[p].write && reg_req[p].addr[SHADOW_BIT]) begin
-          if (model_barriers != 0 || commit_queued) begin
-            writes_seen_during_hold++;
-          end
-        end
-      end else if (busy && !reg_req[p].valid) begin
-        busy <= 1'b0;
-      end else if (busy && wait_left == 0) begin
-        wait_left <= -2;
-        reg_rsp[p].ready <= 1'b1;
-      end else if (busy && wait_left > 0) begin
-        wait_left <= wait_left - 1;
-      end
-    end
-  end
+  // Shadow writes must not reach a unit while a barrier or commit is outstanding
+  assign stub_hold = (model_barriers != 0) || commit_queued;
 
   // --------------------------------------------------------------------------
-  // AXI4-Lite driver
+  // Register access
   // --------------------------------------------------------------------------
-
-  semaphore write_lock = new(1);
-  semaphore read_lock = new(1);
-
-  task automatic axi_write(input logic [19:0] address, input logic [31:0] data,
-                           output logic [1:0] resp, output int handshake_cycle,
-                           output int response_cycle);
-    bit aw_done = 0;
-    bit w_done = 0;
-    write_lock.get();
-    @(negedge clk);
-    awvalid = 1'b1;
-    awaddr  = address;
-    wvalid  = 1'b1;
-    wdata   = data;
-    while (!(aw_done && w_done)) begin
-      bit aw_fire;
-      bit w_fire;
-      aw_fire = awvalid && awready;
-      w_fire  = wvalid && wready;
-      if ((aw_fire || aw_done) && (w_fire || w_done)) begin
-        handshake_cycle = cycle;
-        if (address == REG_COMMIT) begin
-          commit_queued    = 1;
-          commit_handshake = cycle;
-        end
-      end
-      @(negedge clk);
-      if (aw_fire) begin
-        awvalid = 1'b0;
-        aw_done = 1;
-      end
-      if (w_fire) begin
-        wvalid = 1'b0;
-        w_done = 1;
-      end
-    end
-    while (!bvalid) @(negedge clk);
-    resp = bresp;
-    response_cycle = cycle;
-    @(negedge clk);
-    write_lock.put();
-  endtask
-
-  task automatic axi_read(input logic [19:0] address, output logic [31:0] data,
-                          output logic [1:0] resp);
-    read_lock.get();
-    @(negedge clk);
-    arvalid = 1'b1;
-    araddr  = address;
-    while (!(arvalid && arready)) @(negedge clk);
-    @(negedge clk);
-    arvalid = 1'b0;
-    while (!rvalid) @(negedge clk);
-    data = rdata;
-    resp = rresp;
-    @(negedge clk);
-    read_lock.put();
-  endtask
-
-  task automatic read_reg(logic [19:0] address, output logic [31:0] data);
-    logic [1:0] resp;
-    axi_read(address, data, resp);
-    check(resp == OKAY, $sformatf("read %05h failed", address));
-  endtask
 
   // Commit write; returns the latency the testbench measures
   task automatic do_commit(output int measured, output logic [1:0] resp);
     int handshake_cycle;
-    int response_cycle;
     int accepted_before;
     accepted_before = accepted_cycle.size();
-    axi_write(REG_COMMIT, 32'h1, resp, handshake_cycle, response_cycle);
+    axi_write(REG_COMMIT, 32'h1, resp);
+    handshake_cycle = write_handshake_cycle;
     measured = -1;
     if (resp != OKAY) return;
     while (!(accepted_cycle.size() > accepted_before)) @(negedge clk);
@@ -394,8 +204,8 @@ module tb_ctrl_commit;
 
   task automatic shadow_write(logic [19:0] address, output int response_cycle);
     logic [1:0] resp;
-    int         handshake_cycle;
-    axi_write(address, $urandom, resp, handshake_cycle, response_cycle);
+    axi_write(address, $urandom, resp);
+    response_cycle = write_response_cycle;
     check(resp == OKAY, $sformatf("shadow write %05h failed", address));
     if (address[19:16] == 4'h5 || address[19:16] == 4'h6) map_dirty_model = 1;
   endtask
@@ -447,9 +257,7 @@ module tb_ctrl_commit;
     int          worst_free = 0;
     int          worst_load = 0;
 
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(negedge clk);
+    release_reset();
 
     // Single commit, idle: latency with a free slot
     do_commit(measured, resp);
@@ -492,7 +300,7 @@ module tb_ctrl_commit;
         check(barrier_pending, "read did not complete during the hold");
       end
     join
-    check(writes_seen_during_hold == 0, "a unit saw a shadow write during the hold");
+    check(stub_held_writes == 0, "a unit saw a shadow write during the hold");
     wait_idle();
 
     $display("phase map hold at %0d", cycle);
@@ -535,14 +343,13 @@ module tb_ctrl_commit;
             ));
     end
     begin
-      int handshake_cycle;
-      axi_write(REG_COMMIT, 32'h1, resp, handshake_cycle, response_cycle);
+      axi_write(REG_COMMIT, 32'h1, resp);
       check(resp == OKAY, "fourth commit write refused");
       repeat (20) @(negedge clk);
       read_reg(REG_COMMIT_STATUS, data);
       check(data[STATUS_PENDING] && data[STATUS_HELD_SLOT], $sformatf(
             "status %02h with the slot busy", data[7:0]));
-      axi_write(REG_COMMIT, 32'h1, resp, handshake_cycle, response_cycle);
+      axi_write(REG_COMMIT, 32'h1, resp);
       check(resp == SLVERR, "second queued commit not refused");
       read_reg(REG_ERROR_STATUS, data);
       check(data[3], "overrun not flagged");
@@ -588,19 +395,9 @@ module tb_ctrl_commit;
     check(int'(data) == accepted_cycle.size(), "commit count");
     $display("latency under load: worst %0d with the slot free, worst %0d overall", worst_free,
              worst_load);
-    check(writes_seen_during_hold == 0, "a unit saw a shadow write during a hold");
+    check(stub_held_writes == 0, "a unit saw a shadow write during a hold");
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $fatal(1, "TEST FAILED with %0d errors", errors);
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "TEST FAILED: watchdog");
+    finish_test();
   end
 
 endmodule

@@ -4,205 +4,17 @@
 
 module tb_ctrl_regs;
 
-  import gsb_pkg::*;
-
   timeunit 1ns; timeprecision 1ps;
+
+  import gsb_pkg::*;
 
   localparam gsb_cfg_t CFG = GSB_CFG_FULL;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int IRQ_W = $bits(gsb_irq_src_t);
 
-  localparam logic [1:0] OKAY = 2'b00;
-  localparam logic [1:0] SLVERR = 2'b10;
-  localparam logic [1:0] DECERR = 2'b11;
-
-  // Stub units answer with an error at this offset
-  localparam logic [11:0] STUB_ERROR_OFFSET = 12'hFFC;
   localparam int NO_ANSWER = -1;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-
-  always #1.0 clk = !clk;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // --------------------------------------------------------------------------
-  // DUT
-  // --------------------------------------------------------------------------
-
-  logic                           awvalid = 1'b0;
-  logic                           awready;
-  logic         [AXIL_ADDR_W-1:0] awaddr = '0;
-  logic                           wvalid = 1'b0;
-  logic                           wready;
-  logic         [ REG_DATA_W-1:0] wdata = '0;
-  logic                           bvalid;
-  logic                           bready = 1'b1;
-  logic         [            1:0] bresp;
-  logic                           arvalid = 1'b0;
-  logic                           arready;
-  logic         [AXIL_ADDR_W-1:0] araddr = '0;
-  logic                           rvalid;
-  logic                           rready = 1'b1;
-  logic         [ REG_DATA_W-1:0] rdata;
-  logic         [            1:0] rresp;
-
-  gsb_reg_req_t                   reg_req             [REGP_COUNT];
-  gsb_reg_rsp_t                   reg_rsp             [REGP_COUNT];
-  gsb_commit_t                    commit;
-  logic         [      GEN_W-1:0] generation;
-  logic                           barrier_done = 1'b0;
-  logic                           barrier_pending;
-  logic         [  NUM_SLOTS-1:0] slot_busy = '0;
-  logic                           scan_busy = 1'b0;
-  logic         [      GEN_W-1:0] live_floor;
-  gsb_irq_src_t                   irq_src = '0;
-  logic                           irq;
-
-  gsb_control #(
-      .CFG      (CFG),
-      .reg_req_t(gsb_reg_req_t),
-      .reg_rsp_t(gsb_reg_rsp_t)
-  ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awvalid (awvalid),
-      .s_axil_awready (awready),
-      .s_axil_awaddr  (awaddr),
-      .s_axil_wvalid  (wvalid),
-      .s_axil_wready  (wready),
-      .s_axil_wdata   (wdata),
-      .s_axil_wstrb   (4'hF),
-      .s_axil_bvalid  (bvalid),
-      .s_axil_bready  (bready),
-      .s_axil_bresp   (bresp),
-      .s_axil_arvalid (arvalid),
-      .s_axil_arready (arready),
-      .s_axil_araddr  (araddr),
-      .s_axil_rvalid  (rvalid),
-      .s_axil_rready  (rready),
-      .s_axil_rdata   (rdata),
-      .s_axil_rresp   (rresp),
-      .reg_req        (reg_req),
-      .reg_rsp        (reg_rsp),
-      .commit         (commit),
-      .generation     (generation),
-      .barrier_done   (barrier_done),
-      .barrier_pending(barrier_pending),
-      .slot_busy      (slot_busy),
-      .scan_busy      (scan_busy),
-      .live_floor     (live_floor),
-      .irq_src        (irq_src),
-      .irq            (irq)
-  );
-
-  // --------------------------------------------------------------------------
-  // Stub units: memory per port, programmable answer delay
-  // --------------------------------------------------------------------------
-
-  int          stub_delay [REGP_COUNT];
-  int          stub_count [REGP_COUNT];
-  logic [19:0] stub_addr  [REGP_COUNT];
-  logic        stub_write [REGP_COUNT];
-  logic [31:0] stub_memory[REGP_COUNT] [logic [19:0]];
-
-  function automatic logic [31:0] stub_default(int port, logic [19:0] address);
-    return {12'h5A0 + 12'(port), address};
-  endfunction
-
-  for (genvar p = 0; p < REGP_COUNT; p++) begin : g_stub
-    int   wait_left = 0;
-    logic busy = 1'b0;
-
-    initial begin
-      reg_rsp[p] = '0;
-      stub_count[p] = 0;
-      stub_delay[p] = 0;
-    end
-
-    always @(negedge clk) begin
-      reg_rsp[p] <= '0;
-      if (!rst_n) begin
-        busy <= 1'b0;
-      end else if (!busy && reg_req[p].valid) begin
-        busy      <= 1'b1;
-        wait_left <= stub_delay[p];
-        stub_count[p]++;
-        stub_addr[p]  = reg_req[p].addr;
-        stub_write[p] = reg_req[p].write;
-      end else if (busy && !reg_req[p].valid) begin
-        busy <= 1'b0;
-      end else if (busy && wait_left == 0) begin
-        wait_left <= -2;
-        reg_rsp[p].ready <= 1'b1;
-        reg_rsp[p].error <= (reg_req[p].addr[11:0] == STUB_ERROR_OFFSET);
-        if (reg_req[p].write) begin
-          stub_memory[p][reg_req[p].addr] = reg_req[p].wdata;
-        end else if (stub_memory[p].exists(reg_req[p].addr)) begin
-          reg_rsp[p].rdata <= stub_memory[p][reg_req[p].addr];
-        end else begin
-          reg_rsp[p].rdata <= stub_default(p, reg_req[p].addr);
-        end
-      end else if (busy && wait_left > 0) begin
-        wait_left <= wait_left - 1;
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // AXI4-Lite driver
-  // --------------------------------------------------------------------------
-
-  task automatic axi_write(input logic [19:0] address, input logic [31:0] data,
-                           output logic [1:0] resp, output int response_cycle);
-    bit aw_done = 0;
-    bit w_done = 0;
-    @(negedge clk);
-    awvalid = 1'b1;
-    awaddr  = address;
-    wvalid  = 1'b1;
-    wdata   = data;
-    while (!(aw_done && w_done)) begin
-      bit aw_fire;
-      bit w_fire;
-      aw_fire = awvalid && awready;
-      w_fire  = wvalid && wready;
-      @(negedge clk);
-      if (aw_fire) begin
-        awvalid = 1'b0;
-        aw_done = 1;
-      end
-      if (w_fire) begin
-        wvalid = 1'b0;
-        w_done = 1;
-      end
-    end
-    while (!(bvalid && bready)) @(negedge clk);
-    resp = bresp;
-    response_cycle = cycle;
-  endtask
-
-  task automatic axi_read(input logic [19:0] address, output logic [31:0] data,
-                          output logic [1:0] resp);
-    @(negedge clk);
-    arvalid = 1'b1;
-    araddr  = address;
-    while (!(arvalid && arready)) @(negedge clk);
-    @(negedge clk);
-    arvalid = 1'b0;
-    while (!(rvalid && rready)) @(negedge clk);
-    data = rdata;
-    resp = rresp;
-  endtask
-
-  task automatic check(bit condition, string message);
-    if (!condition) begin
-      errors++;
-      $display("ERROR at cycle %0d: %s", cycle, message);
-    end
-  endtask
+  `include "ctrl_alone.svh"
 
   task automatic expect_read(logic [19:0] address, logic [31:0] expected,
                              logic [1:0] expected_resp);
@@ -219,8 +31,7 @@ module tb_ctrl_regs;
 
   task automatic expect_write(logic [19:0] address, logic [31:0] data, logic [1:0] expected_resp);
     logic [1:0] resp;
-    int         response_cycle;
-    axi_write(address, data, resp, response_cycle);
+    axi_write(address, data, resp);
     check(resp == expected_resp, $sformatf(
           "write %05h resp %0d, expected %0d", address, resp, expected_resp));
   endtask
@@ -247,7 +58,6 @@ module tb_ctrl_regs;
     logic [1:0] resp;
     logic [31:0] scratch;
     int start;
-    int response_cycle;
     logic [19:0] read_only[9] = '{
         20'h00000,
         20'h00004,
@@ -261,9 +71,8 @@ module tb_ctrl_regs;
     };
     logic [3:0] absent[5] = '{4'h7, 4'hA, 4'hB, 4'hC, 4'hF};
 
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(negedge clk);
+    axi_idle_after = 0;
+    release_reset();
 
     // Identification and configuration
     expect_read(20'h00000, 32'h4753_4258, OKAY);
@@ -367,7 +176,7 @@ module tb_ctrl_regs;
     fork
       begin
         logic [1:0] write_resp;
-        axi_write(20'h40200, 32'h1234_5678, write_resp, response_cycle);
+        axi_write(20'h40200, 32'h1234_5678, write_resp);
         check(write_resp == OKAY, "slow write failed");
       end
       begin
@@ -457,17 +266,7 @@ module tb_ctrl_regs;
     expect_read(20'h00034, 32'h0, OKAY);
     expect_read(20'h40040, stub_default(REGP_CORR, 20'h40040), OKAY);
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $fatal(1, "TEST FAILED with %0d errors", errors);
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "TEST FAILED: watchdog");
+    finish_test();
   end
 
 endmodule

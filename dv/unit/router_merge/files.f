@@ -1,7 +1,6 @@
++incdir+dv/unit/ctrl_env
 rtl/pkg/gsb_pkg.sv
 rtl/prim/gsb_fifo.sv
 rtl/prim/gsb_rr_arbiter.sv
-rtl/router/gsb_router_pkg.sv
-rtl/router/gsb_router_regs.sv
-rtl/router/gsb_sample_router.sv
+-f rtl/router/router.f
 dv/unit/router_merge/tb_router_merge.sv

@@ -4,119 +4,22 @@
 
 module tb_router_merge;
 
-  import gsb_pkg::*;
-
   timeunit 1ns; timeprecision 1ps;
+
+  import gsb_pkg::*;
 
   localparam gsb_cfg_t CFG = GSB_CFG_SMALL;
   localparam int WATCHDOG_CYCLES = 300000;
-  localparam int NUM_SOURCES = PROBE_SOURCE0 + CFG.probe_lanes;
-  localparam int ID_W = 20;
   localparam int DRAIN_CYCLES = 16;
 
-  localparam logic [19:0] ROUTER_BASE = 20'h50000;
   localparam logic [15:0] R_SAMPLES = 16'h0010;
   localparam logic [15:0] R_HIST_SAMPLES = 16'h0014;
   localparam logic [15:0] R_DMA_SAMPLES = 16'h0018;
   localparam logic [15:0] R_BELOW = 16'h001C;
   localparam logic [15:0] R_UNMAPPED = 16'h0020;
-  localparam logic [15:0] R_CONTROL = 16'h0000;
   localparam logic [15:0] R_ACTIVE = 16'h1000;
-  localparam logic [15:0] R_MAP = 16'h8000;
-  localparam logic [15:0] R_THRESHOLD = 16'h8080;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-
-  always #1.0 clk = !clk;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic check(bit condition, string message);
-    if (!condition) begin
-      errors++;
-      if (errors < 30) $display("ERROR at cycle %0d: %s", cycle, message);
-    end
-  endtask
-
-  // --------------------------------------------------------------------------
-  // DUT
-  // --------------------------------------------------------------------------
-
-  gsb_reg_req_t                  reg_req = '0;
-  gsb_reg_rsp_t                  reg_rsp;
-  gsb_commit_t                   commit = '0;
-  logic          [    GEN_W-1:0] generation = '0;
-  logic          [    GEN_W-1:0] live_floor = '0;
-  logic                          csmp_valid = 1'b0;
-  gsb_sample_t                   csmp = '0;
-  logic                          csmp_ready;
-  logic                          psmp_valid = 1'b0;
-  gsb_sample_t                   psmp = '0;
-  logic                          psmp_ready;
-  logic                          scan_busy = 1'b0;
-  logic                          hist_valid;
-  gsb_hist_req_t                 hist_req;
-  logic                          dma_valid;
-  gsb_dma_req_t                  dma_req;
-  logic          [NUM_SLOTS-1:0] busy_slot;
-
-  gsb_sample_router #(
-      .CFG      (CFG),
-      .reg_req_t(gsb_reg_req_t),
-      .reg_rsp_t(gsb_reg_rsp_t)
-  ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .reg_req   (reg_req),
-      .reg_rsp   (reg_rsp),
-      .commit    (commit),
-      .generation(generation),
-      .live_floor(live_floor),
-      .csmp_valid(csmp_valid),
-      .csmp      (csmp),
-      .csmp_ready(csmp_ready),
-      .psmp_valid(psmp_valid),
-      .psmp      (psmp),
-      .psmp_ready(psmp_ready),
-      .scan_busy (scan_busy),
-      .hist_valid(hist_valid),
-      .hist_req  (hist_req),
-      .dma_valid (dma_valid),
-      .dma_req   (dma_req),
-      .busy_slot (busy_slot)
-  );
-
-  // --------------------------------------------------------------------------
-  // Register bus driver
-  // --------------------------------------------------------------------------
-
-  task automatic reg_access(input bit write, input logic [15:0] offset, input logic [31:0] data,
-                            output logic [31:0] rdata, output bit error);
-    @(negedge clk);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = ROUTER_BASE | 20'(offset);
-    reg_req.wdata = data;
-    while (!reg_rsp.ready) @(negedge clk);
-    rdata   = reg_rsp.rdata;
-    error   = reg_rsp.error;
-    reg_req = '0;
-  endtask
-
-  task automatic reg_write(logic [15:0] offset, logic [31:0] data);
-    logic [31:0] rdata;
-    bit          error;
-    reg_access(1'b1, offset, data, rdata, error);
-    check(!error, $sformatf("write %04h refused", offset));
-  endtask
-
-  task automatic reg_read(logic [15:0] offset, output logic [31:0] data);
-    bit error;
-    reg_access(1'b0, offset, '0, data, error);
-    check(!error, $sformatf("read %04h refused", offset));
-  endtask
+  `include "router_alone.svh"
 
   // --------------------------------------------------------------------------
   // Settings model
@@ -264,8 +167,6 @@ module tb_router_merge;
     expected[id] = item;
   endfunction
 
-  logic ready_transfer[2] = '{1'b0, 1'b0};
-
   // Drivers, one per input; a sample is taken at the edge after valid && ready
   for (genvar i = 0; i < 2; i++) begin : g_driver
     always @(negedge clk) begin
@@ -287,20 +188,9 @@ module tb_router_merge;
           next_id++;
           valid_now = 1'b1;
         end
-        if (i == 0) begin
-          csmp_valid <= valid_now;
-          csmp       <= sample_now;
-        end else begin
-          psmp_valid <= valid_now;
-          psmp       <= sample_now;
-        end
+        drive_input(i, valid_now, sample_now);
       end
     end
-  end
-
-  always @(posedge clk) begin
-    ready_transfer[0] <= csmp_valid && csmp_ready;
-    ready_transfer[1] <= psmp_valid && psmp_ready;
   end
 
   // Output checks
@@ -341,7 +231,7 @@ module tb_router_merge;
     if (rst_n) begin
       for (int n = 0; n < NUM_SLOTS; n++) begin
         if (outstanding[n] > 0 && !hist_valid && !dma_valid) begin
-          check(busy_slot[n], $sformatf(
+          check(router_busy[n], $sformatf(
                 "slot %0d not busy with %0d samples inside", n, outstanding[n]));
         end
       end
@@ -352,12 +242,6 @@ module tb_router_merge;
   // Formal property, checked in simulation: a sample is binned and sent with
   // the map committed for its own generation
   // --------------------------------------------------------------------------
-
-  int sample_source[int];
-  always @(negedge clk) begin
-    if (csmp_valid) sample_source[int'(csmp.seq)] = csmp.source;
-    if (psmp_valid) sample_source[int'(psmp.seq)] = psmp.source;
-  end
 
   function automatic bit hist_own_map(gsb_hist_req_t request);
     int   id;
@@ -393,7 +277,7 @@ module tb_router_merge;
       check(!expected[id].hist && !expected[id].dma, $sformatf("id %0d never came out", id));
     end
     expected.delete();
-    check(busy_slot == '0, "busy slots after the drain");
+    check(router_busy == '0, "busy slots after the drain");
   endtask
 
   task automatic check_counters();
@@ -426,9 +310,7 @@ module tb_router_merge;
       for (int s = 0; s < NUM_SOURCES; s++) slot_map[n][s] = '{0, 0, 0, 0};
       for (int r = 0; r < 4; r++) slot_threshold[n][r] = 0;
     end
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(negedge clk);
+    release_reset();
 
     // Register checks: read-only refusals, unmapped offsets, shadow readback
     reg_access(1'b1, R_SAMPLES, 32'h1, data, error);
@@ -514,7 +396,7 @@ module tb_router_merge;
     repeat (3) begin
       @(negedge clk);
       check(!csmp_ready && !psmp_ready, "ready during reset");
-      check(!hist_valid && !dma_valid && busy_slot == '0, "outputs active during reset");
+      check(!hist_valid && !dma_valid && router_busy == '0, "outputs active during reset");
     end
     count_samples = 0;
     count_hist = 0;
@@ -545,17 +427,7 @@ module tb_router_merge;
     drain_and_check();
     check_counters();
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $fatal(1, "TEST FAILED with %0d errors", errors);
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "TEST FAILED: watchdog");
+    finish_test();
   end
 
 endmodule

@@ -4,122 +4,21 @@
 
 module tb_router_swap;
 
-  import gsb_pkg::*;
-
   timeunit 1ns; timeprecision 1ps;
+
+  import gsb_pkg::*;
 
   localparam gsb_cfg_t CFG = GSB_CFG_FULL;
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int NUM_SOURCES = PROBE_SOURCE0 + CFG.probe_lanes;
-  localparam int ID_W = 20;
   localparam int PIPE = 4;  // swap decision to token on the output
   localparam int TOKEN_LIMIT = 8;  // cycles from a trigger to its token
 
-  localparam logic [19:0] ROUTER_BASE = 20'h50000;
-  localparam logic [15:0] R_CONTROL = 16'h0000;
   localparam logic [15:0] R_STATUS = 16'h0004;
   localparam logic [15:0] R_PERIOD = 16'h0008;
   localparam logic [15:0] R_SWAPS = 16'h0024;
   localparam logic [15:0] R_CONFLICTS = 16'h0028;
-  localparam logic [15:0] R_MAP = 16'h8000;
-  localparam logic [15:0] R_THRESHOLD = 16'h8080;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-
-  always #1.0 clk = !clk;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic check(bit condition, string message);
-    if (!condition) begin
-      errors++;
-      if (errors < 30) $display("ERROR at cycle %0d: %s", cycle, message);
-    end
-  endtask
-
-  function automatic bit older(int a, int b);
-    return gen_older(GEN_W'(a), GEN_W'(b));
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // DUT
-  // --------------------------------------------------------------------------
-
-  gsb_reg_req_t                  reg_req = '0;
-  gsb_reg_rsp_t                  reg_rsp;
-  gsb_commit_t                   commit = '0;
-  logic          [    GEN_W-1:0] generation = '0;
-  logic          [    GEN_W-1:0] live_floor = '0;
-  logic                          csmp_valid = 1'b0;
-  gsb_sample_t                   csmp = '0;
-  logic                          csmp_ready;
-  logic                          psmp_valid = 1'b0;
-  gsb_sample_t                   psmp = '0;
-  logic                          psmp_ready;
-  logic                          scan_busy = 1'b0;
-  logic                          hist_valid;
-  gsb_hist_req_t                 hist_req;
-  logic                          dma_valid;
-  gsb_dma_req_t                  dma_req;
-  logic          [NUM_SLOTS-1:0] busy_slot;
-
-  gsb_sample_router #(
-      .CFG      (CFG),
-      .reg_req_t(gsb_reg_req_t),
-      .reg_rsp_t(gsb_reg_rsp_t)
-  ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .reg_req   (reg_req),
-      .reg_rsp   (reg_rsp),
-      .commit    (commit),
-      .generation(generation),
-      .live_floor(live_floor),
-      .csmp_valid(csmp_valid),
-      .csmp      (csmp),
-      .csmp_ready(csmp_ready),
-      .psmp_valid(psmp_valid),
-      .psmp      (psmp),
-      .psmp_ready(psmp_ready),
-      .scan_busy (scan_busy),
-      .hist_valid(hist_valid),
-      .hist_req  (hist_req),
-      .dma_valid (dma_valid),
-      .dma_req   (dma_req),
-      .busy_slot (busy_slot)
-  );
-
-  // --------------------------------------------------------------------------
-  // Register bus driver
-  // --------------------------------------------------------------------------
-
-  task automatic reg_access(input bit write, input logic [15:0] offset, input logic [31:0] data,
-                            output logic [31:0] rdata, output bit error);
-    @(negedge clk);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = ROUTER_BASE | 20'(offset);
-    reg_req.wdata = data;
-    while (!reg_rsp.ready) @(negedge clk);
-    rdata   = reg_rsp.rdata;
-    error   = reg_rsp.error;
-    reg_req = '0;
-  endtask
-
-  task automatic reg_write(logic [15:0] offset, logic [31:0] data);
-    logic [31:0] rdata;
-    bit          error;
-    reg_access(1'b1, offset, data, rdata, error);
-    check(!error, $sformatf("write %04h refused", offset));
-  endtask
-
-  task automatic reg_read(logic [15:0] offset, output logic [31:0] data);
-    bit error;
-    reg_access(1'b0, offset, '0, data, error);
-    check(!error, $sformatf("read %04h refused", offset));
-  endtask
+  `include "router_alone.svh"
 
   // Every source to histogram (source + shift) mod 32 and to ring source mod 4, no threshold
   task automatic program_maps(int shift);
@@ -169,17 +68,11 @@ module tb_router_swap;
   // Samples
   // --------------------------------------------------------------------------
 
-  int   next_id = 1;
-  int   valid_percent = 0;
-  int   sample_gens       [$] = '{0};
-  int   sent_gen          [int];
-  int   pending_gen       [int];  // samples inside the router, by generation
-  logic ready_transfer    [2] = '{1'b0, 1'b0};
-
-  always @(posedge clk) begin
-    ready_transfer[0] <= csmp_valid && csmp_ready;
-    ready_transfer[1] <= psmp_valid && psmp_ready;
-  end
+  int next_id = 1;
+  int valid_percent = 0;
+  int sample_gens       [$] = '{0};
+  int sent_gen          [int];
+  int pending_gen       [int];  // samples inside the router, by generation
 
   for (genvar i = 0; i < 2; i++) begin : g_driver
     always @(negedge clk) begin
@@ -203,13 +96,7 @@ module tb_router_swap;
           next_id++;
           valid_now = 1'b1;
         end
-        if (i == 0) begin
-          csmp_valid <= valid_now;
-          csmp       <= sample_now;
-        end else begin
-          psmp_valid <= valid_now;
-          psmp       <= sample_now;
-        end
+        drive_input(i, valid_now, sample_now);
       end
     end
   end
@@ -293,7 +180,7 @@ module tb_router_swap;
           check(sent_gen.exists(id), $sformatf("unknown sample %0d", id));
           gen = sent_gen[id];
           check(int'(hist_req.gen) == gen, "sample generation");
-          check(int'(hist_req.hist) == (hist_source[id] + map_shift[gen]) % 32, $sformatf(
+          check(int'(hist_req.hist) == (sample_source[id] + map_shift[gen]) % 32, $sformatf(
                 "sample %0d of generation %0d binned with another map", id, gen));
           if (split_expected && older(gen, split_gen)) begin
             check(int'(hist_req.bank) == old_bank && int'(hist_req.interval) == old_interval,
@@ -328,15 +215,8 @@ module tb_router_swap;
       id = int'(dma_req.sample.seq);
       check(hist_interval.exists(id) && hist_interval[id] == int'(dma_req.interval), $sformatf(
             "DMA interval of sample %0d differs from its histogram interval", id));
-      check(int'(dma_req.ring) == hist_source[id] % 4, "DMA ring");
+      check(int'(dma_req.ring) == sample_source[id] % 4, "DMA ring");
     end
-  end
-
-  // Source of each sample, recorded when it is driven
-  int hist_source[int];
-  always @(negedge clk) begin
-    if (csmp_valid) hist_source[int'(csmp.seq)] = csmp.source;
-    if (psmp_valid) hist_source[int'(psmp.seq)] = psmp.source;
   end
 
   // The scanner idle for a while, as the control unit requires before a map commit
@@ -367,9 +247,7 @@ module tb_router_swap;
     logic [31:0] data;
     int          swaps_before;
 
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(negedge clk);
+    release_reset();
 
     program_maps(0);
     do_commit(1, 1'b0);
@@ -494,20 +372,10 @@ module tb_router_swap;
     reg_read(R_SWAPS, data);
     check(int'(data) == token_swaps + map_swaps, $sformatf(
           "SWAPS %0d, model %0d", data, token_swaps + map_swaps));
-    check(busy_slot == '0, "busy slots when idle");
+    check(router_busy == '0, "busy slots when idle");
     $display("token swaps %0d, map swaps %0d, samples %0d", token_swaps, map_swaps, next_id - 1);
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $fatal(1, "TEST FAILED with %0d errors", errors);
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "TEST FAILED: watchdog");
+    finish_test();
   end
 
 endmodule
