@@ -5,11 +5,20 @@
 Record DMA
 ==========
 
+The record DMA writes one 32-byte record for every sample that the router
+sends to a ring, into four rings in host memory, through a 128-bit AXI4
+master. The router has already applied the ring's latency threshold of the
+sample's generation, so every request that reaches the DMA is a record to
+write. The DMA holds no generation settings, and a commit never waits for it,
+even while a ring is full. The DMA has no ready signal and never stalls the
+router. It is in the core clock domain.
+
 Records
 -------
 
-Each sample sent to a ring becomes a 32-byte record of four little-endian
-64-bit words, laid out below.
+Each record is four little-endian 64-bit words, laid out below. Word 0 is at
+the lowest address, and beat 0 of a record carries words 0 and 1 (word 0 in
+``wdata[63:0]``).
 
 ======  =======  ===========================================================
 Word    Bits     Field
@@ -31,29 +40,138 @@ Word    Bits     Field
 2       23:22    end epoch
 2       39:24    histogram interval number
 3       31:0     probe sequence number
-3       63:32    record number in the ring, from 0 after the ring is enabled
+3       63:32    record number in the ring
 ======  =======  ===========================================================
 
-Unlisted bits are zero.
+Unlisted bits are zero. The wall time is bits [63:0] of the sample's end
+timestamp U plus the time base offset of that timestamp's epoch, taken when
+the record enters the DMA. The sequence number is copied from the sample for
+every source. The record number counts the records accepted into the ring,
+from 0 at the ring's enable, so a dropped record takes no number. The record
+number modulo twice the ring size is therefore the record's ring index.
 
-Ring protocol
--------------
+Rings
+-----
 
-Each of the four rings has a base address (256-byte aligned), a size in
-records (a power of two from 8 to 2^20), a write index kept by the block and
-a read index written by software, both counted in records modulo twice the
-size. The ring is full when the write index is the read index plus the size.
-Records are staged per ring and written in bursts of 16 beats of 128 bits
-(eight records) that never cross a 256-byte boundary. A flush timer writes a
-shorter burst of whole records. Up to 32 bursts are outstanding, with the
-ring number as the AXI ID. The write index advances when a burst's write
-response arrives. A record is dropped and counted when its ring or its
-staging is full. The DMA never stalls the router.
+Each ring has a base address (64 bits, 256-byte aligned), a size S in records
+(a power of two from 8 to 2^20), a write index kept by the DMA and a read
+index written by the host. Both indexes count records modulo 2S, and the
+record with index i is placed at base + 32 (i mod S). The ring holds
+unread records from the read index up to the write index, so it is empty
+when the two are equal and holds S records when they differ by S.
+
+The DMA also keeps an accept index, the index that the next record will take.
+A record is accepted when (accept index - read index) mod 2S is below S, so
+every record staged, in flight or written but unread counts against the read
+index. The write index advances over a burst's records when that burst's
+OKAY write response arrives. Bursts of one ring are issued in address order
+and the responses of one AXI ID return in order, so the write index passes
+every record exactly once and in order.
+
+The host consumes records up to the write index and then writes the read
+index. The read index must lie from (accept index - S) to the write index,
+modulo 2S. A record that reaches the ring check within 8 core cycles after a
+READ_INDEX write may see either the old or the new value.
+
+Ring base and size are static. They can be written only while the ring is
+disabled and has no burst outstanding. Setting ENABLE sets the accept, write
+and read indexes and the record number to zero, empties the staging and
+clears the moderation state and the stopped state. Clearing ENABLE drops
+later records (counted as stopped), discards staged records that no burst
+has taken, and lets bursts already chosen complete. Their responses are
+consumed without moving the write index. The ring shows BUSY until every
+such burst has its response, and ENABLE cannot be set again until then.
+
+Staging and bursts
+------------------
+
+Accepted records are staged per ring in a RAM of 64 records per ring. A
+burst of a ring starts at its next unissued record and ends at the next
+256-byte boundary of the ring, so it holds at most eight records (16 beats)
+and never crosses a 256-byte or 4 KB boundary. Because the base is 256-byte
+aligned and S is at least 8, a burst never wraps the ring. A ring requests
+a burst when every record up to that boundary is staged. Each ring also has
+a flush timer, which counts core cycles while the ring holds an unissued
+record and restarts at each burst of the ring. When it reaches FLUSH_TIMEOUT
+the ring requests a burst of the staged records up to the boundary.
+
+The address and data signals of a burst are listed below.
+
+==============  ===========================================================
+Signal          Value
+==============  ===========================================================
+awid            ring number
+awaddr          base + 32 x (first record index mod S)
+awlen           2 x records - 1 (1 to 15)
+awsize          4 (16 bytes)
+awburst         INCR
+wstrb           all ones
+==============  ===========================================================
+
+Rings with a burst request are served round robin, one burst per cycle at
+most. A burst is chosen only while fewer than 32 bursts are outstanding,
+counted from the choice to the write response. Write data follows the order
+of the addresses, and no data beat leads its burst's address handshake.
+``bready`` is held high outside reset. Responses of different IDs may return
+in any order.
+
+At the peak rate of one record every two core cycles the write channel is
+full, with no spare beat. With ``wready`` and ``awready`` high and every
+write response 480 core cycles (1 us) after its last data beat, a single ring
+of at least 64 records that the host keeps read loses no record.
+
+Drops
+-----
+
+A record is dropped, and counted in its ring, for exactly one of the reasons
+below, checked in this order.
+
+==============  ===========================================================
+Counter         Record dropped because
+==============  ===========================================================
+DROP_STOPPED    the ring is disabled or stopped after an error response
+DROP_FULL       the ring is full, (accept index - read index) mod 2S >= S
+DROP_STAGING    the ring's staging already holds 64 records
+==============  ===========================================================
+
+No other record is dropped. A record to an enabled ring is dropped only
+while the host falls behind or the memory holds back the bursts.
+
+Error responses
+---------------
+
+A write response of SLVERR or DECERR counts in the ring's ERRORS counter. If
+the ring was enabled and not stopped, the ring stops: the write index stays
+at the first record of the failed burst, STATUS.STOPPED and the ring's
+IRQ_STATUS.ERROR bit are set, and ``irq_src.dma_ring`` pulses. A stopped ring
+accepts no record and chooses no further burst. Bursts already chosen are
+still written, and their responses are consumed without moving the write
+index. The host reads the records below the write index, then clears
+ENABLE, waits for BUSY to clear, and sets ENABLE again. Other response codes
+count as OKAY.
 
 Interrupt moderation
 --------------------
 
-Each ring raises its interrupt status when the records written since its last
-interrupt reach the programmed count, or when the moderation timer expires
-with at least one such record.
+Each ring counts the records written (by OKAY responses) since its last
+moderation event. An event occurs when that count reaches IRQ_COUNT (if
+IRQ_COUNT is not zero), or when IRQ_TIMEOUT core cycles have passed since the
+count left zero (if IRQ_TIMEOUT is not zero). The event clears the count,
+sets the ring's IRQ_STATUS.MODERATION bit and pulses ``irq_src.dma_ring``
+for one cycle. IRQ_STATUS bits are cleared by writing 1. Other fields of
+``irq_src`` from the DMA are always zero.
 
+Reset
+-----
+
+A core reset returns every ring to disabled with its registers at reset
+values, and empties the staging and the burst tracking. ``awvalid`` and
+``wvalid`` are low while the core is in reset, and ``bready`` is low during
+reset and goes high in the first cycle after. A burst whose address was
+accepted before the reset may be left without all its data, so the AXI
+interconnect and memory must be reset with the core. A write response that
+arrives while its ring has no burst outstanding is ignored and counted in
+STRAY_RESPONSES. Because a response is matched to the oldest outstanding
+burst of its ID, a response from before the reset must not arrive after the
+host has enabled that ring again. The host re-programs every ring after a
+core reset.
