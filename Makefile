@@ -57,7 +57,7 @@ SYNTH_FILES_gsb_sample_router := $(SYNTH_COMMON) rtl/router/router.f
 SYNTH_FILES_gsb_hist := $(SYNTH_COMMON) rtl/hist/hist.f
 SYNTH_FILES_gsb_probe_gen := $(SYNTH_COMMON) rtl/probe/probe_gen.f
 SYNTH_FILES_gsb_probe_chk := $(SYNTH_COMMON) rtl/probe/probe_chk.f
-SYNTH_FILES_gsb_dma := $(SYNTH_COMMON) rtl/dma/dma.f
+SYNTH_FILES_gsb_dma := $(SYNTH_COMMON) rtl/time/time.f rtl/dma/dma.f
 
 .PHONY: all test lint elab model formal mutants synth clean
 
