@@ -49,14 +49,19 @@ Offset Name               Access Reset      Fields
 0x068  PREAMBLE_ERRORS    RO     0          [31:0] frames with a bad preamble or SFD.
 0x06C  GAP_ERRORS         RO     0          [31:0] words with an error between frames.
 0x070  INGRESS_OVERRUNS   RO     0          [31:0] frames dropped whole at start of frame
-                                            for lack of room in the frame-record FIFO
+                                            for lack of room in the frame-record FIFOs
                                             (section 2).
+0x074  INGRESS_TRUNCATED  RO     0          [31:0] frames cut because the record FIFO
+                                            was full. Each also counts in FRAMES.
+0x078  RECORD_PEAK        RO     0          [8:0] highest number of entries held in
+                                            the record FIFO since reset or CLEAR.
 ====== ================== ====== ========== ===============================================
 
 The 64-bit counters wrap. The 32-bit counters saturate at 0xFFFFFFFF. A frame
 is counted in FRAMES, BYTES and each error counter whose flag it carries, so
 one frame can move several error counters. Frames dropped by an ingress
-overrun are counted only in INGRESS_OVERRUNS.
+overrun are counted only in INGRESS_OVERRUNS. Every increment of
+INGRESS_OVERRUNS or INGRESS_TRUNCATED raises the ``error`` interrupt source.
 
 Frame rules
 -----------
@@ -88,16 +93,15 @@ discarded and counted as one gap error word for each of its words. The count
 saturates at 255 and is reported with the next frame, and a frame dropped by
 an ingress overrun passes its count on to the frame after it.
 
-A frame is dropped whole as an ingress overrun in two cases. The receiver
-drops it at its start character when the frame-record FIFO
-(``CFG.rec_fifo_depth`` entries, 128) has fewer than 18 free entries. The
-assembler drops it when its START entry reaches the head of the FIFO while
-both window buffers are still waiting for the classifier and at least
-``CFG.rec_fifo_depth`` - 8 entries are queued. Neither happens at line rate
-with classifier stalls of up to 100 core cycles (a barrier). A longer stall
-costs whole frames, counted, and never part of a frame, because a probe
-frame, whose every word is queued, would otherwise fill the FIFO behind its
-own START entry.
+A frame is dropped whole as an ingress overrun in three cases. The receiver
+drops it at its start character when the clock-crossing FIFO has fewer than
+four free entries. The record FIFO drops it when its START entry arrives with
+fewer than 22 free entries. The assembler drops it when its START entry
+reaches the head of the record FIFO while both window buffers are still
+waiting for the classifier and 8 or fewer entries are free. A frame is cut,
+and counted in INGRESS_TRUNCATED, only when the assembler waits at a marker
+or on the verdict lane for longer than the record FIFO covers (section 2).
+None of these happens at line rate within the waits of the budget.
 
 Timestamps
 ----------

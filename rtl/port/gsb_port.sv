@@ -52,13 +52,15 @@ module gsb_port
     output logic                 port_in_reset,
     output logic                 locked,
     output logic                 lock_change,
+    output logic                 error_event,
     output logic [NUM_SLOTS-1:0] busy_slot
 );
 
-  localparam int unsigned REC_DEPTH = CFG.rec_fifo_depth;
+  localparam int unsigned CDC_DEPTH = CFG.rec_cdc_depth;
+  localparam int unsigned LEVEL_W = $clog2(CFG.rec_fifo_depth + 1);
   localparam int unsigned TC_DEPTH = CFG.tc_fifo_depth;
   localparam int unsigned PTX_DEPTH = CFG.ptx_fifo_depth;
-  localparam int unsigned REC_CW = $clog2(REC_DEPTH + 1);
+  localparam int unsigned REC_CW = $clog2(CDC_DEPTH + 1);
   localparam int unsigned PTX_CW = $clog2(PTX_DEPTH + 1);
   localparam int unsigned CFG_W = 2 + LEN_W + 16;
 
@@ -110,14 +112,13 @@ module gsb_port
   gsb_frec_t              rec_wdata;
   logic                   rec_full;
   logic      [REC_CW-1:0] rec_free;
-  logic                   rec_pop;
-  logic                   rec_valid;
-  gsb_frec_t              rec_rdata;
-  logic      [REC_CW-1:0] rec_count;
+  logic                   cdc_pop;
+  logic                   cdc_valid;
+  gsb_frec_t              cdc_rdata;
 
   gsb_async_fifo #(
       .T    (gsb_frec_t),
-      .DEPTH(REC_DEPTH)
+      .DEPTH(CDC_DEPTH)
   ) u_rec_fifo (
       .wclk    (clk_port),
       .wrst_n  (rst_port_n),
@@ -127,10 +128,10 @@ module gsb_port
       .wr_free (rec_free),
       .rclk    (clk_core),
       .rrst_n  (rst_core_n),
-      .pop     (rec_pop),
-      .valid   (rec_valid),
-      .rdata   (rec_rdata),
-      .rd_count(rec_count)
+      .pop     (cdc_pop),
+      .valid   (cdc_valid),
+      .rdata   (cdc_rdata),
+      .rd_count()
   );
 
   logic        tc_full;
@@ -304,13 +305,20 @@ module gsb_port
   // --------------------------------------------------------------------------
   // Core side
   // --------------------------------------------------------------------------
-  logic                 in_reset_q;
-  logic                 port_was_up_q;
-  logic                 event_valid;
-  gsb_frame_end_t       event_end;
-  logic           [7:0] event_overruns;
-  logic                 locked_q;
-  logic                 synced_core;
+  logic                       in_reset_q;
+  logic                       port_was_up_q;
+  logic                       event_valid;
+  gsb_frame_end_t             event_end;
+  logic                       event_dropped;
+  logic           [      7:0] event_overruns;
+  logic                       event_truncated;
+  logic           [LEVEL_W:0] record_level;
+  logic                       rec_valid;
+  gsb_frec_t                  rec_rdata;
+  logic                       rec_pop;
+  logic                       rec_near_full;
+  logic                       locked_q;
+  logic                       synced_core;
 
   // In reset until the port is released and both core-side FIFO halves
   // accept again
@@ -336,30 +344,48 @@ module gsb_port
     end
   end
 
+  // The record FIFO is emptied while the port is down, so nothing written
+  // before a port reset is delivered after it
+  gsb_port_rx_admit #(
+      .CFG(CFG)
+  ) u_admit (
+      .clk            (clk_core),
+      .rst_n          (rst_core_n),
+      .clear          (!port_up),
+      .cdc_valid      (cdc_valid),
+      .cdc_data       (cdc_rdata),
+      .cdc_pop        (cdc_pop),
+      .rec_valid      (rec_valid),
+      .rec_data       (rec_rdata),
+      .rec_pop        (rec_pop),
+      .rec_near_full  (rec_near_full),
+      .event_overruns (event_overruns),
+      .event_truncated(event_truncated),
+      .level          (record_level)
+  );
+
   gsb_port_asm #(
-      .CFG       (CFG),
-      .PORT_INDEX(PORT_INDEX),
-      .REC_CW    (REC_CW)
+      .PORT_INDEX(PORT_INDEX)
   ) u_asm (
-      .clk           (clk_core),
-      .rst_n         (rst_core_n),
-      .port_reset    (port_was_up_q && !port_up),
-      .rec_valid     (rec_valid),
-      .rec_data      (rec_rdata),
-      .rec_count     (rec_count),
-      .rec_pop       (rec_pop),
-      .win_valid     (win_valid),
-      .win           (win),
-      .win_ready     (win_ready),
-      .vrd_valid     (vrd_valid),
-      .vrd           (vrd),
-      .vrd_ready     (vrd_ready),
-      .pword_valid   (pword_valid),
-      .pword         (pword),
-      .event_valid   (event_valid),
-      .event_end     (event_end),
-      .event_overruns(event_overruns),
-      .busy_slot     (busy_slot)
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .port_reset   (port_was_up_q && !port_up),
+      .rec_valid    (rec_valid),
+      .rec_data     (rec_rdata),
+      .rec_near_full(rec_near_full),
+      .rec_pop      (rec_pop),
+      .win_valid    (win_valid),
+      .win          (win),
+      .win_ready    (win_ready),
+      .vrd_valid    (vrd_valid),
+      .vrd          (vrd),
+      .vrd_ready    (vrd_ready),
+      .pword_valid  (pword_valid),
+      .pword        (pword),
+      .event_valid  (event_valid),
+      .event_end    (event_end),
+      .event_dropped(event_dropped),
+      .busy_slot    (busy_slot)
   );
 
   gsb_sync #(
@@ -394,22 +420,27 @@ module gsb_port
 
   gsb_port_regs #(
       .reg_req_t(reg_req_t),
-      .reg_rsp_t(reg_rsp_t)
+      .reg_rsp_t(reg_rsp_t),
+      .LEVEL_W  (LEVEL_W)
   ) u_regs (
-      .clk           (clk_core),
-      .rst_n         (rst_core_n),
-      .reg_req       (reg_req),
-      .reg_rsp       (reg_rsp),
-      .locked        (locked),
-      .in_reset      (in_reset_q),
-      .synced        (synced_core),
-      .event_valid   (event_valid),
-      .event_end     (event_end),
-      .event_overruns(event_overruns),
-      .rx_enable     (rx_enable_core),
-      .tx_enable     (tx_enable_core),
-      .max_length    (max_length_core),
-      .probe_type    (probe_type_core)
+      .clk            (clk_core),
+      .rst_n          (rst_core_n),
+      .reg_req        (reg_req),
+      .reg_rsp        (reg_rsp),
+      .locked         (locked),
+      .in_reset       (in_reset_q),
+      .synced         (synced_core),
+      .event_valid    (event_valid),
+      .event_end      (event_end),
+      .event_dropped  (event_dropped),
+      .event_overruns (event_overruns),
+      .event_truncated(event_truncated),
+      .record_level   (record_level),
+      .error_event    (error_event),
+      .rx_enable      (rx_enable_core),
+      .tx_enable      (tx_enable_core),
+      .max_length     (max_length_core),
+      .probe_type     (probe_type_core)
   );
 
   // --------------------------------------------------------------------------
@@ -424,7 +455,7 @@ module gsb_port
   ));
 
   a_ptx_stable :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!rst_core_n || port_in_reset)
       ptx_valid && !ptx_ready |=> ptx_valid && $stable(
       ptx_word
   ));
@@ -437,7 +468,7 @@ module gsb_port
 
   a_no_transfer_in_reset :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
-      !port_up |-> !tc_ready && !ptx_ready && !rec_valid);
+      !port_up |-> !tc_ready && !ptx_ready && !cdc_valid);
 `endif
 
 endmodule

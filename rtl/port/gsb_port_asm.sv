@@ -5,9 +5,7 @@
 module gsb_port_asm
   import gsb_pkg::*;
 #(
-    parameter gsb_cfg_t    CFG        = GSB_CFG_FULL,
-    parameter int unsigned PORT_INDEX = 0,
-    parameter int unsigned REC_CW     = $clog2(CFG.rec_fifo_depth + 1)
+    parameter int unsigned PORT_INDEX = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,10 +14,10 @@ module gsb_port_asm
     input logic port_reset,
 
     // Frame-record FIFO read side
-    input  logic                   rec_valid,
-    input  gsb_frec_t              rec_data,
-    input  logic      [REC_CW-1:0] rec_count,
-    output logic                   rec_pop,
+    input  logic      rec_valid,
+    input  gsb_frec_t rec_data,
+    input  logic      rec_near_full,
+    output logic      rec_pop,
 
     // Windows and markers
     output logic        win_valid,
@@ -36,9 +34,9 @@ module gsb_port_asm
     output gsb_probe_word_t pword,
 
     // Counter events
-    output logic                 event_valid,
-    output gsb_frame_end_t       event_end,
-    output logic           [7:0] event_overruns,
+    output logic           event_valid,
+    output gsb_frame_end_t event_end,
+    output logic           event_dropped,
 
     output logic [NUM_SLOTS-1:0] busy_slot
 );
@@ -48,18 +46,11 @@ module gsb_port_asm
   localparam int unsigned VRD_DEPTH = 4;
   localparam int unsigned BUSY_W = 5;
   localparam int unsigned AHEAD_W = 4;
-  // Start entry data word: probe flag, marker request, overrun count
-  localparam int unsigned OVR_LSB = 8;
-  localparam int unsigned OVR_W = 8;
+  localparam int unsigned MARKS_W = $clog2(NUM_SLOTS + 1);
+  // Start entry data word: probe flag and the markers due ahead of the frame
   localparam int unsigned PROBE_BIT = 0;
-  localparam int unsigned MARK_BIT = 1;
+  localparam int unsigned MARK_LSB = 1;
   localparam logic [PORT_W-1:0] PORT = PORT_W'(PORT_INDEX);
-  // A start that finds both window buffers taken while the record FIFO is
-  // this full drops its frame whole as an ingress overrun. The margin covers
-  // the pointer crossing and the level register, so a stall on the window
-  // buffers never fills the FIFO inside a frame, however long it lasts.
-  localparam int unsigned DROP_MARGIN = 8;
-  localparam logic [REC_CW-1:0] DROP_LEVEL = REC_CW'(CFG.rec_fifo_depth - DROP_MARGIN);
 
   typedef enum logic [1:0] {
     BUF_FREE,
@@ -95,7 +86,9 @@ module gsb_port_asm
   logic             [WIN_CNT_W-1:0] frame_bytes_q;
   logic                             frame_pword_q;
   gsb_frame_start_t                 frame_start_q;
-  logic                             marker_done_q;
+  logic             [  MARKS_W-1:0] marks_done_q;
+  logic             [  MARKS_W-1:0] start_marks;
+  logic             [    GEN_W-1:0] marker_gen;
   logic                             flush_pending_q;
 
   logic                             vrd_push;
@@ -108,7 +101,6 @@ module gsb_port_asm
   logic                             do_marker;
   logic                             do_start;
   logic                             do_drop;
-  logic                             near_full_q;
   logic                             discard_q;
   logic             [GAP_ERR_W-1:0] gap_carry_q;
   logic                             do_word;
@@ -117,12 +109,17 @@ module gsb_port_asm
   logic                             accept_entry;
 
   always_comb begin
-    do_marker      = 1'b0;
-    do_start       = 1'b0;
-    do_drop        = 1'b0;
-    do_word        = 1'b0;
-    rec_pop        = 1'b0;
-    accept_entry   = rec_valid && !flush_pending_q && !port_reset;
+    do_marker = 1'b0;
+    do_start = 1'b0;
+    do_drop = 1'b0;
+    do_word = 1'b0;
+    rec_pop = 1'b0;
+    accept_entry = rec_valid && !flush_pending_q && !port_reset;
+    start_marks = rec_data.data[MARK_LSB+:MARKS_W];
+    // A START that advances several generations brings their markers in order
+    marker_gen     = (rec_data.kind == FREC_START) ?
+                     rec_data.start.gen - GEN_W'(start_marks) + GEN_W'(marks_done_q) + 1'b1 :
+                     rec_data.start.gen;
     word_in_window = frame_window_q && frame_index_q < INDEX_W'(WIN_WORDS);
     if (accept_entry) begin
       unique case (rec_data.kind)
@@ -131,11 +128,11 @@ module gsb_port_asm
           rec_pop   = fill_free;
         end
         FREC_START: begin
-          if (rec_data.data[MARK_BIT] && !marker_done_q) begin
+          if (marks_done_q != start_marks) begin
             do_marker = fill_free;
           end else begin
             do_start = fill_free;
-            do_drop  = !fill_free && near_full_q;
+            do_drop  = !fill_free && rec_near_full;
             rec_pop  = fill_free || do_drop;
           end
         end
@@ -177,7 +174,7 @@ module gsb_port_asm
       frame_index_q   <= '0;
       frame_bytes_q   <= '0;
       frame_pword_q   <= 1'b0;
-      marker_done_q   <= 1'b0;
+      marks_done_q    <= '0;
       flush_pending_q <= 1'b0;
     end else begin
       if (win_accept) begin
@@ -188,7 +185,9 @@ module gsb_port_asm
       if (do_marker) begin
         buf_state_q[fill_ptr_q] <= BUF_READY;
         fill_ptr_q              <= !fill_ptr_q;
-        marker_done_q           <= rec_data.kind == FREC_START;
+        if (rec_data.kind == FREC_START) begin
+          marks_done_q <= marks_done_q + 1'b1;
+        end
       end
 
       if (do_start) begin
@@ -199,7 +198,11 @@ module gsb_port_asm
         frame_index_q           <= '0;
         frame_bytes_q           <= '0;
         frame_pword_q           <= 1'b0;
-        marker_done_q           <= 1'b0;
+        marks_done_q            <= '0;
+      end
+
+      if (do_drop) begin
+        marks_done_q <= '0;
       end
 
       if (do_word) begin
@@ -225,7 +228,7 @@ module gsb_port_asm
       if (port_reset) begin
         flush_pending_q <= 1'b1;
         frame_active_q  <= 1'b0;
-        marker_done_q   <= 1'b0;
+        marks_done_q    <= '0;
         if (frame_window_q && frame_active_q) begin
           buf_state_q[fill_ptr_q] <= BUF_FREE;
           frame_window_q          <= 1'b0;
@@ -241,7 +244,7 @@ module gsb_port_asm
     if (do_marker) begin
       buf_q[fill_ptr_q]        <= '0;
       buf_q[fill_ptr_q].port   <= PORT;
-      buf_q[fill_ptr_q].gen    <= rec_data.start.gen;
+      buf_q[fill_ptr_q].gen    <= marker_gen;
       buf_q[fill_ptr_q].marker <= 1'b1;
     end
     if (do_start) begin
@@ -376,23 +379,18 @@ module gsb_port_asm
   // --------------------------------------------------------------------------
   // The entries of a dropped frame are popped with no frame active, so they
   // leave nothing behind. Its gap errors move to the next delivered frame.
-  logic [OVR_W-1:0] overruns_in;
   logic [GAP_ERR_W:0] gap_sum;
   logic discard_end;
 
-  assign overruns_in = rec_data.data[OVR_LSB+:OVR_W];
   assign discard_end = discard_q && rec_pop && !frame_active_q && rec_data.kind != FREC_START &&
                        rec_data.kind != FREC_MARKER && rec_data.end_valid;
   assign gap_sum = (GAP_ERR_W + 1)'(gap_carry_q) + (GAP_ERR_W + 1)'(rec_data.fend.gap_errors);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      near_full_q <= 1'b0;
       discard_q   <= 1'b0;
       gap_carry_q <= '0;
     end else begin
-      near_full_q <= rec_count >= DROP_LEVEL;
-
       if (port_reset) begin
         discard_q <= 1'b0;
       end else if (do_drop) begin
@@ -414,19 +412,13 @@ module gsb_port_asm
   // --------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pword_valid    <= 1'b0;
-      event_valid    <= 1'b0;
-      event_overruns <= '0;
+      pword_valid   <= 1'b0;
+      event_valid   <= 1'b0;
+      event_dropped <= 1'b0;
     end else begin
       pword_valid <= (do_word && frame_probe_q) || (port_reset && frame_active_q && frame_pword_q);
       event_valid <= do_word && rec_data.end_valid;
-      if (do_start) begin
-        event_overruns <= overruns_in;
-      end else if (do_drop) begin
-        event_overruns <= (overruns_in == '1) ? overruns_in : overruns_in + 1'b1;
-      end else begin
-        event_overruns <= '0;
-      end
+      event_dropped <= do_drop;
     end
   end
 

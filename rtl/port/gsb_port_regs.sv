@@ -5,8 +5,9 @@
 module gsb_port_regs
   import gsb_pkg::*;
 #(
-    parameter type reg_req_t = gsb_reg_req_t,
-    parameter type reg_rsp_t = gsb_reg_rsp_t
+    parameter type         reg_req_t = gsb_reg_req_t,
+    parameter type         reg_rsp_t = gsb_reg_rsp_t,
+    parameter int unsigned LEVEL_W   = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,10 +20,16 @@ module gsb_port_regs
     input logic in_reset,
     input logic synced,
 
-    // Counter events from the assembler
-    input logic                 event_valid,
-    input gsb_frame_end_t       event_end,
-    input logic           [7:0] event_overruns,
+    // Counter events from the assembler and the record admission
+    input logic                       event_valid,
+    input gsb_frame_end_t             event_end,
+    input logic                       event_dropped,
+    input logic           [      7:0] event_overruns,
+    input logic                       event_truncated,
+    input logic           [LEVEL_W:0] record_level,
+
+    // One cycle when an ingress overrun counter moves
+    output logic error_event,
 
     // Static settings
     output logic             rx_enable,
@@ -51,6 +58,8 @@ module gsb_port_regs
   localparam logic [OFFSET_W-1:0] REG_PREAMBLE_ERRORS = 10'h068;
   localparam logic [OFFSET_W-1:0] REG_GAP_ERRORS = 10'h06C;
   localparam logic [OFFSET_W-1:0] REG_INGRESS_OVERRUNS = 10'h070;
+  localparam logic [OFFSET_W-1:0] REG_INGRESS_TRUNCATED = 10'h074;
+  localparam logic [OFFSET_W-1:0] REG_RECORD_PEAK = 10'h078;
 
   localparam logic [LEN_W-1:0] MAX_LENGTH_RESET = LEN_W'(1518);
   localparam logic [LEN_W-1:0] MAX_LENGTH_LIMIT = LEN_W'(MAX_FRAME);
@@ -67,6 +76,7 @@ module gsb_port_regs
     C_PREAMBLE,
     C_GAP,
     C_OVERRUN,
+    C_TRUNCATED,
     C_COUNT
   } counter_e;
 
@@ -100,7 +110,8 @@ module gsb_port_regs
                                                   event_end.errors.start_in_frame));
       add_q[C_PREAMBLE] <= CNT_W'(event_valid && event_end.errors.bad_preamble);
       add_q[C_GAP] <= event_valid ? CNT_W'(event_end.gap_errors) : '0;
-      add_q[C_OVERRUN] <= CNT_W'(event_overruns);
+      add_q[C_OVERRUN] <= CNT_W'(event_overruns) + CNT_W'(event_dropped);
+      add_q[C_TRUNCATED] <= CNT_W'(event_truncated);
       wadd_q[W_FRAMES] <= CNT_W'(event_valid);
       wadd_q[W_GOOD] <= CNT_W'(event_valid && event_end.good);
       wadd_q[W_BYTES] <= event_valid ? CNT_W'(event_end.length) : '0;
@@ -162,6 +173,25 @@ module gsb_port_regs
   end
 
   // --------------------------------------------------------------------------
+  // Record FIFO peak level and error event
+  // --------------------------------------------------------------------------
+  logic [LEVEL_W:0] peak_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_q      <= '0;
+      error_event <= 1'b0;
+    end else begin
+      if (clear_q) begin
+        peak_q <= '0;
+      end else if (record_level > peak_q) begin
+        peak_q <= record_level;
+      end
+      error_event <= add_q[C_OVERRUN] != '0 || add_q[C_TRUNCATED] != '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Register access
   // --------------------------------------------------------------------------
   logic [OFFSET_W-1:0] offset;
@@ -208,25 +238,27 @@ module gsb_port_regs
         read_data          = low_q[W_FRAMES];
         latch_en[W_FRAMES] = 1'b1;
       end
-      REG_FRAMES_HI:        read_data = latch_q[W_FRAMES];
+      REG_FRAMES_HI:         read_data = latch_q[W_FRAMES];
       REG_GOOD_FRAMES_LO: begin
         read_data        = low_q[W_GOOD];
         latch_en[W_GOOD] = 1'b1;
       end
-      REG_GOOD_FRAMES_HI:   read_data = latch_q[W_GOOD];
+      REG_GOOD_FRAMES_HI:    read_data = latch_q[W_GOOD];
       REG_BYTES_LO: begin
         read_data         = low_q[W_BYTES];
         latch_en[W_BYTES] = 1'b1;
       end
-      REG_BYTES_HI:         read_data = latch_q[W_BYTES];
-      REG_FCS_ERRORS:       read_data = count_q[C_FCS];
-      REG_RUNTS:            read_data = count_q[C_RUNT];
-      REG_OVERSIZE:         read_data = count_q[C_OVERSIZE];
-      REG_CODE_ERRORS:      read_data = count_q[C_CODE];
-      REG_PREAMBLE_ERRORS:  read_data = count_q[C_PREAMBLE];
-      REG_GAP_ERRORS:       read_data = count_q[C_GAP];
-      REG_INGRESS_OVERRUNS: read_data = count_q[C_OVERRUN];
-      default:              read_hit = 1'b0;
+      REG_BYTES_HI:          read_data = latch_q[W_BYTES];
+      REG_FCS_ERRORS:        read_data = count_q[C_FCS];
+      REG_RUNTS:             read_data = count_q[C_RUNT];
+      REG_OVERSIZE:          read_data = count_q[C_OVERSIZE];
+      REG_CODE_ERRORS:       read_data = count_q[C_CODE];
+      REG_PREAMBLE_ERRORS:   read_data = count_q[C_PREAMBLE];
+      REG_GAP_ERRORS:        read_data = count_q[C_GAP];
+      REG_INGRESS_OVERRUNS:  read_data = count_q[C_OVERRUN];
+      REG_INGRESS_TRUNCATED: read_data = count_q[C_TRUNCATED];
+      REG_RECORD_PEAK:       read_data = CNT_W'(peak_q);
+      default:               read_hit = 1'b0;
     endcase
   end
 

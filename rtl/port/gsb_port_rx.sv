@@ -6,7 +6,7 @@ module gsb_port_rx
   import gsb_pkg::*;
 #(
     parameter gsb_cfg_t    CFG    = GSB_CFG_FULL,
-    parameter int unsigned REC_CW = $clog2(CFG.rec_fifo_depth + 1)
+    parameter int unsigned REC_CW = $clog2(CFG.rec_cdc_depth + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,17 +41,21 @@ module gsb_port_rx
 );
 
   localparam int unsigned INDEX_W = $clog2(WIN_WORDS) + 1;
-  localparam int unsigned J_W = $clog2(LANES) + 1;
+  localparam int unsigned J_W = LANE_W + 1;
   localparam int unsigned LOW_W = 32;
-  localparam int unsigned HALF_W = TIME_W / 2;
-  // A start entry has no data of its own, so its data word carries the probe
-  // flag, a flag asking for a generation marker ahead of the frame, and the
+  localparam int unsigned MARKS_W = $clog2(NUM_SLOTS + 1);
+  // A start entry has no data of its own. Its data word carries the probe
+  // flag, the number of generation markers due ahead of the frame, and the
   // frames dropped by ingress overrun since the previous start entry.
+  localparam int unsigned PROBE_BIT = 0;
+  localparam int unsigned MARK_LSB = 1;
   localparam int unsigned OVR_LSB = 8;
   localparam int unsigned OVR_W = 8;
-  localparam int unsigned ROOM = WIN_WORDS + 2;
-  localparam int unsigned PROBE_BIT = 0;
-  localparam int unsigned MARK_BIT = 1;
+  // The core side takes an entry from the clock-crossing FIFO in every core
+  // cycle whatever its own state, so the port sees at most about eight
+  // entries queued. A start that finds fewer than ROOM free is a fault and is
+  // dropped whole as an ingress overrun.
+  localparam int unsigned ROOM = 4;
 
   typedef enum logic [1:0] {
     ITEM_NONE,
@@ -59,12 +63,6 @@ module gsb_port_rx
     ITEM_DATA,
     ITEM_END
   } item_kind_e;
-
-  typedef enum logic [1:0] {
-    CHAR_TERM,
-    CHAR_START,
-    CHAR_OTHER
-  } char_class_e;
 
   typedef enum logic [1:0] {
     RX_IDLE,
@@ -86,205 +84,48 @@ module gsb_port_rx
   } item_t;
 
   // --------------------------------------------------------------------------
-  // Input register
+  // Lane walk and realignment
   // --------------------------------------------------------------------------
-  logic    [XGMII_DATA_W-1:0] rxd_a;
-  logic    [XGMII_CTRL_W-1:0] rxc_a;
-  gsb_ts_t                    now_a;
-  logic                       now_valid_a;
+  gsb_time_t                    now_time_b;
+  logic                         start_b;
+  logic                         pre_c;
+  logic      [XGMII_DATA_W-1:0] data_r;
+  logic      [         J_W-1:0] first_r;
+  logic                         first_term_r;
+  logic                         first_start_r;
+  logic                         term_r;
+  logic                         pre_ok_r;
+  logic                         pre_term_r;
+  logic                         pre_r;
+  logic                         gap_r;
+  logic                         now_valid_r;
+  gsb_ts_t                      now_r;
+  logic      [      LANE_W-1:0] lane_r;
 
-  always_ff @(posedge clk) begin
-    rxd_a <= xgmii_rxd;
-    rxc_a <= xgmii_rxc;
-    now_a <= now;
-  end
+  gsb_port_rx_align u_align (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .xgmii_rxd    (xgmii_rxd),
+      .xgmii_rxc    (xgmii_rxc),
+      .now          (now),
+      .now_valid    (now_valid),
+      .now_time_b   (now_time_b),
+      .start_b      (start_b),
+      .pre_c        (pre_c),
+      .data_r       (data_r),
+      .first_r      (first_r),
+      .first_term_r (first_term_r),
+      .first_start_r(first_start_r),
+      .term_r       (term_r),
+      .pre_ok_r     (pre_ok_r),
+      .pre_term_r   (pre_term_r),
+      .pre_r        (pre_r),
+      .gap_r        (gap_r),
+      .now_valid_r  (now_valid_r),
+      .now_r        (now_r),
+      .lane_r       (lane_r)
+  );
 
-  // The time flag travels with the word, so a start is judged by the time
-  // of its own cycle rather than by the state a few cycles later.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_valid_a <= 1'b0;
-    end else begin
-      now_valid_a <= now_valid;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Raw lane walk: frame spans, start lane and gap errors
-  // --------------------------------------------------------------------------
-  logic                       inside_q;
-  logic                       walk_inside;
-  logic                       walk_start;
-  logic    [      LANE_W-1:0] walk_lane;
-  logic                       walk_gap;
-  logic                       walk_term;
-  logic    [XGMII_DATA_W-1:0] rxd_b;
-  logic    [XGMII_CTRL_W-1:0] rxc_b;
-  gsb_ts_t                    now_b;
-  logic                       start_b;
-  logic    [      LANE_W-1:0] lane_b;
-  logic                       gap_b;
-  logic                       now_valid_b;
-
-  always_comb begin
-    logic [7:0] lane_char;
-    walk_inside = inside_q;
-    walk_start  = 1'b0;
-    walk_lane   = '0;
-    walk_gap    = 1'b0;
-    walk_term   = 1'b0;
-    for (int i = 0; i < LANES; i++) begin
-      lane_char = rxd_a[8*i+:8];
-      if (!walk_inside) begin
-        if (rxc_a[i] && lane_char == XGMII_START && !walk_term) begin
-          walk_start  = 1'b1;
-          walk_lane   = LANE_W'(i);
-          walk_inside = 1'b1;
-        end else if (!rxc_a[i] || lane_char == XGMII_ERROR || lane_char == XGMII_TERM ||
-                     lane_char == XGMII_START) begin
-          walk_gap = 1'b1;
-        end
-      end else if (rxc_a[i] && lane_char == XGMII_TERM) begin
-        walk_inside = 1'b0;
-        walk_term   = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inside_q    <= 1'b0;
-      start_b     <= 1'b0;
-      gap_b       <= 1'b0;
-      now_valid_b <= 1'b0;
-    end else begin
-      inside_q    <= walk_inside;
-      start_b     <= walk_start;
-      gap_b       <= walk_gap;
-      now_valid_b <= now_valid_a;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rxd_b  <= rxd_a;
-    rxc_b  <= rxc_a;
-    now_b  <= now_a;
-    lane_b <= walk_lane;
-  end
-
-  // --------------------------------------------------------------------------
-  // Realignment: byte s of the start word moves to lane 0
-  // --------------------------------------------------------------------------
-  logic        [XGMII_DATA_W-1:0] rxd_c;
-  logic        [XGMII_CTRL_W-1:0] rxc_c;
-  gsb_ts_t                        now_c;
-  logic                           pre_c;
-  logic                           gap_c;
-  logic                           now_valid_c;
-  logic        [      LANE_W-1:0] shift_q;
-  logic        [XGMII_DATA_W-1:0] align_data;
-  logic        [XGMII_CTRL_W-1:0] align_ctrl;
-  logic        [         J_W-1:0] align_first;
-  char_class_e                    align_class;
-  logic                           align_term;
-  logic                           align_pre_ok;
-  logic                           align_pre_term;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pre_c       <= 1'b0;
-      gap_c       <= 1'b0;
-      now_valid_c <= 1'b0;
-      shift_q     <= '0;
-    end else begin
-      pre_c       <= start_b;
-      gap_c       <= gap_b;
-      now_valid_c <= now_valid_b;
-      if (start_b) begin
-        shift_q <= lane_b;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rxd_c <= rxd_b;
-    rxc_c <= rxc_b;
-    now_c <= now_b;
-  end
-
-  assign align_data = XGMII_DATA_W'({rxd_b, rxd_c} >> (8 * shift_q));
-  assign align_ctrl = XGMII_CTRL_W'({rxc_b, rxc_c} >> shift_q);
-
-  always_comb begin
-    logic [7:0] lane_char;
-    align_first    = J_W'(LANES);
-    align_class    = CHAR_OTHER;
-    align_term     = 1'b0;
-    align_pre_ok   = 1'b1;
-    align_pre_term = 1'b0;
-    for (int i = LANES - 1; i >= 0; i--) begin
-      lane_char = align_data[8*i+:8];
-      if (align_ctrl[i]) begin
-        align_first = J_W'(i);
-        if (lane_char == XGMII_TERM) begin
-          align_class = CHAR_TERM;
-        end else if (lane_char == XGMII_START) begin
-          align_class = CHAR_START;
-        end else begin
-          align_class = CHAR_OTHER;
-        end
-      end
-      if (align_ctrl[i] && lane_char == XGMII_TERM) begin
-        align_term = 1'b1;
-        if (i > 0) begin
-          align_pre_term = 1'b1;
-        end
-      end
-      if (i > 0) begin
-        if (align_ctrl[i] || lane_char != ((i == LANES - 1) ? SFD : PREAMBLE)) begin
-          align_pre_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Registered realigned word
-  logic        [XGMII_DATA_W-1:0] data_r;
-  logic        [         J_W-1:0] first_r;
-  char_class_e                    class_r;
-  logic                           term_r;
-  logic                           pre_ok_r;
-  logic                           pre_term_r;
-  logic                           pre_r;
-  logic                           gap_r;
-  logic                           now_valid_r;
-  gsb_ts_t                        now_r;
-  logic        [      LANE_W-1:0] lane_r;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pre_r       <= 1'b0;
-      gap_r       <= 1'b0;
-      now_valid_r <= 1'b0;
-    end else begin
-      pre_r       <= pre_c;
-      gap_r       <= gap_c;
-      now_valid_r <= now_valid_c;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < LANES; i++) begin
-      data_r[8*i+:8] <= (J_W'(i) < align_first) ? align_data[8*i+:8] : 8'h00;
-    end
-    first_r    <= align_first;
-    class_r    <= align_class;
-    term_r     <= align_term;
-    pre_ok_r   <= align_pre_ok;
-    pre_term_r <= align_pre_term;
-    now_r      <= now_c;
-    lane_r     <= shift_q;
-  end
 
   // --------------------------------------------------------------------------
   // Frame state machine
@@ -297,7 +138,6 @@ module gsb_port_rx
   logic      [  LEN_W-1:0] length_next;
   logic                    pre_error_q;
   logic                    pre_error_next;
-  logic                    synced_q;
   item_t                   item_next;
   logic                    mark_previous;
   item_t                   end_fields;
@@ -323,12 +163,12 @@ module gsb_port_rx
     end_here                         = (first_r != J_W'(LANES)) || oversize;
 
     end_fields.last                  = end_here;
-    end_fields.terminated            = (first_r != J_W'(LANES)) && class_r == CHAR_TERM;
+    end_fields.terminated            = (first_r != J_W'(LANES)) && first_term_r;
     end_fields.length                = sum;
     end_fields.errors.runt           = end_fields.terminated && sum < LEN_W'(MIN_FRAME);
     end_fields.errors.oversize       = oversize;
-    end_fields.errors.code_error     = (first_r != J_W'(LANES)) && class_r == CHAR_OTHER;
-    end_fields.errors.start_in_frame = (first_r != J_W'(LANES)) && class_r == CHAR_START;
+    end_fields.errors.code_error     = (first_r != J_W'(LANES)) && !first_term_r && !first_start_r;
+    end_fields.errors.start_in_frame = (first_r != J_W'(LANES)) && first_start_r;
     end_fields.errors.bad_preamble   = pre_error_q;
 
     if (state_q == RX_END_EMPTY) begin
@@ -344,7 +184,7 @@ module gsb_port_rx
         state_next = RX_IDLE;
       end
     end else if (pre_r) begin
-      if (rx_enable && synced_q && now_valid_r) begin
+      if (rx_enable && synced && now_valid_r) begin
         item_next.kind = ITEM_START;
         index_next     = '0;
         length_next    = '0;
@@ -477,53 +317,34 @@ module gsb_port_rx
   end
 
   // --------------------------------------------------------------------------
-  // Generation: pending commit and T_c compares
+  // Generation of each frame
   // --------------------------------------------------------------------------
-  logic      [GEN_W-1:0] current_gen_q;
-  logic                  pending_q;
-  logic      [GEN_W-1:0] pending_gen_q;
-  gsb_time_t             pending_time_q;
-  logic                  commit_load;
-  logic                  consume_pending;
-  logic                  cmp_valid_f;
-  logic                  cmp_high_gt_f;
-  logic                  cmp_high_eq_f;
-  logic                  cmp_low_ge_f;
-  logic                  sof_new_g;
-  logic                  reach_valid_q;
-  logic                  reach_high_gt_q;
-  logic                  reach_high_eq_q;
-  logic                  reach_low_ge_q;
-  logic                  reached_q;
+  logic [  GEN_W-1:0] frame_gen;
+  logic [MARKS_W-1:0] frame_marks;
+  logic               marker_due;
+  logic [  GEN_W-1:0] marker_gen;
+  logic               start_push;
+  logic               marker_push;
 
-  assign commit_ready = !pending_q;
-  assign commit_load  = commit_valid && !pending_q;
-  assign synced       = synced_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmp_valid_f   <= 1'b0;
-      sof_new_g     <= 1'b0;
-      reach_valid_q <= 1'b0;
-      reached_q     <= 1'b0;
-    end else begin
-      cmp_valid_f <= pending_q && !commit_load && !consume_pending;
-      sof_new_g     <= cmp_valid_f && pending_q && !consume_pending &&
-                       (cmp_high_gt_f || (cmp_high_eq_f && cmp_low_ge_f));
-      reach_valid_q <= pending_q && !commit_load && !consume_pending;
-      reached_q     <= reach_valid_q && pending_q && !consume_pending &&
-                       (reach_high_gt_q || (reach_high_eq_q && reach_low_ge_q));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    cmp_high_gt_f   <= ts_e.u[TIME_W-1:HALF_W] > pending_time_q[TIME_W-1:HALF_W];
-    cmp_high_eq_f   <= ts_e.u[TIME_W-1:HALF_W] == pending_time_q[TIME_W-1:HALF_W];
-    cmp_low_ge_f    <= ts_e.u[HALF_W-1:0] >= pending_time_q[HALF_W-1:0];
-    reach_high_gt_q <= now_b.u[TIME_W-1:HALF_W] > pending_time_q[TIME_W-1:HALF_W];
-    reach_high_eq_q <= now_b.u[TIME_W-1:HALF_W] == pending_time_q[TIME_W-1:HALF_W];
-    reach_low_ge_q  <= now_b.u[HALF_W-1:0] >= pending_time_q[HALF_W-1:0];
-  end
+  gsb_port_rx_gen u_gen (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .commit_valid(commit_valid),
+      .commit_gen  (commit_gen),
+      .commit_time (commit_time),
+      .commit_ready(commit_ready),
+      .sync_valid  (sync_valid),
+      .sync_gen    (sync_gen),
+      .synced      (synced),
+      .sof_time_e  (ts_e.u),
+      .now_time_b  (now_time_b),
+      .frame_gen   (frame_gen),
+      .frame_marks (frame_marks),
+      .start_taken (start_push),
+      .marker_due  (marker_due),
+      .marker_gen  (marker_gen),
+      .marker_taken(marker_push)
+  );
 
   // --------------------------------------------------------------------------
   // Record push
@@ -539,12 +360,9 @@ module gsb_port_rx
   logic [    TAG_W-1:0] tag_q;
   logic                 probe_e;
   logic                 room;
-  logic                 start_push;
   logic                 data_push;
-  logic                 marker_push;
   logic                 upstream_start;
   logic                 window_open;
-  logic [    GEN_W-1:0] frame_gen;
 
   assign bad_fcs_g = item_g.kind == ITEM_DATA && item_g.terminated && !residue_ok_g;
 
@@ -554,7 +372,6 @@ module gsb_port_rx
 
   assign gap_total = (gap_count_q == '1) ? gap_count_q : gap_count_q + GAP_ERR_W'(item_g.gap);
   assign room = rec_free >= REC_CW'(ROOM);
-  assign frame_gen = sof_new_g ? pending_gen_q : current_gen_q;
 
   assign start_push = item_g.kind == ITEM_START && room;
   assign data_push  = frame_active_q && !frame_drop_q &&
@@ -568,22 +385,20 @@ module gsb_port_rx
                           item_e.kind == ITEM_START || item_f.kind == ITEM_START ||
                           item_g.kind == ITEM_START || state_q == RX_END_EMPTY;
   assign window_open = frame_active_q && !frame_drop_q && !frame_window_done_q;
-  assign marker_push    = pending_q && (reached_q || !synced_q) && !upstream_start &&
-                          !window_open && !data_push && !rec_full && !sync_valid;
-
-  assign consume_pending = (start_push && sof_new_g) || marker_push;
+  assign marker_push = marker_due && !upstream_start && !window_open && !data_push && !rec_full &&
+                       !sync_valid;
 
   always_comb begin
     rec_push = start_push || data_push || marker_push;
     rec_data = '0;
     if (start_push) begin
-      rec_data.kind                 = FREC_START;
-      rec_data.start.tag            = tag_q;
-      rec_data.start.ts             = ts_g;
-      rec_data.start.gen            = frame_gen;
-      rec_data.data[PROBE_BIT]      = probe_e;
-      rec_data.data[MARK_BIT]       = sof_new_g;
-      rec_data.data[OVR_LSB+:OVR_W] = overrun_q;
+      rec_data.kind                    = FREC_START;
+      rec_data.start.tag               = tag_q;
+      rec_data.start.ts                = ts_g;
+      rec_data.start.gen               = frame_gen;
+      rec_data.data[PROBE_BIT]         = probe_e;
+      rec_data.data[MARK_LSB+:MARKS_W] = frame_marks;
+      rec_data.data[OVR_LSB+:OVR_W]    = overrun_q;
     end else if (data_push) begin
       rec_data.kind                = (item_g.kind == ITEM_END) ? FREC_END : FREC_DATA;
       rec_data.data                = item_g.data;
@@ -596,7 +411,7 @@ module gsb_port_rx
       rec_data.fend.good           = !bad_fcs_g && item_g.errors == '0;
     end else if (marker_push) begin
       rec_data.kind      = FREC_MARKER;
-      rec_data.start.gen = pending_gen_q;
+      rec_data.start.gen = marker_gen;
     end
   end
 
@@ -610,11 +425,6 @@ module gsb_port_rx
       gap_count_q         <= '0;
       overrun_q           <= '0;
       tag_q               <= '0;
-      current_gen_q       <= '0;
-      pending_q           <= 1'b0;
-      pending_gen_q       <= '0;
-      pending_time_q      <= '0;
-      synced_q            <= 1'b0;
     end else begin
       // Frame state at the push stage
       if (item_g.kind == ITEM_START) begin
@@ -647,19 +457,6 @@ module gsb_port_rx
         overrun_q <= overrun_q + 1'b1;
       end
 
-      // Generation state
-      if (sync_valid) begin
-        synced_q      <= 1'b1;
-        current_gen_q <= sync_gen;
-        pending_q     <= 1'b0;
-      end else if (commit_load) begin
-        pending_q      <= 1'b1;
-        pending_gen_q  <= commit_gen;
-        pending_time_q <= commit_time;
-      end else if (consume_pending) begin
-        pending_q     <= 1'b0;
-        current_gen_q <= pending_gen_q;
-      end
     end
   end
 
@@ -677,9 +474,6 @@ module gsb_port_rx
   a_frame_ends_before_next_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       item_g.kind == ITEM_START |-> !frame_active_q);
-
-  a_commit_only_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_ready);
 
   a_crc_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) item_f.kind == ITEM_DATA |-> crc_valid);

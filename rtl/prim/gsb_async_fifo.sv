@@ -217,27 +217,39 @@ module gsb_async_fifo #(
     else $fatal(1, "gsb_async_fifo: DEPTH must be a power of two");
   end
 
+  // Each check is disabled by the raw reset that clears its side as well as
+  // by that side's synchronized reset. The synchronizer flops start from
+  // random values, so the synchronized reset alone can read high in the first
+  // cycles before the raw reset has reached them.
   a_wgray_one_bit :
-  assert property (@(posedge wclk) disable iff (!wside_rst_n) $countones(
+  assert property (@(posedge wclk) disable iff (!both_rst_n || !wside_rst_n) $countones(
       wgray_q ^ $past(wgray_q)
   ) <= 1);
 
   a_rgray_one_bit :
-  assert property (@(posedge rclk) disable iff (!rside_rst_n) $countones(
+  assert property (@(posedge rclk) disable iff (!both_rst_n || !rside_rst_n) $countones(
       rgray_q ^ $past(rgray_q)
   ) <= 1);
 
   a_no_overflow :
-  assert property (@(posedge wclk) disable iff (!wside_rst_n) used_wclk <= pointer_t'(DEPTH));
+  assert property (@(posedge wclk) disable iff (!both_rst_n || !wside_rst_n)
+      used_wclk <= pointer_t'(DEPTH));
 
   a_no_underflow :
-  assert property (@(posedge rclk) disable iff (!rside_rst_n) avail_rclk <= pointer_t'(DEPTH));
+  assert property (@(posedge rclk) disable iff (!both_rst_n || !rside_rst_n)
+      avail_rclk <= pointer_t'(DEPTH));
 
   a_full_holds_pointer :
-  assert property (@(posedge wclk) disable iff (!wside_rst_n) full |=> wbin_q == $past(wbin_q));
+  assert property (@(posedge wclk) disable iff (!both_rst_n || !wside_rst_n)
+      full |=> wbin_q == $past(
+      wbin_q
+  ));
 
   a_empty_holds_pointer :
-  assert property (@(posedge rclk) disable iff (!rside_rst_n) !valid |=> rbin_q == $past(rbin_q));
+  assert property (@(posedge rclk) disable iff (!both_rst_n || !rside_rst_n)
+      !valid |=> rbin_q == $past(
+      rbin_q
+  ));
 
   a_write_closed_in_reset :
   assert property (@(posedge wclk) !w_ready |-> full && wr_free == '0);

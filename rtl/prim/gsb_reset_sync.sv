@@ -28,7 +28,10 @@ module gsb_reset_sync #(
     end
   end
 
-  assign rst_sync_n = release_q;
+  // The raw reset is ANDed in, which the asynchronous clear does anyway in
+  // silicon. In simulation it holds the output low from time 0, before the
+  // first clock edge has cleared the flops from their random initial values.
+  assign rst_sync_n = release_q && rst_n;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -40,7 +43,11 @@ module gsb_reset_sync #(
   end
 
   a_release_in_order :
-  assert property (@(posedge clk) $rose(rst_sync_n) |-> $past(chain_q[STAGES-2]));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rst_sync_n
+  ) |-> $past(
+      chain_q[STAGES-2]
+  ));
 `endif
 
 endmodule

@@ -197,8 +197,9 @@ module gsb_time_port
   // A sample goes straight to the FIFO in the cycle it is taken, and only
   // when the FIFO has been idle long enough to be empty, so its crossing delay
   // is the bare FIFO latency the replica assumes. A port holds a COMMIT at the
-  // FIFO head until the T_c before it has passed, so the idle time after a
-  // COMMIT also covers COMMIT_LEAD.
+  // FIFO head only while four are pending there, and then at most until the
+  // oldest T_c, which comes before the held one's. The idle time after a
+  // COMMIT covers COMMIT_LEAD, so the FIFO is empty again by then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiet_q <= '0;

@@ -33,6 +33,8 @@ module port_bench;
   localparam int R_PREAMBLE = 'h068;
   localparam int R_GAP = 'h06C;
   localparam int R_OVERRUNS = 'h070;
+  localparam int R_TRUNCATED = 'h074;
+  localparam int R_RECORD_PEAK = 'h078;
 
   // --------------------------------------------------------------------------
   // Clocks, resets and the unit
@@ -75,6 +77,7 @@ module port_bench;
   logic                   port_in_reset;
   logic                   locked;
   logic                   lock_change;
+  logic                   error_event;
   logic            [ 3:0] busy_slot;
 
   gsb_port #(
@@ -110,6 +113,7 @@ module port_bench;
       .port_in_reset(port_in_reset),
       .locked       (locked),
       .lock_change  (lock_change),
+      .error_event  (error_event),
       .busy_slot    (busy_slot)
   );
 
@@ -294,40 +298,43 @@ module port_bench;
     longint unsigned frames, good, bytes, fcs, runts, oversize, code, preamble, gap;
   } counts_t;
 
-  mstate_e                m_state = M_OUT;
-  int                     m_pre_count;
-  bit                     m_pre_ok;
-  byte unsigned           m_bytes                       [$];
-  bit                     m_oversize;
-  int                     m_gap = 0;
-  int                     m_frame_gap;
-  bit                     m_synced = 0;
-  bit                     m_enable = 1;
-  int                     m_max = 1518;
-  logic            [15:0] m_probe_type = ETH_PROBE_DFLT;
-  logic            [ 7:0] m_tag = 0;
-  logic            [ 7:0] m_gen = 0;
-  bit                     m_pending = 0;
-  logic            [ 7:0] m_pending_gen;
-  gsb_time_t              m_pending_time;
-  bit                     m_gap_dont_care = 0;
-  gsb_ts_t                m_sof;
-  logic            [ 7:0] m_frame_gen;
-  counts_t                m_counts;
-  int                     m_frames_seen = 0;
-  int                     m_max_length_seen = 0;
+  mstate_e             m_state = M_OUT;
+  int                  m_pre_count;
+  bit                  m_pre_ok;
+  byte unsigned        m_bytes                       [$];
+  bit                  m_oversize;
+  int                  m_gap = 0;
+  int                  m_frame_gap;
+  bit                  m_synced = 0;
+  bit                  m_enable = 1;
+  int                  m_max = 1518;
+  logic         [15:0] m_probe_type = ETH_PROBE_DFLT;
+  logic         [ 7:0] m_tag = 0;
+  logic         [ 7:0] m_gen = 0;
+  // Commits announced to the port and not yet reached, oldest first
+  typedef struct {
+    logic [7:0] gen;
+    gsb_time_t  time_c;
+  } pending_t;
+  pending_t              m_pending_q           [$];
+  bit                    m_gap_dont_care = 0;
+  gsb_ts_t               m_sof;
+  logic            [7:0] m_frame_gen;
+  counts_t               m_counts;
+  int                    m_frames_seen = 0;
+  int                    m_max_length_seen = 0;
 
-  gsb_window_t            exp_win_q                     [$];
-  gsb_verdict_t           exp_vrd_q                     [$];
-  gsb_probe_word_t        exp_pword_q                   [$];
-  bit                     exp_gap_dont_care_q           [$];
+  gsb_window_t           exp_win_q             [$];
+  gsb_verdict_t          exp_vrd_q             [$];
+  gsb_probe_word_t       exp_pword_q           [$];
+  bit                    exp_gap_dont_care_q   [$];
 
   function automatic void model_reset();
-    m_state   = M_OUT;
-    m_gap     = 0;
-    m_synced  = 0;
-    m_tag     = 0;
-    m_pending = 0;
+    m_state  = M_OUT;
+    m_gap    = 0;
+    m_synced = 0;
+    m_tag    = 0;
+    m_pending_q.delete();
   endfunction
 
   function automatic void model_end(bit terminated, bit code, bit start_in_frame);
@@ -427,9 +434,9 @@ module port_bench;
               m_sof.epoch  = now.epoch;
               m_sof.locked = now.locked;
               started      = 1;
-              if (m_pending && m_sof.u >= m_pending_time) begin
-                m_gen     = m_pending_gen;
-                m_pending = 0;
+              while (m_pending_q.size() != 0 && m_sof.u >= m_pending_q[0].time_c) begin
+                m_gen = m_pending_q[0].gen;
+                void'(m_pending_q.pop_front());
               end
               m_frame_gen = m_gen;
             end else begin
@@ -717,13 +724,11 @@ module port_bench;
   // Commit with T_c the given time after the current replica time
   task automatic send_commit(logic [7:0] gen, int lead_ns);
     gsb_tc_msg_t msg;
-    msg            = '0;
-    msg.kind       = TC_COMMIT;
-    msg.gen        = gen;
-    msg.u          = replica_now.u + (TIME_W'(lead_ns) << TIME_FRAC_W);
-    m_pending_gen  = gen;
-    m_pending_time = msg.u;
-    m_pending      = 1;
+    msg      = '0;
+    msg.kind = TC_COMMIT;
+    msg.gen  = gen;
+    msg.u    = replica_now.u + (TIME_W'(lead_ns) << TIME_FRAC_W);
+    m_pending_q.push_back('{gen: gen, time_c: msg.u});
     marker_expect_q.push_back(gen);
     send_tc(msg);
   endtask
@@ -736,6 +741,7 @@ module port_bench;
     m_gen    = gen;
     chk_gen  = gen;
     m_synced = 1;
+    m_pending_q.delete();
   endtask
 
   task automatic wait_drained();
@@ -786,6 +792,8 @@ module port_bench;
     end
     reg_read(R_OVERRUNS, value);
     if (value != 0) fail($sformatf("INGRESS_OVERRUNS %0d, must stay zero", value));
+    reg_read(R_TRUNCATED, value);
+    if (value != 0) fail($sformatf("INGRESS_TRUNCATED %0d, must stay zero", value));
     $display(
         "counters: frames %0d good %0d bytes %0d fcs %0d runts %0d oversize %0d code %0d preamble %0d gap %0d",
         m_counts.frames, m_counts.good, m_counts.bytes, m_counts.fcs, m_counts.runts,

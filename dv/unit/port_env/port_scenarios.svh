@@ -166,11 +166,11 @@
              m_frames_seen, rec_free_min);
   endtask
 
-  // Lowest free count of the frame-record FIFO, seen from the port side
+  // Lowest free count of the frame-record FIFO, RAM and output stage together
   int rec_free_min = GSB_CFG_FULL.rec_fifo_depth;
-  always @(posedge clk_port) begin
-    if (rst_port_n && !u_dut.u_rec_fifo.full && u_dut.u_rec_fifo.wr_free < rec_free_min) begin
-      rec_free_min = u_dut.u_rec_fifo.wr_free;
+  always @(posedge clk_core) begin
+    if (rst_core_n && GSB_CFG_FULL.rec_fifo_depth - int'(u_dut.u_admit.level) < rec_free_min) begin
+      rec_free_min = GSB_CFG_FULL.rec_fifo_depth - int'(u_dut.u_admit.level);
     end
   end
 
@@ -274,11 +274,15 @@
   int stall_eofs = 0;
   int stall_bad_eofs = 0;
   int stall_bytes = 0;
+  int stall_truncated = 0;
 
   always @(posedge clk_core) begin
     if (rst_core_n && !checking) begin
       if (win_valid && win_ready && !win.marker) stall_windows++;
-      if (vrd_valid && vrd_ready && vrd.kind == VERDICT_END) stall_verdicts++;
+      if (vrd_valid && vrd_ready && vrd.kind == VERDICT_END) begin
+        stall_verdicts++;
+        if (vrd.errors.truncated) stall_truncated++;
+      end
       if (pword_valid) begin
         stall_bytes = pword.sof ? int'(pword.bytes) : stall_bytes + int'(pword.bytes);
         if (pword.eof) begin
@@ -331,6 +335,158 @@
                      stall_eofs));
     if (stall_bad_eofs != 0) fail($sformatf("%0d probe frames cut or bad", stall_bad_eofs));
     if (overruns == 0) fail("the stall forced no overrun, so the run checked nothing");
+    if (busy_slot != 0) fail($sformatf("busy_slot %b with nothing in flight", busy_slot));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Commits a few cycles apart
+  // --------------------------------------------------------------------------
+  // Up to four commits are announced before the first T_c, spaced from one
+  // port cycle to a few frames apart, while frames of every length arrive.
+  // Each frame must carry the generation whose T_c is the latest at or
+  // before its SOF, and every generation gets its own marker, in order.
+  task automatic send_commit_at(logic [7:0] gen, gsb_time_t time_c);
+    gsb_tc_msg_t msg;
+    msg      = '0;
+    msg.kind = TC_COMMIT;
+    msg.gen  = gen;
+    msg.u    = time_c;
+    m_pending_q.push_back('{gen: gen, time_c: time_c});
+    marker_expect_q.push_back(gen);
+    send_tc(msg);
+  endtask
+
+  task automatic run_commit_b2b();
+    logic [7:0] gen = 8'd40;
+    int         commits = 0;
+    sync_port(gen);
+    set_max_length(MAX_FRAME);
+    for (int round = 0; round < 40; round++) begin
+      int        count;
+      gsb_time_t time_c;
+      for (int i = 0; i < 10; i++) begin
+        unique case ($urandom_range(3, 0))
+          0:       send_frame(64, pick_type(30));
+          1:       send_frame($urandom_range(200, 65), pick_type(30));
+          2:       send_frame($urandom_range(1518, 200), pick_type(30));
+          default: send_frame($urandom_range(400, 64), ETH_PROBE_DFLT);
+        endcase
+      end
+      repeat ($urandom_range(30, 2)) @(posedge clk_port);
+      count  = $urandom_range(4, 2);
+      time_c = replica_now.u + (TIME_W'($urandom_range(160, 90)) << TIME_FRAC_W);
+      for (int k = 0; k < count; k++) begin
+        gen++;
+        send_commit_at(gen, time_c);
+        commits++;
+        // Next T_c from a fraction of a port cycle to about three frames later
+        time_c = time_c + TIME_W'($urandom_range(80 << TIME_FRAC_W, 1 << (TIME_FRAC_W - 1)));
+      end
+      wait_markers();
+    end
+    finish_run();
+    if (markers_received != commits)
+      fail($sformatf("%0d markers, expected %0d", markers_received, commits));
+    $display("commits a few cycles apart: %0d commits, %0d frames", commits, m_frames_seen);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Window lane held at a generation marker
+  // --------------------------------------------------------------------------
+  // Two windows fill both buffers, the marker waits behind them, and long
+  // probe frames then arrive at one entry per port cycle. The lane is held
+  // for BARRIER_BOUND core cycles from the first entry queued behind the
+  // marker. Within the bound nothing may be lost or counted.
+  localparam int BARRIER_BOUND = 130;
+  localparam int FAULT_STALL = 900;
+
+  int error_events = 0;
+  always @(posedge clk_core) if (rst_core_n && error_event) error_events++;
+
+  task automatic hold_at_marker(int cycles);
+    int guard = 0;
+    while (!(u_dut.u_asm.accept_entry && !u_dut.u_asm.fill_free &&
+             rec_head_is_marker()) &&
+           guard < 20000) begin
+      @(posedge clk_core);
+      guard++;
+    end
+    if (guard == 20000) fail("the marker never waited at the assembler");
+    guard = 0;
+    while (!(u_dut.u_admit.write && u_dut.u_admit.in_q.kind == FREC_START) && guard < 20000) begin
+      @(posedge clk_core);
+      guard++;
+    end
+    repeat (cycles) @(posedge clk_core);
+    win_ready_pct = 100;
+  endtask
+
+  function automatic bit rec_head_is_marker();
+    return u_dut.u_asm.rec_data.kind == FREC_MARKER ||
+        (u_dut.u_asm.rec_data.kind == FREC_START &&
+         u_dut.u_asm.marks_done_q != u_dut.u_asm.start_marks);
+  endfunction
+
+  task automatic queue_marker_stall(logic [7:0] gen, int long_frames);
+    win_ready_pct = 0;
+    send_frame(64, ETH_IPV4);
+    send_frame(64, ETH_IPV4);
+    put_idle(8 * 80);
+    send_commit(gen, 120);
+    for (int i = 0; i < long_frames; i++) send_frame(1518, ETH_PROBE_DFLT);
+  endtask
+
+  task automatic run_marker_stall();
+    logic [31:0] peak;
+    int          sent = 0;
+    int          guard = 0;
+    logic [31:0] frames;
+    logic [31:0] frames_before;
+    logic [31:0] overruns = 0;
+    logic [31:0] truncated = 0;
+
+    // Within the bound: checked against the model
+    sync_port(8'd50);
+    set_max_length(MAX_FRAME);
+    queue_marker_stall(8'd51, 4);
+    hold_at_marker(BARRIER_BOUND);
+    wait_markers();
+    finish_run();
+    reg_read(R_RECORD_PEAK, peak);
+    $display("marker held %0d cycles at full push rate: record FIFO peak %0d of %0d", BARRIER_BOUND,
+             peak, GSB_CFG_FULL.rec_fifo_depth);
+    if (peak < 90) fail($sformatf("peak %0d, the hold did not load the FIFO", peak));
+    if (error_events != 0) fail($sformatf("%0d error events within the bound", error_events));
+
+    // Far past the bound: every frame is delivered, cut with a bad verdict,
+    // or counted as an overrun, and the error event fires
+    reg_read(R_FRAMES_LO, frames_before);
+    checking        = 0;
+    stall_windows   = 0;
+    stall_verdicts  = 0;
+    stall_truncated = 0;
+    queue_marker_stall(8'd52, 12);
+    sent = 14;
+    hold_at_marker(FAULT_STALL);
+    while (stall_verdicts + int'(overruns) < sent && guard < 40) begin
+      repeat (500) @(posedge clk_core);
+      reg_read(R_OVERRUNS, overruns);
+      guard++;
+    end
+    reg_read(R_FRAMES_LO, frames);
+    reg_read(R_OVERRUNS, overruns);
+    reg_read(R_TRUNCATED, truncated);
+    $display("marker held %0d cycles: %0d frames sent, %0d delivered, %0d cut, %0d overruns",
+             FAULT_STALL, sent, stall_verdicts, truncated, overruns);
+    if (frames - frames_before + overruns != sent)
+      fail($sformatf("FRAMES %0d + INGRESS_OVERRUNS %0d, %0d frames sent", frames - frames_before,
+                     overruns, sent));
+    if (stall_windows != stall_verdicts)
+      fail($sformatf("%0d windows, %0d verdicts", stall_windows, stall_verdicts));
+    if (stall_truncated != int'(truncated))
+      fail($sformatf("%0d cut verdicts, INGRESS_TRUNCATED %0d", stall_truncated, truncated));
+    if (overruns + truncated == 0) fail("the stall forced no loss, so the run checked nothing");
+    if (error_events == 0) fail("no error event for the losses");
     if (busy_slot != 0) fail($sformatf("busy_slot %b with nothing in flight", busy_slot));
   endtask
 
@@ -550,7 +706,9 @@
     win_ready_pct = 0;
     send_frame(64, ETH_IPV4);
     send_frame(300, ETH_IPV4);
-    repeat (60) @(posedge clk_port);
+    // Both ends must reach the assembler before the reset, so that both
+    // frames are counted and only their verdicts are left to retract
+    repeat (80) @(posedge clk_port);
     port_reset_pulse(10);
     repeat (30) @(posedge clk_core);
     win_ready_pct = 100;
@@ -593,7 +751,7 @@
     for (int i = 0; i < 8; i++) send_frame(64, ETH_IPV4);
     send_frame(600, ETH_PROBE_DFLT);
     repeat (150) @(posedge clk_port);
-    occupancy = u_dut.u_rec_fifo.rd_count;
+    occupancy = int'(u_dut.u_admit.level);
     if (occupancy == 0) fail("no entries in flight before the core reset");
     $display("core reset with %0d entries in the frame-record FIFO", occupancy);
     checking = 0;
@@ -696,6 +854,8 @@
       "backpressure":        run_backpressure();
       "barrier_stall":       run_barrier_stall();
       "long_stall":          run_long_stall();
+      "commit_b2b":          run_commit_b2b();
+      "marker_stall":        run_marker_stall();
       "tx":                  run_tx();
       "flush_token":         run_flush_token();
       "reset_around_commit": run_reset_around_commit();

@@ -407,6 +407,9 @@ module tb_port_sys;
   for (genvar p = 0; p < NP; p++) begin : g_check
     always @(posedge clk_core) begin
       if (rst_core_n && win_valid[p]) begin
+        if (int'(win[p].port) != p) begin
+          fail($sformatf("port %0d window carries port %0d", p, win[p].port));
+        end
         if (win[p].marker) begin
           if (win[p].gen != marker_gen_seen[p] + 1'b1) begin
             fail($sformatf(

@@ -29,8 +29,8 @@ module tb_prim_async_fifo;
   longint rperiod_fs = 2560000;
   logic   wclk = 1'b0;
   logic   rclk = 1'b0;
-  logic   wrst_n = 1'b1;
-  logic   rrst_n = 1'b1;
+  logic   wrst_n = 1'b0;
+  logic   rrst_n = 1'b0;
   int     errors = 0;
   int     write_resets = 0;
   int     read_resets = 0;
@@ -49,14 +49,24 @@ module tb_prim_async_fifo;
     void'($value$plusargs("rperiod_fs=%d", rperiod_fs));
   end
 
+  // With +reset_from_zero the first rising edges come within the first
+  // nanosecond, as at the top level
   initial begin
-    #(1ps * $urandom_range(0, 1000));
-    forever #(1fs * wperiod_fs / 2) wclk = !wclk;
+    if ($test$plusargs("reset_from_zero")) #100ps;
+    else #(1ps * $urandom_range(0, 1000));
+    forever begin
+      wclk = !wclk;
+      #(1fs * wperiod_fs / 2);
+    end
   end
 
   initial begin
-    #(1ps * $urandom_range(0, 1000));
-    forever #(1fs * rperiod_fs / 2) rclk = !rclk;
+    if ($test$plusargs("reset_from_zero")) #350ps;
+    else #(1ps * $urandom_range(0, 1000));
+    forever begin
+      rclk = !rclk;
+      #(1fs * rperiod_fs / 2);
+    end
   end
 
   task automatic release_write_reset();
@@ -73,10 +83,17 @@ module tb_prim_async_fifo;
 
   // Resets assert at any instant and release on the falling edge of their own
   // clock, as the reset synchronizers of the design deliver them.
+  // Normally the resets fall at 1 ps, so every reset flop sees an edge. With
+  // +reset_from_zero they are low from time 0 and the first clock edges apply
+  // them, which leaves the design's own checks facing random state at first.
   initial begin
-    #1ps;
-    wrst_n = 1'b0;
-    rrst_n = 1'b0;
+    if (!$test$plusargs("reset_from_zero")) begin
+      wrst_n = 1'b1;
+      rrst_n = 1'b1;
+      #1ps;
+      wrst_n = 1'b0;
+      rrst_n = 1'b0;
+    end
     repeat (3) @(negedge rclk);
     repeat (3) @(negedge wclk);
     armed = 1'b1;
