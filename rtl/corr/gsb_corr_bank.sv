@@ -44,9 +44,9 @@ module gsb_corr_bank
   localparam int unsigned SIW = $clog2(NSLOT);
   localparam int unsigned ROW_BITS = WAYS * ENTRY_W;
   localparam int unsigned LEVELS = tree_levels(NSLOT);
-  localparam int unsigned DEPTH = LEVELS + 3;
-  localparam int unsigned DECIDE = LEVELS + 1;
-  localparam int unsigned WRITE = LEVELS + 2;
+  localparam int unsigned DEPTH = LEVELS + 4;
+  localparam int unsigned DECIDE = LEVELS + 2;
+  localparam int unsigned WRITE = LEVELS + 3;
   localparam int unsigned QW = $clog2(CFG.bank_queue_depth + 1);
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned OW = $clog2(OUT_DEPTH + 1);
@@ -265,20 +265,28 @@ module gsb_corr_bank
   // Stash
   // --------------------------------------------------------------------------
 
-  corr_stash_entry_t               stash_entries       [NS];
-  corr_stash_write_t               stash_write_a_q;
-  corr_stash_write_t               stash_write_b_q;
-  logic                            stash_alloc_q;
-  corr_stash_entry_t               stash_alloc_entry_q;
-  logic              [EVENT_W-1:0] stash_expired;
-  logic              [EVENT_W-1:0] stash_stale;
+  corr_stash_entry_t                  stash_entries       [NS];
+  corr_stash_write_t                  stash_write_a_q;
+  corr_stash_write_t                  stash_write_b_q;
+  logic                               stash_alloc_q;
+  corr_stash_entry_t                  stash_alloc_entry_q;
+  logic              [   EVENT_W-1:0] stash_expired;
+  logic              [   EVENT_W-1:0] stash_stale;
+
+  // Time in 64 ns units, registered at the bank because it arrives late
+  logic              [DEADLINE_W-1:0] now64;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now64 <= '0;
+    else now64 <= time64(time16(now.u));
+  end
 
   gsb_corr_stash #(
       .CFG(CFG)
   ) u_stash (
       .clk        (clk),
       .rst_n      (rst_n),
-      .now        (now),
+      .now64      (now64),
       .entries    (stash_entries),
       .write_a    (stash_write_a_q),
       .write_b    (stash_write_b_q),
@@ -293,158 +301,36 @@ module gsb_corr_bank
   // Stage 2: rows and stash snapshot, per-slot flags
   // --------------------------------------------------------------------------
 
-  logic              [ROW_BITS-1:0] row_q      [        2];
-  corr_stash_entry_t                snapshot_q [       NS];
+  logic       [ROW_BITS-1:0] row_q          [    2];
+  logic       [      NW-1:0] way_reclaim;
+  logic       [      NW-1:0] way_stale;
+  logic       [      NW-1:0] way_free;
+  logic       [   NSLOT-1:0] slot_candidate;
+  logic       [  SORT_W-1:0] slot_key       [NSLOT];
+  corr_tick_t                slot_tick      [NSLOT];
+  logic                      own_found;
+  logic       [     SIW-1:0] own_index;
 
-  logic              [   GEN_W-1:0] group_fvg_q[NUM_SLOTS];
-
-  always_ff @(posedge clk) begin
-    row_q[0]   <= read_row[0];
-    row_q[1]   <= read_row[1];
-    snapshot_q <= stash_entries;
-    for (int n = 0; n < NUM_SLOTS; n++) begin
-      group_fvg_q[n] <= first_valid_gen[n][stage_req_q[0].op.group];
-    end
-  end
-
-  corr_req_t                   flag_req;
-  logic       [DEADLINE_W-1:0] op64;
-  logic       [DEADLINE_W-1:0] now64;
-  logic       [        NW-1:0] way_reclaim;
-  logic       [        NW-1:0] way_stale;
-  logic       [        NW-1:0] way_free;
-  logic       [     NSLOT-1:0] slot_candidate;
-  logic       [     NSLOT-1:0] slot_own;
-  logic       [    SORT_W-1:0] slot_key       [NSLOT];
-  corr_tick_t                  slot_tick      [NSLOT];
-  logic                        own_found;
-  logic       [       SIW-1:0] own_index;
-
-  assign flag_req = stage_req_q[0];
-  assign op64     = time64(stage_req_q[1].op.time16);
-  assign now64    = time64(time16(now.u));
-
-  function automatic logic [SORT_W-1:0] sort_key(logic [ENTRY_TIME_W-1:0] tick_time,
-                                                 logic [ENTRY_TIME_W-1:0] op_time, logic pending);
-    logic [ENTRY_TIME_W-1:0] rel;
-    logic [       REL_W-1:0] sat;
-    rel = tick_time - op_time;
-    if (rel[ENTRY_TIME_W-1:REL_W-1] == '0 || rel[ENTRY_TIME_W-1:REL_W-1] == '1) begin
-      sat = rel[REL_W-1:0];
-    end else begin
-      sat = rel[ENTRY_TIME_W-1] ? {1'b1, {(REL_W - 1) {1'b0}}} : {1'b0, {(REL_W - 1) {1'b1}}};
-    end
-    // offset binary so that an unsigned compare orders signed offsets
-    return {~sat[REL_W-1], sat[REL_W-2:0], pending};
-  endfunction
-
-  // The local copies of the operation and the entry use only some fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    gsb_tbl_op_t op;
-    logic [ENTRY_TIME_W-1:0] op_time;
-    logic [ENTRY_TIME_W-1:0] before_diff;
-    logic match_key;
-    logic eligible;
-    logic live;
-    logic later;
-    logic earlier_copy;
-    logic later_copy;
-    logic present;
-    logic is_valid;
-    logic is_pending;
-    logic reclaim;
-    logic stale;
-    gsb_entry_t way;
-    corr_stash_entry_t st;
-
-    op      = stage_req_q[1].op;
-    op_time = op.time16[ENTRY_TIME_W-1:0];
-    for (int i = 0; i < NSLOT; i++) begin
-      if (i < NW) begin
-        way          = gsb_entry_t'(row_q[i/WAYS][(i%WAYS)*ENTRY_W+:ENTRY_W]);
-        st           = '0;
-        st.state     = way.state;
-        st.matched   = way.matched;
-        st.group     = way.group;
-        st.gen       = way.gen;
-        st.tick_time = way.tick_time;
-        st.epoch     = way.epoch;
-        st.locked    = way.locked;
-        st.port      = way.port;
-        st.tag       = way.tag;
-        st.deadline  = way.deadline;
-        // With fewer than 1,024 buckets a half, the index bits above the
-        // bucket number are neither stored nor compared, so such keys alias.
-        if (i < WAYS) begin
-          match_key = (way.key_hi == op.key[KEY_W-1:KEY_HI_LSB]) &&
-                      (way.key_alt == op.key[RIGHT_IDX_LSB+:BUCKET_W]);
-        end else begin
-          match_key = (way.key_hi == op.key[KEY_W-1:KEY_HI_LSB]) &&
-                      (way.key_alt == op.key[LEFT_IDX_LSB+:BUCKET_W]);
-        end
-      end else begin
-        st        = snapshot_q[i-NW];
-        match_key = st.key == op.key[KEY_W-1:LEFT_IDX_LSB];
-      end
-      match_key = match_key && (st.group == op.group);
-      is_valid = st.state == ENTRY_VALID;
-      is_pending = st.state == ENTRY_PENDING;
-      reclaim = is_valid && passed64(now64, st.deadline + DEADLINE_W'(GUARD64));
-      stale = is_pending &&
-          passed64(now64, time64(TICK_TIME_W'(st.tick_time)) + DEADLINE_W'(STALE64));
-      present = (is_valid && !reclaim) || (is_pending && !stale);
-      eligible = !gen_older(st.gen, op.first_valid_gen);
-      live = !passed64(op64, st.deadline);
-      before_diff = op_time - st.tick_time;
-      later = before_diff[ENTRY_TIME_W-1];
-
-      // Copies: the earlier tick must be eligible under the later one's
-      // generation and live at the later one's SOF, whichever commits first.
-      // The later tick's first-valid generation is read from the live slot
-      // table, which holds it while that generation is one of the newest four.
-      earlier_copy = !later && eligible && live;
-      later_copy = later && !gen_older(op.gen, group_fvg_q[gen_slot(st.gen)]) &&
-          !passed64(time64(TICK_TIME_W'(st.tick_time)), op.deadline);
-
-      if (i < NW) begin
-        way_reclaim[i] = reclaim;
-        way_stale[i]   = stale;
-        way_free[i]    = !present;
-      end
-
-      slot_own[i] = is_pending && present && match_key && (st.port == op.port) && (st.tag == op.tag);
-      unique case (op.op)
-        OP_LOOKUP, OP_ORDER_COMMIT:
-        slot_candidate[i] = present && match_key && eligible && live && !later;
-        OP_TICK_COMMIT:
-        slot_candidate[i] = present && is_valid && match_key && (earlier_copy || later_copy);
-        default: slot_candidate[i] = 1'b0;
-      endcase
-      slot_key[i] = sort_key(st.tick_time, op_time, is_pending);
-      slot_tick[i] = '{
-          pending: is_pending,
-          not_after: !later,
-          matched: st.matched,
-          gen: st.gen,
-          tick_time: st.tick_time,
-          epoch: st.epoch,
-          locked: st.locked,
-          port: st.port,
-          tag: st.tag
-      };
-    end
-
-    own_found = 1'b0;
-    own_index = '0;
-    for (int i = NSLOT - 1; i >= 0; i--) begin
-      if (slot_own[i]) begin
-        own_found = 1'b1;
-        own_index = SIW'(i);
-      end
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
+  gsb_corr_flags #(
+      .CFG(CFG)
+  ) u_flags (
+      .clk            (clk),
+      .now64          (now64),
+      .first_valid_gen(first_valid_gen),
+      .read_group     (stage_req_q[0].op.group),
+      .read_row       (read_row),
+      .stash_entries  (stash_entries),
+      .op             (stage_req_q[1].op),
+      .rows           (row_q),
+      .way_reclaim    (way_reclaim),
+      .way_stale      (way_stale),
+      .way_free       (way_free),
+      .slot_candidate (slot_candidate),
+      .slot_key       (slot_key),
+      .slot_tick      (slot_tick),
+      .own_found      (own_found),
+      .own_index      (own_index)
+  );
 
   // --------------------------------------------------------------------------
   // Selection tree and carried state
@@ -610,10 +496,15 @@ module gsb_corr_bank
 
   assign out_valid = !out_empty;
 
-  always_comb begin
-    events         = wb_events_q;
-    events.expired = wb_events_q.expired + stash_expired;
-    events.stale   = wb_events_q.stale + stash_stale;
+  // Events leave through a register, since the counters add them over banks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events         <= wb_events_q;
+      events.expired <= wb_events_q.expired + stash_expired;
+      events.stale   <= wb_events_q.stale + stash_stale;
+    end
   end
 
   assign tick_done     = wb_valid_q && ((stage_req_q[WRITE].op.op == OP_TICK_COMMIT) ||
@@ -626,16 +517,12 @@ module gsb_corr_bank
   end
 
   logic unused;
-  assign unused = ^{queue_count, flag_req, wb_valid_q};
+  assign unused = ^{queue_count, wb_valid_q, now.epoch, now.locked};
 
   // --------------------------------------------------------------------------
   // Duplicate check
   // --------------------------------------------------------------------------
 
-  // After every write-back the bucket pair it wrote and the stash must hold no
-  // two VALID live entries of one key, group and generation. Entries of one
-  // generation are always eligible for each other, so such a pair would be
-  // mutual duplicates.
 `ifdef FORMAL
   `define GSB_CORR_DUP_CHECK
 `endif
@@ -644,74 +531,18 @@ module gsb_corr_bank
 `endif
 
 `ifdef GSB_CORR_DUP_CHECK
-  typedef struct packed {
-    logic                valid;
-    logic [KEY_HI_W-1:0] key_hi;
-    logic [LBW-1:0]      left;
-    logic [LBW-1:0]      right;
-    logic [GROUP_W-1:0]  group;
-    logic [GEN_W-1:0]    gen;
-  } check_slot_t;
-
-  logic                       check_valid_q;
-  logic        [ROW_BITS-1:0] check_rows_q    [    2];
-  bucket_t                    check_left_q;
-  bucket_t                    check_right_q;
-  check_slot_t                check_slot      [NSLOT];
-  logic                       duplicate_found;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) check_valid_q <= 1'b0;
-    else check_valid_q <= wb_valid_q;
-  end
-
-  always_ff @(posedge clk) begin
-    check_rows_q[0] <= wb_data_q[0];
-    check_rows_q[1] <= wb_data_q[1];
-    check_left_q    <= stage_left_q[WRITE];
-    check_right_q   <= stage_right_q[WRITE];
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    for (int i = 0; i < NSLOT; i++) begin
-      if (i < NW) begin
-        gsb_entry_t way;
-        way = gsb_entry_t'(check_rows_q[i/WAYS][(i%WAYS)*ENTRY_W+:ENTRY_W]);
-        check_slot[i].valid  = (way.state == ENTRY_VALID) && !passed64(now64, way.deadline);
-        check_slot[i].key_hi = way.key_hi;
-        check_slot[i].left   = (i < WAYS) ? check_left_q : LBW'(way.key_alt);
-        check_slot[i].right  = (i < WAYS) ? LBW'(way.key_alt) : check_right_q;
-        check_slot[i].group  = way.group;
-        check_slot[i].gen    = way.gen;
-      end else begin
-        corr_stash_entry_t st;
-        st = stash_entries[i-NW];
-        check_slot[i].valid  = (st.state == ENTRY_VALID) && !passed64(now64, st.deadline);
-        check_slot[i].key_hi = st.key[KEY_W-1:KEY_HI_LSB];
-        check_slot[i].left   = st.key[LEFT_IDX_LSB+:LBW];
-        check_slot[i].right  = st.key[RIGHT_IDX_LSB+:LBW];
-        check_slot[i].group  = st.group;
-        check_slot[i].gen    = st.gen;
-      end
-    end
-    duplicate_found = 1'b0;
-    for (int i = 0; i < NSLOT; i++) begin
-      for (int j = i + 1; j < NSLOT; j++) begin
-        if (check_slot[i].valid && (check_slot[i] == check_slot[j])) duplicate_found = 1'b1;
-      end
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
-`ifdef FORMAL
-  a_no_duplicate_formal :
-  assert property (@(posedge clk) !rst_n || !check_valid_q || !duplicate_found);
-`endif
-`ifndef SYNTHESIS
-  a_no_duplicate :
-  assert property (@(posedge clk) disable iff (!rst_n) check_valid_q |-> !duplicate_found);
-`endif
+  gsb_corr_dup_check #(
+      .CFG(CFG)
+  ) u_dup_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now64        (now64),
+      .wb_valid     (wb_valid_q),
+      .wb_rows      (wb_data_q),
+      .wb_left      (stage_left_q[WRITE]),
+      .wb_right     (stage_right_q[WRITE]),
+      .stash_entries(stash_entries)
+  );
 `endif
   `undef GSB_CORR_DUP_CHECK
 

@@ -21,9 +21,10 @@ module gsb_corr_ring
     output logic             [RING_IDX_W-1:0] push_index,
 
     // Verdicts and flush token
-    input  logic         vrd_valid,
-    input  gsb_verdict_t vrd,
-    output logic         vrd_ready,
+    input  logic               vrd_valid,
+    input  gsb_verdict_t       vrd,
+    output logic               vrd_ready,
+    input  logic         [1:0] flush_ahead,
 
     // Lookup results and order commit results
     input logic      lookup_valid,
@@ -50,8 +51,15 @@ module gsb_corr_ring
   localparam int unsigned RD = CFG.ring_depth;
   localparam int unsigned RIW = $clog2(RD);
   localparam int unsigned WAIT_W = 1 + PORT_W + TAG_W;
+  localparam int unsigned VRD_DEPTH = 8;
 
   typedef logic [RIW:0] pointer_t;
+
+  typedef struct packed {
+    gsb_verdict_kind_e kind;
+    logic              good;
+    pointer_t          target;
+  } verdict_item_t;
 
   typedef enum logic [1:0] {
     HEAD_IDLE,
@@ -100,7 +108,53 @@ module gsb_corr_ring
   assign push_index    = RING_IDX_W'(tail_index);
   assign has_entry     = head_q != tail_q;
   assign has_verdict   = head_q != verdict_q;
-  assign vrd_ready     = !flushing_q;
+
+  // --------------------------------------------------------------------------
+  // Verdict queue
+  // --------------------------------------------------------------------------
+
+  // Verdicts are taken whenever the queue has room and applied in order. An
+  // END waits for its descriptor to reach the ring. A flush token also counts
+  // the port's descriptors still in the intake, and its walk starts once they
+  // have been pushed, so they are retracted with the rest.
+  logic                                    vrd_full;
+  logic                                    vrd_empty;
+  verdict_item_t                           vrd_item;
+  verdict_item_t                           vrd_head;
+  logic          [$clog2(VRD_DEPTH+1)-1:0] vrd_count;
+  logic                                    flush_start;
+  logic                                    end_apply;
+  logic                                    target_reached;
+  pointer_t                                target_gap;
+
+  always_comb begin
+    vrd_item        = '0;
+    vrd_item.kind   = vrd.kind;
+    vrd_item.good   = vrd.good;
+    vrd_item.target = tail_q + pointer_t'(flush_ahead);
+  end
+
+  gsb_fifo #(
+      .T    (verdict_item_t),
+      .DEPTH(VRD_DEPTH)
+  ) u_verdicts (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (vrd_valid),
+      .wdata(vrd_item),
+      .full (vrd_full),
+      .pop  (flush_start || end_apply),
+      .rdata(vrd_head),
+      .empty(vrd_empty),
+      .count(vrd_count)
+  );
+
+  assign vrd_ready = !vrd_full;
+  assign target_gap = tail_q - vrd_head.target;
+  assign target_reached = !target_gap[RIW];
+  assign flush_start    = !flushing_q && !vrd_empty && (vrd_head.kind == VERDICT_FLUSH) &&
+                          target_reached;
+  assign end_apply      = !flushing_q && !vrd_empty && (vrd_head.kind == VERDICT_END) && (verdict_q != tail_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,11 +181,11 @@ module gsb_corr_ring
           good_q[verdict_index] <= 1'b0;
           verdict_q             <= verdict_q + 1'b1;
         end
-      end else if (vrd_valid && (vrd.kind == VERDICT_FLUSH)) begin
+      end else if (flush_start) begin
         flushing_q  <= 1'b1;
-        flush_end_q <= tail_q;
-      end else if (vrd_valid) begin
-        good_q[verdict_index] <= vrd.good;
+        flush_end_q <= vrd_head.target;
+      end else if (end_apply) begin
+        good_q[verdict_index] <= vrd_head.good;
         verdict_q             <= verdict_q + 1'b1;
       end
     end
@@ -178,17 +232,24 @@ module gsb_corr_ring
   // Retry slots for order commits
   // --------------------------------------------------------------------------
 
-  slot_state_e                   slot_state_q [RETRY_SLOTS];
-  corr_req_t                     slot_req_q   [RETRY_SLOTS];
-  logic        [     PORT_W-1:0] slot_port_q  [RETRY_SLOTS];
-  logic        [      TAG_W-1:0] slot_tag_q   [RETRY_SLOTS];
+  slot_state_e                   slot_state_q   [RETRY_SLOTS];
+  corr_req_t                     slot_req_q     [RETRY_SLOTS];
+  logic        [     PORT_W-1:0] slot_port_q    [RETRY_SLOTS];
+  logic        [      TAG_W-1:0] slot_tag_q     [RETRY_SLOTS];
   logic                          slot_free;
   logic        [    RETRY_W-1:0] free_slot;
   logic                          reissue;
   logic        [    RETRY_W-1:0] reissue_slot;
-  logic        [      TAG_W-1:0] slot_age_q   [RETRY_SLOTS];
+  logic        [      TAG_W-1:0] slot_age_q     [RETRY_SLOTS];
   logic        [      TAG_W-1:0] age_q;
   logic        [RETRY_SLOTS-1:0] slot_ready;
+
+  // Retirement of a waited-for tick is compared a cycle ahead and registered,
+  // because the tags come from every other ring. A slot is ready only while
+  // it is still WAITING, so a flag taken before a reissue cannot repeat it.
+  logic        [RETRY_SLOTS-1:0] slot_retired_q;
+  logic                          head_retired_q;
+  logic                          head_checked_q;
 
   always_comb begin
     slot_free    = 1'b0;
@@ -200,8 +261,7 @@ module gsb_corr_ring
         slot_free = 1'b1;
         free_slot = RETRY_W'(s);
       end
-      slot_ready[s] = (slot_state_q[s] == SLOT_WAITING) &&
-          retired(retired_tag[slot_port_q[s]], retired_seen[slot_port_q[s]], slot_tag_q[s]);
+      slot_ready[s] = (slot_state_q[s] == SLOT_WAITING) && slot_retired_q[s];
     end
 
     // Ready slots issue again oldest first, keeping the port's order
@@ -239,6 +299,23 @@ module gsb_corr_ring
 
   assign {head_wait_valid, head_wait_port, head_wait_tag} = wait_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_retired_q <= '0;
+      head_retired_q <= 1'b0;
+      head_checked_q <= 1'b0;
+    end else begin
+      for (int s = 0; s < RETRY_SLOTS; s++) begin
+        slot_retired_q[s] <= (slot_state_q[s] == SLOT_WAITING) &&
+            retired(retired_tag[slot_port_q[s]], retired_seen[slot_port_q[s]], slot_tag_q[s]);
+      end
+      head_retired_q <= retired(
+          retired_tag[head_wait_port], retired_seen[head_wait_port], head_wait_tag
+      );
+      head_checked_q <= head_state_q == HEAD_READY;
+    end
+  end
+
   assign ring_ren = (head_state_q == HEAD_IDLE) && has_entry && has_verdict &&
                     (!is_order_q[head_index] || looked_up_q[head_index]);
 
@@ -261,8 +338,7 @@ module gsb_corr_ring
     if (!entry_q.is_order) head_req.op.op = entry_good_q ? OP_TICK_COMMIT : OP_RETRACT;
     else head_req.op.op = OP_ORDER_COMMIT;
 
-    head_blocked = head_wait_valid &&
-        !retired(retired_tag[head_wait_port], retired_seen[head_wait_port], head_wait_tag);
+    head_blocked = head_wait_valid && !(head_retired_q && head_checked_q);
     head_drops = (head_state_q == HEAD_READY) && entry_q.is_order && !entry_good_q;
     head_wants_op = (head_state_q == HEAD_READY) &&
                     (!entry_q.is_order || (entry_good_q && !head_blocked && slot_free));
@@ -339,10 +415,10 @@ module gsb_corr_ring
   assign release_gen      = entry_q.gen;
 
   logic unused;
-  assign unused = ^{vrd, lookup_rsp, commit_rsp};
+  assign unused = ^{vrd, lookup_rsp, commit_rsp, vrd_count};
 
   always_comb begin
-    idle = !has_entry && !flushing_q;
+    idle = !has_entry && !flushing_q && vrd_empty;
     for (int s = 0; s < RETRY_SLOTS; s++) if (slot_state_q[s] != SLOT_FREE) idle = 1'b0;
   end
 
@@ -354,9 +430,13 @@ module gsb_corr_ring
   a_push_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
 
-  a_verdict_has_entry :
+  a_verdict_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) vrd_valid |-> !vrd_full);
+
+  a_flush_target_close :
   assert property (@(posedge clk) disable iff (!rst_n)
-    vrd_valid && vrd_ready && (vrd.kind == VERDICT_END) |-> verdict_q != tail_q);
+    !vrd_empty && (vrd_head.kind == VERDICT_FLUSH) |-> (pointer_t'(vrd_head.target - tail_q) <= 3) ||
+        target_reached);
 
   a_verdict_not_before_head :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,35 +10,29 @@ module gsb_corr_stash
     localparam int unsigned NS  = CFG.stash_depth,
     localparam int unsigned SCW = $clog2(NS + 1)
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  gsb_ts_t                         now,
-    output corr_stash_entry_t               entries    [NS],
-    input  corr_stash_write_t               write_a,
-    input  corr_stash_write_t               write_b,
-    input  logic                            alloc_valid,
-    input  corr_stash_entry_t               alloc_entry,
-    output logic              [    SCW-1:0] count,
-    output logic              [EVENT_W-1:0] expired,
-    output logic              [EVENT_W-1:0] stale
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic              [DEADLINE_W-1:0] now64,
+    output corr_stash_entry_t                  entries    [NS],
+    input  corr_stash_write_t                  write_a,
+    input  corr_stash_write_t                  write_b,
+    input  logic                               alloc_valid,
+    input  corr_stash_entry_t                  alloc_entry,
+    output logic              [       SCW-1:0] count,
+    output logic              [   EVENT_W-1:0] expired,
+    output logic              [   EVENT_W-1:0] stale
 );
 
-  corr_stash_entry_t                  entry_q      [NS];
-  logic              [        NS-1:0] written;
-  logic              [        NS-1:0] changed_q;
-  logic              [        NS-1:0] apply;
-  logic              [        NS-1:0] reclaim_q;
-  logic              [        NS-1:0] stale_q;
-  logic              [        NS-1:0] free_now;
-  logic              [        NS-1:0] alloc_onehot;
-  logic              [        NS-1:0] hit_a;
-  logic              [        NS-1:0] hit_b;
-  logic              [DEADLINE_W-1:0] now64;
-
-  assign now64 = time64(time16(now.u));
-
-  logic unused_now;
-  assign unused_now = ^{now.epoch, now.locked};
+  corr_stash_entry_t          entry_q      [NS];
+  logic              [NS-1:0] written;
+  logic              [NS-1:0] changed_q;
+  logic              [NS-1:0] apply;
+  logic              [NS-1:0] reclaim_q;
+  logic              [NS-1:0] stale_q;
+  logic              [NS-1:0] free_now;
+  logic              [NS-1:0] alloc_onehot;
+  logic              [NS-1:0] hit_a;
+  logic              [NS-1:0] hit_b;
 
   // --------------------------------------------------------------------------
   // Conditional writes and allocation

@@ -171,9 +171,11 @@ module gsb_correlator
     head_req.ts = head.ts;
 
     // The enqueue is a cycle later, so room is counted after this cycle's
-    // pushes. Descriptors of other roles are not expected and are dropped.
+    // pushes. A bank queue is taken as full one entry early, so the room check
+    // does not wait for the retirement arbiter. Descriptors of other roles are
+    // not expected and are dropped.
     head_room = !ring_full[head_port] && !(ring_push[head_port] && ring_almost_full[head_port]) &&
-        !bank_full[head_bank] && !(bank_push[head_bank] && bank_almost_full[head_bank]);
+        !bank_full[head_bank] && !bank_almost_full[head_bank];
     intake_pop = intake_valid_q[0] && all_ready && (!head_table || head_room);
   end
 
@@ -204,12 +206,16 @@ module gsb_correlator
     for (int p = 0; p < NP; p++) ring_push[p] = desc_accept && (desc_port == PW'(p));
   end
 
-  // A verdict or flush waits while a descriptor of its port is in the intake
-  logic vrd_held;
+  // Descriptors of each port still between the intake and its ring, which a
+  // flush token must wait for
+  logic [1:0] flush_ahead[NP];
 
-  assign vrd_held = (intake_valid_q[0] && (PW'(intake_q[0].port) == PW'(vrd.port))) ||
-      (intake_valid_q[1] && (PW'(intake_q[1].port) == PW'(vrd.port))) ||
-      (desc_accept && (desc_port == PW'(vrd.port)));
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      flush_ahead[p] = 2'(intake_valid_q[0] && (PW'(intake_q[0].port) == PW'(p))) +
+          2'(intake_valid_q[1] && (PW'(intake_q[1].port) == PW'(p))) + 2'(ring_push[p]);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Rings
@@ -243,6 +249,7 @@ module gsb_correlator
         .vrd_valid       (vrd_valid && vrd_ready && (PW'(vrd.port) == PW'(p))),
         .vrd             (vrd),
         .vrd_ready       (ring_vrd_ready[p]),
+        .flush_ahead     (flush_ahead[p]),
         .lookup_valid    (lookup_valid[p]),
         .lookup_rsp      (merged_rsp),
         .commit_valid    (commit_valid[p]),
@@ -261,7 +268,7 @@ module gsb_correlator
   end
 
   // No verdict is taken before the table clear after reset has finished
-  assign vrd_ready = ring_vrd_ready[PW'(vrd.port)] && all_ready && !vrd_held;
+  assign vrd_ready = ring_vrd_ready[PW'(vrd.port)] && all_ready;
 
   // --------------------------------------------------------------------------
   // Retirement arbiter into the bank queues
@@ -351,18 +358,27 @@ module gsb_correlator
   // --------------------------------------------------------------------------
 
   logic        [                 NB-1:0] merge_req;
-  logic        [                 NB-1:0] merge_grant;
-  logic        [                 BW-1:0] merge_index;
+  logic        [                 NB-1:0] pick_grant;
+  logic        [                 BW-1:0] pick_index;
+  logic                                  pick_valid;
   logic                                  merge_valid;
   logic                                  smp_full;
   logic                                  smp_empty;
   logic                                  smp_push;
+  logic                                  smp_room;
   gsb_sample_t                           sample;
   logic        [$clog2(SMP_DEPTH+1)-1:0] smp_count;
 
+  // A result is picked in one cycle and used from a register in the next,
+  // so the sample FIFO keeps a place for the one in the register
+  localparam int unsigned SCNT_W = $clog2(SMP_DEPTH + 1);
+
+  assign smp_room = (SCNT_W + 1)'(smp_count) + (SCNT_W + 1)'(merge_valid && merged_rsp.sample_valid) <
+      (SCNT_W + 1)'(SMP_DEPTH);
+
   always_comb begin
     for (int b = 0; b < NB; b++) begin
-      merge_req[b] = bank_out_valid[b] && (!bank_out_rsp[b].sample_valid || !smp_full);
+      merge_req[b] = bank_out_valid[b] && (!bank_out_rsp[b].sample_valid || smp_room);
     end
   end
 
@@ -372,16 +388,23 @@ module gsb_correlator
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (merge_req),
-      .accept     (merge_valid),
-      .grant      (merge_grant),
-      .grant_index(merge_index),
-      .grant_valid(merge_valid)
+      .accept     (pick_valid),
+      .grant      (pick_grant),
+      .grant_index(pick_index),
+      .grant_valid(pick_valid)
   );
 
-  assign merged_rsp = bank_out_rsp[merge_index];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) merge_valid <= 1'b0;
+    else merge_valid <= pick_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    merged_rsp <= bank_out_rsp[pick_index];
+  end
 
   always_comb begin
-    for (int b = 0; b < NB; b++) bank_out_pop[b] = merge_grant[b] && merge_valid;
+    for (int b = 0; b < NB; b++) bank_out_pop[b] = pick_grant[b] && pick_valid;
     for (int p = 0; p < NP; p++) begin
       lookup_valid[p] = merge_valid && (merged_rsp.req.op.op == OP_LOOKUP) &&
                         (PW'(merged_rsp.req.op.port) == PW'(p));
@@ -480,11 +503,12 @@ module gsb_correlator
       all_idle &= bank_idle[b];
       all_ready &= bank_ready[b];
     end
-    all_idle = all_idle && (&ring_idle) && smp_empty && !intake_valid_q[0] && !desc_accept;
+    all_idle = all_idle && (&ring_idle) && smp_empty && !intake_valid_q[0] && !desc_accept &&
+        !merge_valid;
   end
 
   logic unused;
-  assign unused = ^{smp_count, vrd.length, vrd.errors, vrd.tag, head.rule, head.probe};
+  assign unused = ^{smp_full, vrd.length, vrd.errors, vrd.tag, head.rule, head.probe};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -521,6 +545,13 @@ module gsb_correlator
   a_tokens_never_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
     held_q[0] != '1 && held_q[1] != '1 && held_q[2] != '1 && held_q[3] != '1);
+
+  // The copy test reads a stored tick's first-valid generation from its slot,
+  // which stays valid only if no commit reuses a busy slot
+  a_commit_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> !busy_slot[gen_slot(
+      commit.gen
+  )]);
 
   a_banks_four :
   assert property (@(posedge clk) NB == (1 << BANK_W));

@@ -1006,7 +1006,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 21;
+  localparam int NUM_CASES = 25;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1030,7 +1030,11 @@ module corr_env
         "earlier copy commits second",
         "copy chain",
         "flush of a waiting order",
-        "stash commit"
+        "stash commit",
+        "stash survivor",
+        "wait record per port",
+        "counter high word",
+        "commits between copies"
     };
     return names[c];
   endfunction
@@ -1201,6 +1205,59 @@ module corr_env
         add_frame(0, 1, k1, 2, t0 + 2100 * NS16, 64, 1);
         add_frame(1, 4, k1, 2, t0 + 2500 * NS16, 64, 1);
         add_simple(EV_IDLE, t0 + 3000 * NS16, 0, 200 * US16);
+      end
+      // The later copy sits VALID in the stash when the long earlier copy
+      // commits, so the earlier one survives and the stash entry is freed
+      21: begin
+        int n;
+        n = 2 * WAYS;
+        for (int i = 0; i < n; i++) begin
+          bit [63:0] k;
+          k = {k1[63:40] + 24'(i + 1), k1[39:0]};
+          add_frame(0, i % 4, k, 2, t0 + longint'(i) * 100 * NS16, 64, 1);
+        end
+        add_frame(0, 0, k1, 2, t0 + 2000 * NS16, 1500, 1);
+        add_frame(0, 1, k1, 2, t0 + 2100 * NS16, 64, 1);
+        add_frame(1, 4, k1, 2, t0 + 2800 * NS16, 64, 1);
+        add_simple(EV_IDLE, t0 + 4000 * NS16, 0, 200 * US16);
+      end
+      // Orders of ports 5 and 6 hold ring index 0 at once. The order of port 5
+      // waits on the long tick; the unmatched order of port 6 must not change
+      // the wait record of port 5, so only the lookup counts a wait.
+      22: begin
+        add_frame(0, 0, k1, 1, t0, 9000, 1);
+        add_frame(1, 5, k1, 1, t0 + 200 * NS16, 200, 1);
+        add_frame(1, 6, k2, 1, t0 + 225 * NS16, 64, 1);
+        add_simple(EV_IDLE, t0 + 4000 * NS16, 0, 20 * US16);
+      end
+      // Three commits while the long earlier copy is in flight, the second
+      // with RESTART, so the later copy's generation no longer admits the
+      // earlier one. A fourth commit follows once the earlier copy drained.
+      // On a second key four commits fall between two short copies.
+      24: begin
+        longint unsigned t1;
+        add_frame(0, 0, k1, 4, t0, 9000, 1);
+        add_commit(t0 + 300 * NS16, 4, 0, 1563, 0);
+        add_commit(t0 + 400 * NS16, 4, 0, 1563, 1);
+        add_commit(t0 + 500 * NS16, 4, 0, 1563, 0);
+        add_frame(0, 1, k1, 4, t0 + 600 * NS16, 64, 1);
+        add_commit(t0 + 3500 * NS16, 4, 0, 1563, 0);
+        add_frame(1, 4, k1, 4, t0 + 4000 * NS16, 64, 1);
+        t1 = t0 + 6000 * NS16;
+        add_frame(0, 2, k2, 4, t1, 64, 1);
+        add_commit(t1 + 300 * NS16, 4, 0, 1563, 0);
+        add_commit(t1 + 400 * NS16, 4, 0, 1563, 0);
+        add_commit(t1 + 500 * NS16, 4, 0, 1563, 0);
+        add_commit(t1 + 600 * NS16, 4, 0, 1563, 0);
+        add_frame(0, 3, k2, 4, t1 + 800 * NS16, 64, 1);
+        add_frame(1, 5, k2, 4, t1 + 1000 * NS16, 64, 1);
+        add_frame(0, 2, k3, 4, t1 + 2000 * NS16, 64, 1);
+        add_commit(t1 + 2300 * NS16, 4, 0, 1563, 0);
+        add_commit(t1 + 2400 * NS16, 4, 0, 1563, 1);
+        add_commit(t1 + 2500 * NS16, 4, 0, 1563, 0);
+        add_commit(t1 + 2600 * NS16, 4, 0, 1563, 0);
+        add_frame(0, 3, k3, 4, t1 + 2800 * NS16, 64, 1);
+        add_frame(1, 6, k3, 4, t1 + 3000 * NS16, 64, 1);
       end
       13: random_traffic(frames_total);
       15: add_simple(EV_IDLE, now16 + 100 * NS16, 0, 300 * US16);
@@ -1530,6 +1587,49 @@ module corr_env
   endtask
 
   // --------------------------------------------------------------------------
+  // 64-bit counter across the low-word wrap
+  // --------------------------------------------------------------------------
+
+  localparam logic [15:0] R_SAMPLES_HI = 16'h0034;
+  localparam logic [15:0] R_CYCLES_HI = 16'h003C;
+
+  // The sample count is preset two below the wrap, since 2^32 samples do not
+  // fit a simulation. Three all-match samples then carry into the high word.
+  task automatic counter_high_word();
+    bit [63:0] k;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    bit [7:0]  tag;
+    longint unsigned t0;
+    settle();
+    force u_dut.u_regs.wide_lo_q[0] = 32'hFFFF_FFFE;
+    @(posedge clk);
+    release u_dut.u_regs.wide_lo_q[0];
+    c_samples = 32'hFFFF_FFFE;
+
+    // CYCLES_LO first, so a SAMPLES_HI read that skipped its own latch shows
+    // the cycle count's high word (zero) instead
+    reg_read(R_CYCLES, lo);
+    k  = new_key();
+    t0 = now16 + 10 * NS16;
+    add_frame(0, 0, k, 2, t0, 64, 1);
+    add_frame(1, 4, k, 2, t0 + 500 * NS16, 64, 1);
+    add_frame(1, 5, k, 2, t0 + 600 * NS16, 64, 1);
+    add_frame(1, 6, k, 2, t0 + 700 * NS16, 64, 1);
+    run_events();
+    check_samples("counter high word");
+
+    reg_read(R_CYCLES, lo);
+    reg_read(R_SAMPLES, lo);
+    reg_read(R_SAMPLES_HI, hi);
+    if ({hi, lo} != 64'h1_0000_0001)
+      fail($sformatf("samples after the wrap: 0x%08h_%08h, want 0x00000001_00000001", hi, lo));
+    reg_read(R_CYCLES, lo);
+    reg_read(R_CYCLES_HI, hi);
+    if (hi != 0) fail($sformatf("cycles high word %0d after reading CYCLES_LO", hi));
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
 
@@ -1574,6 +1674,8 @@ module corr_env
         if (!$value$plusargs("per_port=%d", per_port)) per_port = 1000;
         stream_traffic(per_port, group, 3 * US16);
         if (abort_stream) continue;
+      end else if (c == 23) begin
+        counter_high_word();
       end else if (c == 16) begin
         core_reset();
         continue;
