@@ -234,9 +234,8 @@ Descriptors
 
 Tick and order frames give a descriptor to the correlator and probe frames to
 the probe checker. The pipeline takes one window per core cycle and never
-stalls, and a descriptor is offered 13 core cycles after the cycle in which its
-window was taken. Windows are taken only while both descriptor queues have room
-for every window in the pipeline. The descriptor carries port, tag, role,
+stalls. Windows are taken only while both descriptor queues have room for every
+window in the pipeline. The descriptor carries port, tag, role,
 group, rule index, key, SOF timestamp and the window's generation. A probe
 descriptor also carries the probe header at fixed bytes of the window: the
 stream is b[14] bits [2:0], the sequence number b[16..19], the transmit time
@@ -267,8 +266,7 @@ high at any time since the commit (the arrival is latched). No window is taken
 from a port that has arrived. When every port has arrived and the pipeline
 holds no older window, the shadow rules and profiles are copied to the active
 set in one cycle, ACTIVE_GEN becomes G, ``barrier_done`` pulses and the
-commit-done interrupt source is raised. ``barrier_done`` follows the last
-arrival by at most 16 core cycles.
+commit-done interrupt source is raised.
 
 Up to four barriers can be pending, in generation order, because the control
 unit accepts a commit to G + 1 while the barriers of G - 1 and G still wait.
@@ -281,9 +279,8 @@ control unit holds shadow writes until every pending barrier has completed,
 so all of them copy the same shadow set. The control unit allows at most
 three pending barriers, so the fourth entry is spare.
 
-A marker is taken at the earliest in the cycle after the one in which it is
-first offered, because its class is registered to keep the generation
-compares off the ready path. Data windows are not delayed. A marker whose
+A marker, like every window, is taken at the earliest in the cycle after the
+one in which it is first offered. A marker whose
 generation is newer than the active set and that arrives with no barrier
 pending, or for a barrier behind the oldest, waits at its port until its
 barrier is the oldest. A marker whose generation is not newer than the active

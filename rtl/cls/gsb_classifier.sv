@@ -55,8 +55,6 @@ module gsb_classifier
   localparam int unsigned DESC_DEPTH = 16;
   localparam int unsigned DESC_CW = $clog2(DESC_DEPTH + 1);
   localparam int unsigned PIPE_W = 5;  // windows between accept and exit, at most 12
-  localparam int unsigned HELD_W = 6;  // pipeline plus both descriptor queues
-  localparam int unsigned FLUSH_CNT_W = 3;  // flush tokens inside the verdict lane
 
   typedef struct packed {
     cls_meta_t           meta;
@@ -81,12 +79,8 @@ module gsb_classifier
   logic        [               NP-1:0] arrived_q;
   logic                                copy_q;
   logic                                copy_start;
-  logic        [               NP-1:0] in_reset_q;
-  logic        [               NP-1:0] flush_block_q;
-  logic        [               NP-1:0] flush_new_q;
-  logic        [      FLUSH_CNT_W-1:0] flush_inside_c_q [               NP];
-  logic        [      FLUSH_CNT_W-1:0] flush_inside_p_q [               NP];
   logic        [           PIPE_W-1:0] pipe_count_q;
+  logic        [               NP-1:0] flush_block;
 
   // --------------------------------------------------------------------------
   // Window arbiter
@@ -95,12 +89,14 @@ module gsb_classifier
   logic        [          DESC_CW-1:0] p_count;
   logic                                credit_ok;
   logic        [               NP-1:0] offer_held_q;
+  logic        [               NP-1:0] marker_held_q;
   logic        [               NP-1:0] stale_marker_q;
   logic        [               NP-1:0] barrier_marker_q;
   logic        [               NP-1:0] req;
   logic        [               NP-1:0] grant;
   logic        [               IW-1:0] grant_index;
   logic                                grant_valid;
+  logic                                grant_live;
   gsb_window_t                         chosen;
   logic                                take_window;
   logic                                take_marker;
@@ -111,17 +107,21 @@ module gsb_classifier
   assign credit_ok = (32'(pipe_count_q) + 32'(c_count) < DESC_DEPTH) &&
       (32'(pipe_count_q) + 32'(p_count) < DESC_DEPTH);
 
-  // Marker class, registered against the barrier state of the next cycle to
-  // keep the generation compares off the path from win to win_ready. A marker
-  // is therefore taken one cycle after it is first offered at the earliest.
+  // Requests are registered, so no input reaches the arbiter and a window is
+  // taken one cycle after it is first offered at the earliest. A held window
+  // stays offered until it is taken, so the registered copy is still valid.
+  // Marker classes are registered against the barrier state of the next
+  // cycle for the same reason.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_held_q     <= '0;
+      marker_held_q    <= '0;
       stale_marker_q   <= '0;
       barrier_marker_q <= '0;
     end else begin
       for (int p = 0; p < NP; p++) begin
         offer_held_q[p] <= win_valid[p] && !win_ready[p] && !port_in_reset[p];
+        marker_held_q[p] <= win[p].marker;
         stale_marker_q[p] <= win[p].marker && !gen_older(active_gen_next, win[p].gen);
         barrier_marker_q[p] <= win[p].marker && pending_next && (win[p].gen == queue_gen_next[0]);
       end
@@ -130,9 +130,8 @@ module gsb_classifier
 
   always_comb begin
     for (int p = 0; p < NP; p++) begin
-      req[p] = win_valid[p] && !arrived_q[p] && !flush_block_q[p] && !port_in_reset[p] &&
-          (win[p].marker ? (offer_held_q[p] && (stale_marker_q[p] || barrier_marker_q[p])) :
-           credit_ok);
+      req[p] = offer_held_q[p] && !arrived_q[p] && !flush_block[p] &&
+          (marker_held_q[p] ? (stale_marker_q[p] || barrier_marker_q[p]) : credit_ok);
     end
   end
 
@@ -142,15 +141,18 @@ module gsb_classifier
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (req),
-      .accept     (grant_valid),
+      .accept     (grant_live),
       .grant      (grant),
       .grant_index(grant_index),
       .grant_valid(grant_valid)
   );
 
+  // A port that enters reset in this cycle loses its grant
+  assign grant_live = grant_valid && !port_in_reset[grant_index];
+
   always_comb begin
     for (int p = 0; p < NP; p++) begin
-      win_ready[p] = grant[p];
+      win_ready[p] = grant[p] && !port_in_reset[p];
     end
   end
 
@@ -158,10 +160,10 @@ module gsb_classifier
   logic unused_map_swap;
   assign unused_map_swap = commit.map_swap;
 
-  assign chosen          = win[grant_index];
-  assign take_window     = grant_valid && !chosen.marker;
-  assign take_marker     = grant_valid && chosen.marker && barrier_marker_q[grant_index];
-  assign take_stale      = grant_valid && chosen.marker && !barrier_marker_q[grant_index];
+  assign chosen = win[grant_index];
+  assign take_window = grant_live && !marker_held_q[grant_index];
+  assign take_marker = grant_live && marker_held_q[grant_index] && barrier_marker_q[grant_index];
+  assign take_stale = grant_live && marker_held_q[grant_index] && !barrier_marker_q[grant_index];
 
   // --------------------------------------------------------------------------
   // Commit barrier
@@ -169,10 +171,10 @@ module gsb_classifier
   // Pending barriers in generation order, the oldest in entry 0. An entry
   // also latches every port seen in reset while it was queued, because such a
   // port sends no marker for it.
-  assign copy_start      = pending_q && (&arrived_q) && (pipe_count_q == '0) && !copy_q;
-  assign pending_q       = (queued_q != '0);
-  assign barrier_gen_q   = queue_gen_q[0];
-  assign arrived_q       = queue_seen_q[0];
+  assign copy_start = pending_q && (&arrived_q) && (pipe_count_q == '0) && !copy_q;
+  assign pending_q = (queued_q != '0);
+  assign barrier_gen_q = queue_gen_q[0];
+  assign arrived_q = queue_seen_q[0];
 
   always_comb begin
     queued_next     = queued_q + CLS_BARRIER_CNT_W'(commit.valid) - CLS_BARRIER_CNT_W'(copy_q);
@@ -371,179 +373,51 @@ module gsb_classifier
       .out_demote(exit_demote)
   );
 
-  // --------------------------------------------------------------------------
-  // Descriptor queues
-  // --------------------------------------------------------------------------
-  logic push_c;
-  logic push_p;
-  logic c_full;
-  logic p_full;
-  logic c_empty;
-  logic p_empty;
-  logic exit_ignore;
-
-  assign push_c      = exit_valid && (exit_desc.role == ROLE_TICK || exit_desc.role == ROLE_ORDER);
-  assign push_p      = exit_valid && (exit_desc.role == ROLE_PROBE);
-  assign exit_ignore = exit_valid && (exit_desc.role == ROLE_IGNORE);
-
-  gsb_fifo #(
-      .T    (gsb_desc_t),
-      .DEPTH(DESC_DEPTH)
-  ) u_cdesc (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (push_c),
-      .wdata(exit_desc),
-      .full (c_full),
-      .pop  (cdesc_ready),
-      .rdata(cdesc),
-      .empty(c_empty),
-      .count(c_count)
-  );
-
-  gsb_fifo #(
-      .T    (gsb_desc_t),
-      .DEPTH(DESC_DEPTH)
-  ) u_pdesc (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (push_p),
-      .wdata(exit_desc),
-      .full (p_full),
-      .pop  (pdesc_ready),
-      .rdata(pdesc),
-      .empty(p_empty),
-      .count(p_count)
-  );
-
-  assign cdesc_valid = !c_empty;
-  assign pdesc_valid = !p_empty;
-
-  // --------------------------------------------------------------------------
-  // In-flight counts by port and by generation slot
-  // --------------------------------------------------------------------------
-  logic              c_taken;
-  logic              p_taken;
-  logic [HELD_W-1:0] port_held_q[       NP];
-  logic [HELD_W-1:0] slot_held_q[NUM_SLOTS];
-  logic [    NP-1:0] port_idle;
-
-  assign c_taken = cdesc_valid && cdesc_ready;
-  assign p_taken = pdesc_valid && pdesc_ready;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_count_q <= '0;
-      for (int p = 0; p < NP; p++) port_held_q[p] <= '0;
-      for (int s = 0; s < NUM_SLOTS; s++) slot_held_q[s] <= '0;
     end else begin
       pipe_count_q <= pipe_count_q + PIPE_W'(take_window) - PIPE_W'(exit_valid);
-      for (int p = 0; p < NP; p++) begin
-        port_held_q[p] <= port_held_q[p]
-            + HELD_W'(take_window && int'(grant_index) == p)
-            - HELD_W'(exit_ignore && int'(exit_desc.port) == p)
-            - HELD_W'(c_taken && int'(cdesc.port) == p)
-            - HELD_W'(p_taken && int'(pdesc.port) == p);
-      end
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        slot_held_q[s] <= slot_held_q[s] + HELD_W'(take_window && int'(gen_slot(chosen.gen)) == s) -
-            HELD_W'(exit_ignore && int'(gen_slot(exit_desc.gen)) == s) -
-            HELD_W'(c_taken && int'(gen_slot(cdesc.gen)) == s) -
-            HELD_W'(p_taken && int'(gen_slot(pdesc.gen)) == s);
-      end
     end
   end
 
-  always_comb begin
-    for (int p = 0; p < NP; p++) port_idle[p] = (port_held_q[p] == '0);
-    for (int s = 0; s < NUM_SLOTS; s++) busy_slot[s] = (slot_held_q[s] != '0);
-  end
-
   // --------------------------------------------------------------------------
-  // Verdict lane
+  // Descriptor queues and verdict lane
   // --------------------------------------------------------------------------
-  gsb_cls_verdict #(
-      .NP(NP)
-  ) u_verdict (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .vrd_valid   (vrd_valid),
-      .vrd         (vrd),
-      .vrd_ready   (vrd_ready),
-      .accept_valid(take_window),
-      .accept_port (PORT_W'(grant_index)),
-      .accept_tag  (chosen.tag),
-      .exit_valid  (exit_valid),
-      .exit_port   (exit_desc.port),
-      .exit_tag    (exit_desc.tag),
-      .exit_role   (exit_desc.role),
-      .cdesc_done  (c_taken),
-      .cdesc_port  (cdesc.port),
-      .cdesc_tag   (cdesc.tag),
-      .pdesc_done  (p_taken),
-      .pdesc_port  (pdesc.port),
-      .pdesc_tag   (pdesc.tag),
-      .port_idle   (port_idle),
-      .cvrd_valid  (cvrd_valid),
-      .cvrd        (cvrd),
-      .cvrd_ready  (cvrd_ready),
-      .pvrd_valid  (pvrd_valid),
-      .pvrd        (pvrd),
-      .pvrd_ready  (pvrd_ready)
+  gsb_cls_exit #(
+      .NP        (NP),
+      .DESC_DEPTH(DESC_DEPTH)
+  ) u_exit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .take_window  (take_window),
+      .take_port    (PORT_W'(grant_index)),
+      .take_tag     (chosen.tag),
+      .take_gen     (chosen.gen),
+      .exit_valid   (exit_valid),
+      .exit_desc    (exit_desc),
+      .vrd_valid    (vrd_valid),
+      .vrd          (vrd),
+      .vrd_ready    (vrd_ready),
+      .port_in_reset(port_in_reset),
+      .cdesc_valid  (cdesc_valid),
+      .cdesc        (cdesc),
+      .cdesc_ready  (cdesc_ready),
+      .cvrd_valid   (cvrd_valid),
+      .cvrd         (cvrd),
+      .cvrd_ready   (cvrd_ready),
+      .pdesc_valid  (pdesc_valid),
+      .pdesc        (pdesc),
+      .pdesc_ready  (pdesc_ready),
+      .pvrd_valid   (pvrd_valid),
+      .pvrd         (pvrd),
+      .pvrd_ready   (pvrd_ready),
+      .c_count      (c_count),
+      .p_count      (p_count),
+      .flush_block  (flush_block),
+      .busy_slot    (busy_slot)
   );
 
-  // --------------------------------------------------------------------------
-  // Flush hold
-  // --------------------------------------------------------------------------
-  // A port that went into reset owes a flush token. Its later windows wait
-  // until a token taken after the reset, and every token before it, has left
-  // on both verdict outputs, because a consumer retracts every frame of the
-  // port it holds when a token arrives. A second reset can drop a token that
-  // the port had not yet delivered, so tokens are not counted against resets.
-  logic [NP-1:0] flush_in;
-  logic [NP-1:0] flush_left_c;
-  logic [NP-1:0] flush_left_p;
-
-  always_comb begin
-    for (int p = 0; p < NP; p++) begin
-      flush_in[p] = vrd_valid[p] && vrd_ready[p] && vrd[p].kind == VERDICT_FLUSH;
-      flush_left_c[p] = cvrd_valid && cvrd_ready && cvrd.kind == VERDICT_FLUSH &&
-          int'(cvrd.port) == p;
-      flush_left_p[p] = pvrd_valid && pvrd_ready && pvrd.kind == VERDICT_FLUSH &&
-          int'(pvrd.port) == p;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_reset_q    <= '1;
-      flush_block_q <= '0;
-      flush_new_q   <= '0;
-      for (int p = 0; p < NP; p++) begin
-        flush_inside_c_q[p] <= '0;
-        flush_inside_p_q[p] <= '0;
-      end
-    end else begin
-      in_reset_q <= port_in_reset;
-      for (int p = 0; p < NP; p++) begin
-        flush_inside_c_q[p] <= flush_inside_c_q[p] + FLUSH_CNT_W'(flush_in[p]) -
-            FLUSH_CNT_W'(flush_left_c[p]);
-        flush_inside_p_q[p] <= flush_inside_p_q[p] + FLUSH_CNT_W'(flush_in[p]) -
-            FLUSH_CNT_W'(flush_left_p[p]);
-        if (port_in_reset[p] && !in_reset_q[p]) begin
-          flush_block_q[p] <= 1'b1;
-          flush_new_q[p]   <= 1'b0;
-        end else if (flush_block_q[p]) begin
-          if (flush_in[p]) begin
-            flush_new_q[p] <= 1'b1;
-          end else if (flush_new_q[p] && flush_inside_c_q[p] == '0 &&
-                       flush_inside_p_q[p] == '0) begin
-            flush_block_q[p] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Counter events and interrupt sources
@@ -554,8 +428,8 @@ module gsb_classifier
     count_event              = '0;
     count_event[CNT_TICK]    = exit_valid && exit_desc.role == ROLE_TICK;
     count_event[CNT_ORDER]   = exit_valid && exit_desc.role == ROLE_ORDER;
-    count_event[CNT_PROBE]   = push_p;
-    count_event[CNT_IGNORE]  = exit_ignore;
+    count_event[CNT_PROBE]   = exit_valid && exit_desc.role == ROLE_PROBE;
+    count_event[CNT_IGNORE]  = exit_valid && exit_desc.role == ROLE_IGNORE;
     count_event[CNT_MISS]    = exit_valid && exit_miss;
     count_event[CNT_DEMOTE]  = exit_valid && exit_demote;
     count_event[CNT_STALE]   = take_stale;
@@ -601,36 +475,23 @@ module gsb_classifier
 
   a_marker_class_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && chosen.marker |->
+      grant_live && chosen.marker |->
       stale_marker_q[grant_index] == !gen_older(
       active_gen_q, chosen.gen
   ));
 
   a_marker_class_barrier :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && chosen.marker |->
+      grant_live && chosen.marker |->
       barrier_marker_q[grant_index] == (pending_q && chosen.gen == barrier_gen_q));
 
-  a_cdesc_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_c |-> !c_full);
-
-  a_pdesc_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_p |-> !p_full);
-
-  a_cdesc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cdesc_valid && !cdesc_ready |=> cdesc_valid && $stable(
-      cdesc
-  ));
-
-  a_pdesc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pdesc_valid && !pdesc_ready |=> pdesc_valid && $stable(
-      pdesc
-  ));
-
   a_window_port :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> chosen.port == PORT_W'(grant_index));
+  assert property (@(posedge clk) disable iff (!rst_n) grant_live |-> chosen.port == PORT_W'(grant_index));
+
+  a_window_kind_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_live |-> win_valid[grant_index] && chosen.marker == marker_held_q[grant_index]);
+
 
   a_window_generation :
   assert property (@(posedge clk) disable iff (!rst_n) take_window |-> chosen.gen == active_gen_q);
@@ -657,6 +518,9 @@ module gsb_classifier
     a_win_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
         held_q && !port_in_reset[p] |-> win_valid[p] && win[p] == offered_q);
+
+    a_no_grant_in_reset :
+    assert property (@(posedge clk) disable iff (!rst_n) port_in_reset[p] |-> !win_ready[p]);
 
     a_no_window_after_arrival :
     assert property (@(posedge clk) disable iff (!rst_n) arrived_q[p] |-> !win_ready[p]);

@@ -34,14 +34,13 @@ module gsb_time_base
 
     // Time
     output gsb_ts_t      now,
-    output gsb_time_t    wall_offset  [2**EPOCH_W],
+    output gsb_time_t    wall_offset[2**EPOCH_W],
     input  logic         pps_in,
     output logic         pps_out,
     output gsb_irq_src_t irq_src
 );
 
   localparam int unsigned INCR_W = INCR_FRAC_W + 2;
-  localparam int unsigned ACC_W = TIME_NS_W + INCR_FRAC_W;
   localparam int unsigned NUM_EPOCHS = 2 ** EPOCH_W;
   localparam int unsigned ADD_LAT = 3;
   localparam int unsigned SAMPLE_W = $clog2(SAMPLE_PERIOD);
@@ -102,18 +101,6 @@ module gsb_time_base
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  incr_t                     incr_q;
-  logic      [  EPOCH_W-1:0] epoch_q;
-  gsb_time_t                 offsets_q         [NUM_EPOCHS];
-  gsb_ts_t                   now_q;
-
-  logic                      step_armed_q;
-  logic      [  EPOCH_W-1:0] step_epoch_q;
-  gsb_time_t                 step_time_q;
-  logic                      rate_armed_q;
-  incr_t                     rate_incr_armed_q;
-  gsb_time_t                 rate_time_q;
-
   logic                      pps_out_en_q;
   logic                      pps_in_en_q;
   logic      [  EVENT_W-1:0] event_q;
@@ -123,97 +110,61 @@ module gsb_time_base
   logic      [TIME_NS_W-1:0] step_time_reg_q;
   logic      [         31:0] pps_width_q;
   logic      [         31:0] cap_count_q;
+  logic                      arm_busy;
+  logic                      arm_done;
+  logic                      arm_is_step_q;
+  logic      [          2:0] arm_count_q;
 
   // --------------------------------------------------------------------------
-  // Time counter
+  // Counter, rate changes and steps
   // --------------------------------------------------------------------------
-  gsb_time_t                 u_resolved;
+  gsb_ts_t                   now_q;
+  incr_t                     incr_q;
+  logic      [  EPOCH_W-1:0] epoch_q;
+  gsb_time_t                 offsets_q         [NUM_EPOCHS];
+  logic                      step_armed_q;
+  logic                      step_announce;
+  logic      [  EPOCH_W-1:0] step_epoch_q;
+  gsb_time_t                 step_time_q;
+  logic                      step_hit;
+  logic                      rate_armed_q;
+  logic                      rate_announce;
+  incr_t                     rate_incr_armed_q;
+  gsb_time_t                 rate_time_q;
+  logic                      rate_hit;
 
-  gsb_time_counter u_counter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .incr        (incr_q),
-      .adjust_valid(1'b0),
-      .adjust      (ACC_W'(0)),
-      .time_out    (u_resolved)
+  gsb_time_base_adjust #(
+      .INCR_NOMINAL(INCR_NOMINAL),
+      .ADD_LAT     (ADD_LAT)
+  ) u_adjust (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .arm_busy      (arm_busy),
+      .arm_done      (arm_done),
+      .arm_is_step   (arm_is_step_q),
+      .rate_incr_reg (rate_incr_reg_q),
+      .rate_time_reg (rate_time_reg_q),
+      .step_delta_reg(step_delta_reg_q),
+      .step_time_reg (step_time_reg_q),
+      .now           (now_q),
+      .incr          (incr_q),
+      .epoch         (epoch_q),
+      .offsets       (offsets_q),
+      .step_armed    (step_armed_q),
+      .step_announce (step_announce),
+      .step_epoch    (step_epoch_q),
+      .step_time     (step_time_q),
+      .step_hit      (step_hit),
+      .rate_armed    (rate_armed_q),
+      .rate_announce (rate_announce),
+      .rate_incr     (rate_incr_armed_q),
+      .rate_time     (rate_time_q),
+      .rate_hit      (rate_hit)
   );
-
-  // --------------------------------------------------------------------------
-  // Apply compares
-  // --------------------------------------------------------------------------
-  // U - U_apply is formed over ADD_LAT cycles and U is delayed to match, so the
-  // epoch changes in exactly the first cycle whose now.u reaches U_apply.
-  gsb_time_t               u_delay_q     [ADD_LAT];
-  gsb_time_t               step_diff;
-  gsb_time_t               rate_diff;
-  logic      [ADD_LAT-1:0] step_cmp_ok_q;
-  logic      [ADD_LAT-1:0] rate_cmp_ok_q;
-  logic                    arm_busy;
-  logic                    arm_done;
-  logic                    arm_is_step_q;
-  logic                    step_hit;
-  logic                    rate_hit;
-
-  gsb_time_add #(
-      .WIDTH   (TIME_W),
-      .SEGMENTS(ADD_LAT)
-  ) u_step_cmp (
-      .clk     (clk),
-      .a       (u_resolved),
-      .b       (~step_time_q),
-      .carry_in(1'b1),
-      .sum     (step_diff)
-  );
-
-  gsb_time_add #(
-      .WIDTH   (TIME_W),
-      .SEGMENTS(ADD_LAT)
-  ) u_rate_cmp (
-      .clk     (clk),
-      .a       (u_resolved),
-      .b       (~rate_time_q),
-      .carry_in(1'b1),
-      .sum     (rate_diff)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < ADD_LAT; i++) u_delay_q[i] <= '0;
-    end else begin
-      u_delay_q[0] <= u_resolved;
-      for (int i = 1; i < ADD_LAT; i++) u_delay_q[i] <= u_delay_q[i-1];
-    end
-  end
-
-  assign step_hit = step_armed_q && step_cmp_ok_q[ADD_LAT-1] && !step_diff[TIME_W-1] && !arm_busy;
-  assign rate_hit = rate_armed_q && rate_cmp_ok_q[ADD_LAT-1] && !rate_diff[TIME_W-1] && !arm_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_cmp_ok_q <= '0;
-      rate_cmp_ok_q <= '0;
-    end else begin
-      step_cmp_ok_q <= (step_hit || arm_busy) ? '0 : {step_cmp_ok_q[ADD_LAT-2:0], step_armed_q};
-      rate_cmp_ok_q <= (rate_hit || arm_busy) ? '0 : {rate_cmp_ok_q[ADD_LAT-2:0], rate_armed_q};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q   <= '{u: '0, epoch: '0, locked: 1'b1};
-      epoch_q <= '0;
-      incr_q  <= INCR_NOMINAL;
-    end else begin
-      now_q.u      <= u_delay_q[ADD_LAT-1];
-      now_q.epoch  <= step_hit ? step_epoch_q : epoch_q;
-      now_q.locked <= 1'b1;
-      if (step_hit) epoch_q <= step_epoch_q;
-      if (rate_hit) incr_q <= rate_incr_armed_q;
-    end
-  end
 
   assign now = now_q;
   assign wall_offset = offsets_q;
+  assign arm_done = arm_busy && (arm_count_q == 3'(ADD_LAT));
 
   // --------------------------------------------------------------------------
   // Wall time
@@ -273,78 +224,6 @@ module gsb_time_base
   end
 
   assign commit_busy = commit.valid || (|commit_pipe_q);
-
-  // --------------------------------------------------------------------------
-  // Arming
-  // --------------------------------------------------------------------------
-  // A programmed wall time becomes U_apply = TIME - OFFSET[epoch]. The step
-  // also forms the offset of the next epoch. Both adds run while the arming
-  // write waits for its response, and compares are held meanwhile.
-  gsb_time_t               arm_wall;
-  gsb_time_t               arm_time;
-  gsb_time_t               arm_offset;
-  logic      [        2:0] arm_count_q;
-  logic                    step_announce;
-  logic                    rate_announce;
-  logic      [EPOCH_W-1:0] next_epoch;
-
-  assign next_epoch = epoch_q + 1'b1;
-  assign arm_wall   = {arm_is_step_q ? step_time_reg_q : rate_time_reg_q, TIME_FRAC_W'(0)};
-
-  gsb_time_add #(
-      .WIDTH   (TIME_W),
-      .SEGMENTS(ADD_LAT)
-  ) u_arm_add (
-      .clk     (clk),
-      .a       (arm_wall),
-      .b       (~offsets_q[epoch_q]),
-      .carry_in(1'b1),
-      .sum     (arm_time)
-  );
-
-  gsb_time_add #(
-      .WIDTH   (TIME_W),
-      .SEGMENTS(ADD_LAT)
-  ) u_offset_add (
-      .clk     (clk),
-      .a       (offsets_q[epoch_q]),
-      .b       (step_delta_reg_q),
-      .carry_in(1'b0),
-      .sum     (arm_offset)
-  );
-
-  assign arm_done      = arm_busy && (arm_count_q == 3'(ADD_LAT));
-  assign step_announce = arm_done && arm_is_step_q;
-  assign rate_announce = arm_done && !arm_is_step_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_armed_q      <= 1'b0;
-      step_epoch_q      <= '0;
-      step_time_q       <= '0;
-      rate_armed_q      <= 1'b0;
-      rate_incr_armed_q <= INCR_NOMINAL;
-      rate_time_q       <= '0;
-      for (int e = 0; e < NUM_EPOCHS; e++) offsets_q[e] <= '0;
-    end else begin
-      if (step_announce) begin
-        step_armed_q          <= 1'b1;
-        step_epoch_q          <= next_epoch;
-        step_time_q           <= arm_time;
-        offsets_q[next_epoch] <= arm_offset;
-      end else if (step_hit) begin
-        step_armed_q <= 1'b0;
-      end
-
-      if (rate_announce) begin
-        rate_armed_q      <= 1'b1;
-        rate_incr_armed_q <= rate_incr_reg_q;
-        rate_time_q       <= arm_time;
-      end else if (rate_hit) begin
-        rate_armed_q <= 1'b0;
-      end
-    end
-  end
 
   // --------------------------------------------------------------------------
   // PPS
@@ -639,19 +518,6 @@ module gsb_time_base
 
   a_rsp_only_for_request :
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.ready |-> reg_req.valid);
-
-  a_epoch_moves_by_one :
-  assert property (@(posedge clk) disable iff (!rst_n) now_q.epoch != $past(
-      now_q.epoch
-  ) |-> now_q.epoch == EPOCH_W'($past(
-      now_q.epoch
-  ) + 1'b1));
-
-  a_now_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) now_q.u >= $past(now_q.u));
-
-  a_step_at_time :
-  assert property (@(posedge clk) disable iff (!rst_n) step_hit |=> now_q.u >= $past(step_time_q));
 `endif
 
 endmodule

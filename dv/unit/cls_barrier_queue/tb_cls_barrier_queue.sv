@@ -148,7 +148,7 @@ module tb_cls_barrier_queue;
         end
       endcase
       u_env.wait_barrier();
-      if (u_env.max_barrier_wait > 20)
+      if (u_env.max_barrier_wait > 16)
         u_env.fail($sformatf(
                    "barrier completed %0d cycles after the last arrival", u_env.max_barrier_wait));
       repeat (100 + $urandom % 300) @(negedge u_env.clk);

@@ -1,0 +1,249 @@
+// ============================================================================
+// gsb_time_base_adjust.sv : time counter with rate and step scheduling
+// ============================================================================
+
+module gsb_time_base_adjust
+  import gsb_pkg::*;
+#(
+    parameter  logic        [INCR_FRAC_W+1:0] INCR_NOMINAL = 42'h215_5555_5555,
+    parameter  int unsigned                   ADD_LAT      = 3,
+    localparam int unsigned                   INCR_W       = INCR_FRAC_W + 2,
+    localparam int unsigned                   NUM_EPOCHS   = 2 ** EPOCH_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Arming, from the register block
+    input logic                      arm_busy,
+    input logic                      arm_done,
+    input logic                      arm_is_step,
+    input logic      [   INCR_W-1:0] rate_incr_reg,
+    input logic      [TIME_NS_W-1:0] rate_time_reg,
+    input gsb_time_t                 step_delta_reg,
+    input logic      [TIME_NS_W-1:0] step_time_reg,
+
+    // Time and increment
+    output gsb_ts_t                 now,
+    output logic      [ INCR_W-1:0] incr,
+    output logic      [EPOCH_W-1:0] epoch,
+    output gsb_time_t               offsets[NUM_EPOCHS],
+
+    // Armed changes
+    output logic                    step_armed,
+    output logic                    step_announce,
+    output logic      [EPOCH_W-1:0] step_epoch,
+    output gsb_time_t               step_time,
+    output logic                    step_hit,
+    output logic                    rate_armed,
+    output logic                    rate_announce,
+    output logic      [ INCR_W-1:0] rate_incr,
+    output gsb_time_t               rate_time,
+    output logic                    rate_hit
+);
+
+  localparam int unsigned ACC_W = TIME_NS_W + INCR_FRAC_W;
+
+  typedef logic [INCR_W-1:0] incr_t;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  incr_t                   incr_q;
+  logic      [EPOCH_W-1:0] epoch_q;
+  gsb_time_t               offsets_q         [NUM_EPOCHS];
+  gsb_ts_t                 now_q;
+
+  logic                    step_armed_q;
+  logic      [EPOCH_W-1:0] step_epoch_q;
+  gsb_time_t               step_time_q;
+  logic                    rate_armed_q;
+  incr_t                   rate_incr_armed_q;
+  gsb_time_t               rate_time_q;
+
+  // --------------------------------------------------------------------------
+  // Time counter
+  // --------------------------------------------------------------------------
+  gsb_time_t               u_resolved;
+
+  gsb_time_counter u_counter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .incr        (incr_q),
+      .adjust_valid(1'b0),
+      .adjust      (ACC_W'(0)),
+      .time_out    (u_resolved)
+  );
+
+  // --------------------------------------------------------------------------
+  // Apply compares
+  // --------------------------------------------------------------------------
+  // U - U_apply is formed over ADD_LAT cycles and U is delayed to match, so the
+  // epoch changes in exactly the first cycle whose now.u reaches U_apply.
+  gsb_time_t               u_delay_q     [ADD_LAT];
+  gsb_time_t               step_diff;
+  gsb_time_t               rate_diff;
+  logic      [ADD_LAT-1:0] step_cmp_ok_q;
+  logic      [ADD_LAT-1:0] rate_cmp_ok_q;
+
+  gsb_time_add #(
+      .WIDTH   (TIME_W),
+      .SEGMENTS(ADD_LAT)
+  ) u_step_cmp (
+      .clk     (clk),
+      .a       (u_resolved),
+      .b       (~step_time_q),
+      .carry_in(1'b1),
+      .sum     (step_diff)
+  );
+
+  gsb_time_add #(
+      .WIDTH   (TIME_W),
+      .SEGMENTS(ADD_LAT)
+  ) u_rate_cmp (
+      .clk     (clk),
+      .a       (u_resolved),
+      .b       (~rate_time_q),
+      .carry_in(1'b1),
+      .sum     (rate_diff)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < ADD_LAT; i++) u_delay_q[i] <= '0;
+    end else begin
+      u_delay_q[0] <= u_resolved;
+      for (int i = 1; i < ADD_LAT; i++) u_delay_q[i] <= u_delay_q[i-1];
+    end
+  end
+
+  assign step_hit = step_armed_q && step_cmp_ok_q[ADD_LAT-1] && !step_diff[TIME_W-1] && !arm_busy;
+  assign rate_hit = rate_armed_q && rate_cmp_ok_q[ADD_LAT-1] && !rate_diff[TIME_W-1] && !arm_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_cmp_ok_q <= '0;
+      rate_cmp_ok_q <= '0;
+    end else begin
+      step_cmp_ok_q <= (step_hit || arm_busy) ? '0 : {step_cmp_ok_q[ADD_LAT-2:0], step_armed_q};
+      rate_cmp_ok_q <= (rate_hit || arm_busy) ? '0 : {rate_cmp_ok_q[ADD_LAT-2:0], rate_armed_q};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q   <= '{u: '0, epoch: '0, locked: 1'b1};
+      epoch_q <= '0;
+      incr_q  <= INCR_NOMINAL;
+    end else begin
+      now_q.u      <= u_delay_q[ADD_LAT-1];
+      now_q.epoch  <= step_hit ? step_epoch_q : epoch_q;
+      now_q.locked <= 1'b1;
+      if (step_hit) epoch_q <= step_epoch_q;
+      if (rate_hit) incr_q <= rate_incr_armed_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Arming
+  // --------------------------------------------------------------------------
+  // A programmed wall time becomes U_apply = TIME - OFFSET[epoch]. The step
+  // also forms the offset of the next epoch. Both adds run while the arming
+  // write waits for its response, and compares are held meanwhile.
+  gsb_time_t               arm_wall;
+  gsb_time_t               arm_time;
+  gsb_time_t               arm_offset;
+  logic      [EPOCH_W-1:0] next_epoch;
+
+  assign next_epoch = epoch_q + 1'b1;
+  assign arm_wall   = {arm_is_step ? step_time_reg : rate_time_reg, TIME_FRAC_W'(0)};
+
+  gsb_time_add #(
+      .WIDTH   (TIME_W),
+      .SEGMENTS(ADD_LAT)
+  ) u_arm_add (
+      .clk     (clk),
+      .a       (arm_wall),
+      .b       (~offsets_q[epoch_q]),
+      .carry_in(1'b1),
+      .sum     (arm_time)
+  );
+
+  gsb_time_add #(
+      .WIDTH   (TIME_W),
+      .SEGMENTS(ADD_LAT)
+  ) u_offset_add (
+      .clk     (clk),
+      .a       (offsets_q[epoch_q]),
+      .b       (step_delta_reg),
+      .carry_in(1'b0),
+      .sum     (arm_offset)
+  );
+
+  assign step_announce = arm_done && arm_is_step;
+  assign rate_announce = arm_done && !arm_is_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_armed_q      <= 1'b0;
+      step_epoch_q      <= '0;
+      step_time_q       <= '0;
+      rate_armed_q      <= 1'b0;
+      rate_incr_armed_q <= INCR_NOMINAL;
+      rate_time_q       <= '0;
+      for (int e = 0; e < NUM_EPOCHS; e++) offsets_q[e] <= '0;
+    end else begin
+      if (step_announce) begin
+        step_armed_q          <= 1'b1;
+        step_epoch_q          <= next_epoch;
+        step_time_q           <= arm_time;
+        offsets_q[next_epoch] <= arm_offset;
+      end else if (step_hit) begin
+        step_armed_q <= 1'b0;
+      end
+
+      if (rate_announce) begin
+        rate_armed_q      <= 1'b1;
+        rate_incr_armed_q <= rate_incr_reg;
+        rate_time_q       <= arm_time;
+      end else if (rate_hit) begin
+        rate_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign now        = now_q;
+  assign incr       = incr_q;
+  assign epoch      = epoch_q;
+  assign offsets    = offsets_q;
+  assign step_armed = step_armed_q;
+  assign step_epoch = step_epoch_q;
+  assign step_time  = step_time_q;
+  assign rate_armed = rate_armed_q;
+  assign rate_incr  = rate_incr_armed_q;
+  assign rate_time  = rate_time_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_epoch_moves_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n) now_q.epoch != $past(
+      now_q.epoch
+  ) |-> now_q.epoch == EPOCH_W'($past(
+      now_q.epoch
+  ) + 1'b1));
+
+  a_now_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) now_q.u >= $past(now_q.u));
+
+  a_step_at_time :
+  assert property (@(posedge clk) disable iff (!rst_n) step_hit |=> now_q.u >= $past(step_time_q));
+
+  a_hit_not_while_arming :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_busy |-> !step_hit && !rate_hit);
+`endif
+
+endmodule
