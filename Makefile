@@ -59,7 +59,7 @@ SYNTH_FILES_gsb_probe_gen := $(SYNTH_COMMON) rtl/probe/probe_gen.f
 SYNTH_FILES_gsb_probe_chk := $(SYNTH_COMMON) rtl/probe/probe_chk.f
 SYNTH_FILES_gsb_dma := $(SYNTH_COMMON) rtl/time/time.f rtl/dma/dma.f
 
-.PHONY: all test lint elab model formal mutants synth clean
+.PHONY: all test lint elab model formal mutants synth seeds full_long clean
 
 all: lint test elab
 
@@ -126,6 +126,19 @@ formal:
 
 mutants:
 	dv/mutants/run.sh
+
+# Further seeds of the top-level random run, outside CI: make seeds N=20
+N ?= 10
+seeds:
+	dv/top/seeds.sh $(N)
+
+# Full-size worst case over more than one age limit, outside CI
+FULL_LONG_ARGS := +test=worst +seed=41 +age=1563 +traffic_ns=120000 +cycles=4000000
+full_long:
+	dv/run_tests.sh top_full
+	log=$(BUILD)/test/top_full/long.log; \
+	  $(BUILD)/test/top_full/obj_dir/sim +verilator+rand+reset+2 $(FULL_LONG_ARGS) | tee $$log; \
+	  grep -q "TEST PASSED" $$log && ! grep -q -E "TEST FAILED|%Error|%Fatal" $$log
 
 synth:
 	@[[ -n "$(SYNTH_FILES_$(UNIT))" ]] || { echo "synth: no file list for UNIT=$(UNIT)"; exit 1; }

@@ -27,12 +27,9 @@ of traffic cross between a port and the core, each through its own
 asynchronous FIFO: frame records (port to core), probe transmit words (core to
 port) and time and control messages (core to port).
 
-This release contains the port front ends, the time base and port replicas,
-the classifier, the correlator, the sample router, the histogram engine and
-the control unit. The probe generator, the probe checker and the record DMA
-are specified here but not present: the transmit ports send idles, probe
-frames are classified but produce no samples, the AXI4 master stays idle, and
-their register blocks answer DECERR.
+The block contains the port front ends, the time base and port replicas,
+the classifier, the correlator, the probe generator and probe checker, the
+sample router, the histogram engine, the record DMA and the control unit.
 
 Clocks, ports and resets
 ========================
@@ -161,7 +158,8 @@ code_error        an error character (0xFE) or another control character
 start_in_frame    a start character before the terminate. The new start
                   begins a new frame.
 bad_preamble      a preamble byte is not 0x55 or the SFD is not 0xD5
-truncated         the frame was ended by a port reset
+truncated         the frame was ended by a port reset, or cut because the
+                  record FIFO was full
 ================  ==========================================================
 
 A frame is good when no flag is set.
@@ -197,14 +195,63 @@ errors      8       error flags (end fields)
 gap_errors  8       gap errors before this frame, saturating (end fields)
 ==========  ======  ========================================================
 
-The FIFO holds 128 entries. At SOF the port checks that the FIFO has room for
-the window and its records (18 entries). Otherwise the whole frame is dropped
-and counted as an ingress overrun. The core side also drops a frame whole, and
-counts an ingress overrun, when its START entry is at the head of the FIFO,
-both window buffers are taken and at least 120 entries are queued. Ingress
-overruns do not occur at line rate with a classifier stall of up to 100 core
-cycles: the core side pops one entry per core cycle, 1.23 times the fastest
-push rate.
+The records cross into the core domain through a clock-crossing FIFO of
+``CFG.rec_cdc_depth`` entries (16). The core side takes an entry from it in
+every core cycle whatever its own state, 1.23 times the fastest push rate, so
+the port finds at most eight entries queued. A frame whose start finds fewer
+than four free entries is dropped whole and counted as an ingress overrun,
+which only a fault can cause.
+
+In the core domain the records enter the record FIFO, a 1R1W RAM of
+``CFG.rec_fifo_depth`` entries (128), from which the frame assembler pops.
+START fields and end fields share the columns of the data word, so a RAM
+entry is 105 bits wide. Five entries are kept back for end fields and
+markers, one for the end of a cut frame and one marker for each settings
+slot. The admission rules are given in the following table, where DATA
+means a data entry without end fields.
+
+=======================  ==================================================
+Entry and free entries   Action
+=======================  ==================================================
+MARKER, any              admitted
+end fields, any          admitted
+START, 22 or more        admitted with its frame
+START, fewer than 22     frame dropped whole, counted as an ingress overrun
+DATA, more than 5        admitted
+DATA, 5 or fewer         frame cut: an END entry with the truncated flag and
+                         the length so far takes its place, and the rest of
+                         the frame is discarded
+=======================  ==================================================
+
+The assembler also drops a frame whole, as an ingress overrun, when its START
+entry is at the head while both window buffers wait for the classifier and 8
+or fewer entries are free. A START is admitted only with room for its whole
+window, so a cut frame always has its window delivered and then a bad
+verdict, which retracts it everywhere. A cut is counted in INGRESS_TRUNCATED
+and every count of INGRESS_OVERRUNS or INGRESS_TRUNCATED raises the error
+interrupt. No entry is lost without a count.
+
+The assembler waits only for a free window buffer (START and MARKER entries)
+and for room in its four-entry verdict queue (entries with end fields). The
+record FIFO covers a wait of 151 core cycles from empty at the fastest push
+rate (123 entries at one entry per port cycle, 0.814 per core cycle), and 176
+core cycles for minimum frames. The longest waits in correct operation are
+given in the following table. A longer wait is a fault and costs counted
+overruns or cuts.
+
+==========================  ============================================  ======
+Wait                        Composition                                   Cycles
+==========================  ============================================  ======
+one classifier barrier      marker skew between ports, one window         55
+                            (18 port cycles, 23 core cycles), two older
+                            windows of the last port at one grant in 8
+                            cycles (16), pipeline drain and copy (16)
+four barriers in a row      the first as above, and for each later one    130
+                            the frames between two T_c plus drain and
+                            copy (25)
+verdict lane                correlator intake waiting on a bank queue     28
+                            (20), flush walk of one port reset (8)
+==========================  ============================================  ======
 
 Header windows and verdicts
 ---------------------------
@@ -218,7 +265,8 @@ The verdict (good flag, length and error flags) of every frame whose window
 was delivered is sent on the verdict lane after the window. A frame whose
 window was not delivered (dropped by a reset) has no verdict. The per-port
 counters (frames, good frames, bytes, FCS errors, runts, oversize frames,
-code errors, gap errors and ingress overruns) are kept in the core domain.
+code errors, gap errors, ingress overruns and cut frames) are kept in the core
+domain.
 
 Time
 ====
@@ -296,7 +344,15 @@ slot (G+1)[1:0], the generation becomes G+1, and the commit time T_c is set to
 U plus 32 core cycles. T_c and the new generation are announced to every
 port. A frame whose SOF U is at or after T_c carries generation G+1, and an
 earlier one carries G. After its last frame of generation G, each port pushes
-a generation marker. The classifier classifies windows of older generations
+a generation marker.
+
+Each port holds up to four announced commits, one for each settings slot, in
+generation order. A frame carries the newest generation whose T_c is at or
+before its SOF U, so with commits a few cycles apart one frame can pass
+several generations. The port then pushes a marker for every generation it
+passes, in order, ahead of the frame. Between frames, a marker is pushed as
+soon as the replica U reaches its T_c. A fifth announcement waits in the
+time/control FIFO until the oldest pending T_c has been reached. The classifier classifies windows of older generations
 with its active rule set until every port's marker has arrived (a port in
 reset counts as arrived), then copies its shadow rules and profiles to the
 active set in one cycle. Up to four barriers can be pending, and they complete in
@@ -339,6 +395,30 @@ checker, and ignored frames produce none. Verdicts travel on a separate lane,
 one per core cycle, and for each port a frame's verdict never reaches a unit
 before its descriptor. Verdicts of ignored frames are dropped. Flush tokens
 go to both the correlator and the probe checker.
+
+The arbiter works on registered requests, so a window is taken at the
+earliest in the cycle after the one in which it is first offered. The
+pipeline is 12 stages deep and never stalls, and a descriptor is offered
+13 core cycles after its window was taken. The waits inside the classifier
+are given below. They hold while both consumers accept every descriptor and
+verdict when it is offered, and a port sizes its buffering from them.
+
+==============================================================  ===========
+Wait                                                            Core cycles
+==============================================================  ===========
+window, from first offer to taken, no barrier pending           at most 8
+``barrier_done`` after the last arrival                         at most 16
+window of the new generation after the last arrival             at most 24
+verdict, after it is free to leave                              at most 10
+==============================================================  ===========
+
+A verdict is free to leave at the latest of its arrival, the acceptance of
+its frame's descriptor and the departure of the previous verdict of its port.
+While a barrier is pending, a port that has arrived offers its next window
+and waits for every other port's marker, so its wait is the spread of the
+marker arrivals plus the 24 cycles above. A window is also held while a
+descriptor queue lacks room for every window in the pipeline, which happens
+only when a consumer stalls.
 
 Correlation
 ===========
@@ -427,6 +507,11 @@ commits may occur within one age limit.
   each other, the outcome for an order is free: it may give a sample or count
   unmatched.
 
+When a tick commits after a later copy, the later copy's first-valid
+generation is read from the settings slot of its generation. The committing
+tick is still in flight, so its generation has not drained and no commit can
+have reused that slot (section 5).
+
 Operations
 ----------
 
@@ -484,6 +569,18 @@ the port's frames that have a descriptor but no verdict, in order. An order
 of the reset port that already has a good verdict and waits for a PENDING
 tick of another port is not retracted and keeps waiting. An order of any
 port waiting on a retracted tick then searches again.
+
+Verdicts and flush tokens are taken from the verdict lane into a queue of
+eight per port and applied to the ring in order. A verdict waits there until
+its frame's descriptor has reached the ring, and a flush token until the
+descriptors of its port taken before it have. A waiting order, a full ring or
+a full bank queue therefore never holds the verdict lane. At most three
+verdicts of a port wait outside a flush, because at most three of its
+descriptors lie between the intake and the ring. The queue can fill only when
+eight frames of a port end during that port's flush walk, which retracts one
+ring entry per core cycle. The correlator therefore holds the verdict lane
+(``cvrd_ready`` low) for at most 129 core cycles after a port reset, and
+never otherwise once the table clear after a core reset has finished.
 
 Order-free intervals
 --------------------
@@ -608,13 +705,17 @@ is set.
 ==============  ============================================================
 Source          Event
 ==============  ============================================================
+dma_ring        a ring's moderation event, or a ring stopped by an error
+                response
+probe_event     a PRBS checker lane gained or lost lock
 commit_done     the classifier copied a committed rule set
 hist_swap       a histogram bank froze
 quantile_ready  the scan of a frozen bank finished
 lock_change     a replica gained or lost lock
 time_event      PPS captured, or a step or rate change applied
 table_full      an insert found no free way
-error           an error counter moved (stale PENDING, ingress overrun)
+error           an error counter moved (stale PENDING, ingress overrun,
+                ingress cut)
 ==============  ============================================================
 
 Register map
@@ -635,10 +736,10 @@ Base          Block                  Contents
 0x40000       correlator             group settings, counters
 0x50000       sample router          maps, thresholds, swaps
 0x60000       histogram engine       maps, quantiles, statistics
-0x70000       probe generator        not present (DECERR)
+0x70000       probe generator        lanes, EtherType, counters
 0x80000       histogram bins         frozen-bank bins, 0x80000 to 0x9FFFF
-0xA0000       probe checker          not present (DECERR)
-0xB0000       record DMA             not present (DECERR)
+0xA0000       probe checker          streams, PRBS lanes, counters
+0xB0000       record DMA             rings, bursts, counters
 ============  =====================  ======================================
 
 .. include:: regs/control.rst
@@ -648,6 +749,9 @@ Base          Block                  Contents
 .. include:: regs/correlator.rst
 .. include:: regs/router.rst
 .. include:: regs/histogram.rst
+.. include:: regs/probe_gen.rst
+.. include:: regs/probe_chk.rst
+.. include:: regs/dma.rst
 
 Numbers for verification
 ========================

@@ -28,33 +28,180 @@ Bytes       Field    Meaning
 L-4 to L-1  FCS      appended by the transmitting port
 ==========  =======  =======================================================
 
-The PRBS (PRBS7, 15, 23 or 31 of ITU-T O.150, not inverted, first bit on the
-wire is bit 0 of the word) runs on across the frames of a stream, 64 bits per
-payload word. The unused bits of a partial last word are discarded, so the
-next frame starts with the sequence after the whole word.
+The generator writes the first L-4 bytes of the frame in 8-byte words (byte 0
+in bits 7:0 of the first word), and the port appends the FCS. MAC addresses
+are sent most significant byte first, so bits 47:40 of the destination MAC
+are byte 0. The generator leaves bytes 15 and 20 to 27 at zero, and the port
+fills them in at its transmit SOF as the port register section describes
+(Timestamps). The sequence number is 0 in the first frame after a stream
+restart and increases by one with every frame started. The probe generator
+register section says when a stream restarts.
+
+The payload is the PRBS of order N of ITU-T O.150, not inverted, with the
+polynomial x^N + x^T + 1 given in the table below.
+
+=========  ==  ==
+Sequence   N   T
+=========  ==  ==
+PRBS7      7   6
+PRBS15     15  14
+PRBS23     23  18
+PRBS31     31  28
+=========  ==  ==
+
+Bit n of the sequence is b(n) = b(n-N) XOR b(n-T), and a stream restart sets
+the N bits before b(0) to one. Payload word m of a stream, counted across its
+frames from the restart, carries b(64m) to b(64m+63), with b(64m+j) in bit j
+of the word (bit j mod 8 of its byte j/8), so bit 0 of the word is the first
+on the wire. A frame of L bytes has ceil((L-36)/8) payload words. Only the
+bytes of its last word up to byte L-5 are sent, and the remaining bits of
+that word are discarded, so the next frame of the stream starts with the
+following word.
+
+A probe frame cut off by a reset never leaves a port with a good FCS. A reset
+of a port domain, or of the core (which resets every port domain too), makes
+the transmit side send idles from that cycle on. The frame then has neither
+FCS nor terminate character, and the receiving PCS sees an error block. When
+port i enters reset, lane i of the generator abandons the rest of its frame,
+and the next frame, which starts cleanly after the reset, carries the next
+sequence number. Its payload does not continue the words written before the
+cut, and the checker reseeds on the sequence gap. A transmit FIFO that runs
+empty inside a frame while the port domain stays out of reset ends the frame
+with an error character and a terminate instead of the FCS.
 
 Sequence tracking and latency
 -----------------------------
 
-For every good probe frame the checker compares the sequence number with the
-stream's expected one and a 64-frame window bitmap. A number equal to the
-expected one advances it. A larger one counts the skipped numbers as lost. A
-smaller one inside the window is a reorder (and recovers one loss), or a
-duplicate when its bit is already set. A smaller one outside the window is
-counted as late. Each good probe frame emits a sample with latency equal to
-the receive t16 minus the transmit t16, flagged when the epochs differ.
+The sequence part takes probe descriptors from the classifier and holds them
+per receive port until their verdicts arrive. A stream is tracked when, in
+the descriptor's generation, it is enabled and its bound port is the receive
+port. Frames of other streams are ignored here and counted by the PRBS lane.
+
+For every good frame of a tracked stream, the sequence number q is compared
+with the stream's expected number E (modulo 2^32) and a 64-frame window
+bitmap, in which bit i records whether number E - 1 - i was seen. The
+outcomes are listed below, with d = q - E and k = E - q, both modulo 2^32.
+
+===================  ==========================  ============================
+Case                 Outcome                     Update
+===================  ==========================  ============================
+stream not started   received                    E = q + 1, only bit 0 set
+d = 0                received                    E = q + 1, bitmap shifted
+                                                 by 1, bit 0 set
+0 < d < 2^31         received, d lost            E = q + 1, bitmap shifted
+                                                 by d + 1, bit 0 set
+1 <= k <= 64,        received, duplicate         none
+bit k - 1 set
+1 <= k <= 64,        received, reordered         bit k - 1 set
+bit k - 1 clear
+64 < k <= 2^31       received, late              none
+===================  ==========================  ============================
+
+LOST counts skipped numbers and is never decremented. A reordered frame
+fills one of them, so the frames of a stream that never arrived are LOST
+minus REORDERED. A stream starts at reset, and again after a write of 1 to
+its ``CONTROL.RESTART`` bit.
+
+Every good frame of a tracked stream emits one latency sample, whatever its
+sequence outcome. A frame with a bad verdict emits no sample, leaves E and the
+bitmap unchanged and is counted as BAD. A flush token of a port retracts, in
+order, every frame of that port whose descriptor arrived before the token and
+whose verdict has not, and each is counted as FLUSHED. A descriptor that
+arrives in the same cycle as the flush token is kept. The sample fields are
+given below.
+
+============  ===================================================
+Field         Value
+============  ===================================================
+source        16 + stream
+latency       receive t16 minus transmit t16, modulo 2^32, signed
+gen           generation of the descriptor
+start_gen     generation of the descriptor
+step          receive and transmit epochs differ
+start_locked  transmit lock flag from the probe header
+end_locked    receive lock flag
+start_port    0
+end_port      receive port
+start_tag     0
+end_tag       frame tag
+seq           sequence number
+end_ts        receive SOF timestamp
+============  ===================================================
+
+Each port can hold 4 probe frames between descriptor and verdict. A fifth
+descriptor of that port waits with ``pdesc_ready`` low, which does not
+happen while verdicts flow. The checker buffers 16 samples, and
+``pvrd_ready`` is low while the buffered samples plus the verdicts in the
+checker's pipeline (at most 5) reach 16, so a stalled sample output never
+loses a sample. After a flush token is taken, ``pvrd_ready`` is low for two
+cycles and for one more cycle for each retracted frame after the first. Both
+ready signals are low during a core reset and in the first cycle after it,
+and high otherwise.
 
 PRBS lock and relock
 --------------------
 
-One checker lane per receive port checks every payload word of probe frames
-of streams bound to that port, whatever their FCS. Frames of a stream seen on
-another port are counted as misrouted. An unlocked lane seeds its sequence
-from a received word and declares lock after the programmed run of
-error-free words (8 after reset). While locked, each word's bit errors are
-the popcount of the received bits XOR the expected bits, counted exactly, and
-its valid bits are counted as checked bits. When the errors within a window
-of 64 words exceed the threshold (8 after reset), the lane drops lock and
-reseeds. A sequence gap also forces a reseed. Bits received while unlocked
-are counted separately.
+One checker lane per receive port takes every word of each probe-EtherType
+frame of its port, parses the stream and sequence number from the header, and
+checks the payload whatever the verdict. A frame is checked when its stream,
+in the frame's generation, is enabled and bound to the lane's port. Any other
+frame is counted as MISROUTED and does not change the lane. A frame that
+ends before byte 20 is ignored.
 
+Payload words
+~~~~~~~~~~~~~
+
+Payload word j of a frame holds bytes 32 + 8j to 39 + 8j. Its valid bytes
+are those before the FCS, so every word is full except a partial last word
+when L - 36 is not a multiple of 8. Only the valid bytes 0 to v - 1 of a
+partial word (bits 8v - 1 to 0, the first on the wire) are checked and
+counted. The reference still advances by 64 bits over a partial word, as the
+generator does, and the next frame continues after the whole word.
+
+Chains and matches
+~~~~~~~~~~~~~~~~~~
+
+The payload words of consecutive checked frames form one chain. A checked
+frame starts a new chain (counted in RESEEDS) when it is the lane's first
+checked frame since reset or since a port reset, or when the previous checked
+frame was of another stream or order, did not have sequence number q - 1, was
+cut by a port reset, or ended with a frame error other than a bad FCS (code
+error, runt, oversize, start in frame or bad preamble). Such a frame may have
+lost payload words on the line, as a probe cut at the transmitting port does. If the lane is locked, the first payload word
+of a new chain loses lock. A word matches when its valid bits equal the PRBS
+continuation of the previous word of the chain. After a full word the
+continuation is generated from its last n received bits, where n is the
+PRBS order (7, 15, 23 or 31). After a partial word it is the continuation of
+the word before, advanced by 64 bits. The
+first word of a chain never matches, and neither does a word whose chain so
+far holds only a partial word.
+
+A port reset ends the lane's frame in progress and the next checked frame
+starts a new chain. The payload words of the cut frame that reached the lane
+before the reset are checked, apart from the last one or two, which are
+dropped with the rest of the frame. The bit counts of a cut frame are
+therefore not exact, and lock is lost only at the next payload word.
+
+Lock, errors and relock
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An unlocked lane counts the valid bits of each payload word as
+UNLOCKED_BITS. Its lock run counts consecutive matching words and returns to 0
+on a word that does not match. When the lock run reaches LOCK_RUN, the lane
+is locked from the next word.
+
+A locked lane counts the valid bits of each word as CHECKED_BITS and adds the
+popcount of the received bits XOR the reference bits, over the valid bits, to
+ERROR_BITS. The locked words are grouped into windows of LOCK_WINDOW words
+from the lock. When the errors within the current window exceed
+LOCK_THRESHOLD, the lane is unlocked from the next word and its lock run
+starts again from 0. Every lock gain and loss is counted and raises the
+``probe_event`` interrupt source.
+
+The reference of a word is the 64 bits that follow the reference of the
+previous payload word. After any word that brings the match run to LOCK_RUN
+or more, the reference is reloaded from that word's continuation. The match
+run counts consecutive matching words like the lock run, but is not reset
+when lock is lost. At a lock the reference is therefore the received
+sequence, and while the received words stay error-free a reload does not
+change it.

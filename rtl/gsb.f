@@ -10,4 +10,7 @@ rtl/pkg/gsb_pkg.sv
 -f rtl/ctrl/ctrl.f
 -f rtl/router/router.f
 -f rtl/hist/hist.f
+-f rtl/probe/probe_gen.f
+-f rtl/probe/probe_chk.f
+-f rtl/dma/dma.f
 rtl/top/gsb_top.sv

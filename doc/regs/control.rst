@@ -16,7 +16,7 @@ responses seen on AXI4-Lite are listed below.
 
    * - Access
      - Response
-   * - Block 0x7 (probe generator), 0xA (probe checker), 0xB (DMA), 0xC to 0xF
+   * - Block 0xC to 0xF
      - DECERR, and ``DECODE`` is set in ERROR_STATUS
    * - Block 0x2, port field (address bits [12:10]) not below the port count
      - DECERR, and ``DECODE`` is set in ERROR_STATUS
@@ -133,12 +133,13 @@ The registers are listed in the table below.
      - [0] ERROR, a unit reported an error or ERROR_STATUS gained a bit.
        [1] TABLE_FULL. [2] TIME_EVENT. [3] LOCK_CHANGE. [4] QUANTILE_READY.
        [5] HIST_SWAP. [6] COMMIT_DONE, the classifier copied a committed rule
-       set.
+       set. [7] PROBE_EVENT, a PRBS checker lane gained or lost lock.
+       [8] DMA_RING, a ring's moderation event or error stop.
    * - 0x030
      - IRQ_ENABLE
      - RW
      - 0
-     - [6:0] one enable per IRQ_STATUS bit. ``irq`` is high while any enabled
+     - [8:0] one enable per IRQ_STATUS bit. ``irq`` is high while any enabled
        status bit is set.
    * - 0x034
      - ERROR_STATUS

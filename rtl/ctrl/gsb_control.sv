@@ -217,6 +217,18 @@ module gsb_control
         target_kind = TARGET_UNIT;
         target      = TARGET_W'(REGP_HIST);
       end
+      BLK_PROBE_GEN: begin
+        target_kind = TARGET_UNIT;
+        target      = TARGET_W'(REGP_PROBE_GEN);
+      end
+      BLK_PROBE_CHK: begin
+        target_kind = TARGET_UNIT;
+        target      = TARGET_W'(REGP_PROBE_CHK);
+      end
+      BLK_DMA: begin
+        target_kind = TARGET_UNIT;
+        target      = TARGET_W'(REGP_DMA);
+      end
       default:     target_kind = TARGET_DECERR;
     endcase
   end

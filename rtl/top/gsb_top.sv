@@ -98,9 +98,12 @@ module gsb_top
   gsb_ptx_word_t   ptx_word       [NP];
   logic            ptx_ready      [NP];
   logic [NP-1:0]   port_in_reset;
+  /* verilator lint_off UNUSEDSIGNAL */  // lock is reported in each port's STATUS register
   logic [NP-1:0]   port_locked;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NP-1:0]   port_lock_change;
   logic [NUM_SLOTS-1:0] port_busy [NP];
+  logic [NP-1:0]   port_error;
 
   logic            cdesc_valid;
   gsb_desc_t       cdesc;
@@ -131,6 +134,8 @@ module gsb_top
   logic [NUM_SLOTS-1:0] corr_busy;
   logic [NUM_SLOTS-1:0] router_busy;
   logic [NUM_SLOTS-1:0] hist_busy;
+  logic [NUM_SLOTS-1:0] probe_gen_busy;
+  logic [NUM_SLOTS-1:0] probe_chk_busy;
   logic [NUM_SLOTS-1:0] slot_busy;
 
   gsb_irq_src_t    time_irq;
@@ -138,6 +143,8 @@ module gsb_top
   gsb_irq_src_t    hist_irq;
   gsb_irq_src_t    cls_irq;
   gsb_irq_src_t    port_irq;
+  gsb_irq_src_t    probe_irq;
+  gsb_irq_src_t    dma_irq;
   gsb_irq_src_t    irq_src;
 
   // --------------------------------------------------------------------------
@@ -182,14 +189,15 @@ module gsb_top
   );
 
   always_comb begin
-    slot_busy = cls_busy | corr_busy | router_busy | hist_busy;
+    slot_busy = cls_busy | corr_busy | router_busy | hist_busy | probe_gen_busy | probe_chk_busy;
     for (int p = 0; p < NP; p++) slot_busy |= port_busy[p];
   end
 
   always_comb begin
     port_irq             = '0;
     port_irq.lock_change = |port_lock_change;
-    irq_src              = time_irq | corr_irq | hist_irq | cls_irq | port_irq;
+    port_irq.error       = |port_error;
+    irq_src              = time_irq | corr_irq | hist_irq | cls_irq | port_irq | probe_irq | dma_irq;
   end
 
   // --------------------------------------------------------------------------
@@ -257,12 +265,9 @@ module gsb_top
       .port_in_reset (port_in_reset[p]),
       .locked        (port_locked[p]),
       .lock_change   (port_lock_change[p]),
-      .busy_slot     (port_busy[p])
+      .busy_slot     (port_busy[p]),
+      .error_event   (port_error[p])
     );
-
-    // The probe generator is not present: no probe frames are sent.
-    assign ptx_valid[p] = 1'b0;
-    assign ptx_word[p]  = '0;
   end
 
   for (genvar r = NP; r < MAX_PORTS; r++) begin : g_absent_port
@@ -308,12 +313,54 @@ module gsb_top
     .irq_src         (cls_irq)
   );
 
-  // The probe checker is not present: probe descriptors, verdicts and
-  // payload words are consumed and dropped.
-  assign pdesc_ready = 1'b1;
-  assign pvrd_ready  = 1'b1;
-  assign psmp_valid  = 1'b0;
-  assign psmp        = '0;
+  // --------------------------------------------------------------------------
+  // Probe generator and checker
+  // --------------------------------------------------------------------------
+
+  gsb_probe_gen #(
+    .CFG       (CFG),
+    .reg_req_t (gsb_reg_req_t),
+    .reg_rsp_t (gsb_reg_rsp_t)
+  ) u_probe_gen (
+    .clk           (clk_core),
+    .rst_n         (rst_core_n),
+    .reg_req       (reg_req[REGP_PROBE_GEN]),
+    .reg_rsp       (reg_rsp[REGP_PROBE_GEN]),
+    .commit        (commit),
+    .generation    (generation),
+    .port_in_reset (port_in_reset),
+    .ptx_valid     (ptx_valid),
+    .ptx_word      (ptx_word),
+    .ptx_ready     (ptx_ready),
+    .busy_slot     (probe_gen_busy)
+  );
+
+  gsb_probe_chk #(
+    .CFG       (CFG),
+    .reg_req_t (gsb_reg_req_t),
+    .reg_rsp_t (gsb_reg_rsp_t)
+  ) u_probe_chk (
+    .clk           (clk_core),
+    .rst_n         (rst_core_n),
+    .reg_req       (reg_req[REGP_PROBE_CHK]),
+    .reg_rsp       (reg_rsp[REGP_PROBE_CHK]),
+    .commit        (commit),
+    .generation    (generation),
+    .port_in_reset (port_in_reset),
+    .pdesc_valid   (pdesc_valid),
+    .pdesc         (pdesc),
+    .pdesc_ready   (pdesc_ready),
+    .pvrd_valid    (pvrd_valid),
+    .pvrd          (pvrd),
+    .pvrd_ready    (pvrd_ready),
+    .pword_valid   (pword_valid),
+    .pword         (pword),
+    .psmp_valid    (psmp_valid),
+    .psmp          (psmp),
+    .psmp_ready    (psmp_ready),
+    .busy_slot     (probe_chk_busy),
+    .irq_src       (probe_irq)
+  );
 
   // --------------------------------------------------------------------------
   // Correlator
@@ -391,34 +438,38 @@ module gsb_top
   );
 
   // --------------------------------------------------------------------------
-  // Record DMA (not present): the AXI4 master stays idle
+  // Record DMA
   // --------------------------------------------------------------------------
 
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_awid    = '0;
-  assign m_axi_awaddr  = '0;
-  assign m_axi_awlen   = '0;
-  assign m_axi_awsize  = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_wdata   = '0;
-  assign m_axi_wstrb   = '0;
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_bready  = 1'b1;
-
-  // Outputs of present units that the absent probe units and DMA would take
-  /* verilator lint_off UNUSEDSIGNAL */  // sinks until the probe units and DMA are present
-  logic absent_unit_inputs;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign absent_unit_inputs = ^{m_axi_awready, m_axi_wready, m_axi_bvalid, m_axi_bid, m_axi_bresp,
-                                pdesc_valid, pdesc, pvrd_valid, pvrd, psmp_ready, dma_valid, dma_req, wall_offset[0], wall_offset[1],
-                                wall_offset[2], wall_offset[3],
-                                port_locked};
-  for (genvar p = 0; p < NP; p++) begin : g_absent_probe
-    /* verilator lint_off UNUSEDSIGNAL */  // sink until the probe checker is present
-    logic absent_probe_inputs;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign absent_probe_inputs = ^{pword_valid[p], pword[p], ptx_ready[p]};
-  end
+  gsb_dma #(
+    .CFG       (CFG),
+    .reg_req_t (gsb_reg_req_t),
+    .reg_rsp_t (gsb_reg_rsp_t)
+  ) u_dma (
+    .clk           (clk_core),
+    .rst_n         (rst_core_n),
+    .reg_req       (reg_req[REGP_DMA]),
+    .reg_rsp       (reg_rsp[REGP_DMA]),
+    .wall_offset   (wall_offset),
+    .dma_valid     (dma_valid),
+    .dma_req       (dma_req),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_awid    (m_axi_awid),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_awlen   (m_axi_awlen),
+    .m_axi_awsize  (m_axi_awsize),
+    .m_axi_awburst (m_axi_awburst),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_wstrb   (m_axi_wstrb),
+    .m_axi_wlast   (m_axi_wlast),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .m_axi_bid     (m_axi_bid),
+    .m_axi_bresp   (m_axi_bresp),
+    .irq_src       (dma_irq)
+  );
 
 endmodule
