@@ -22,11 +22,13 @@ fi
 
 # One test: build
 build_one() {
-  local dir=$1 name
+  local dir=$1 name build_jobs=2
   name=$(basename "$dir")
+  # Whole-design builds are the long pole, so they get half the cores
+  [[ $dir == dv/top/* && $jobs -gt 4 ]] && build_jobs=$((jobs / 2))
   mkdir -p "$out/$name"
   if verilator --binary --timing --assert -Wno-fatal --x-initial unique \
-    --x-assign unique -O2 -j 2 --timescale 1ns/1ps --top-module "tb_$name" \
+    --x-assign unique -O2 -j "$build_jobs" --timescale 1ns/1ps --top-module "tb_$name" \
     --Mdir "$out/$name/obj_dir" -o "sim" -f "$dir/files.f" \
     >"$out/$name/build.log" 2>&1; then
     echo ok >"$out/$name/build.status"
@@ -59,7 +61,7 @@ run_one() {
   fi
 }
 export -f build_one run_one
-export out timeout_s
+export out timeout_s jobs
 
 # Test selection
 dirs=()
@@ -70,7 +72,7 @@ if [[ $# -gt 0 ]]; then
     done
   done
 else
-  for f in dv/unit/*/files.f dv/top/*/files.f; do
+  for f in dv/top/*/files.f dv/unit/*/files.f; do
     [[ -f $f ]] && dirs+=("$(dirname "$f")")
   done
 fi

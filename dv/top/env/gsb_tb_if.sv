@@ -32,3 +32,36 @@ interface gsb_axil_if (
   logic [31:0] rdata;
   logic [ 1:0] rresp;
 endinterface
+
+interface gsb_ctl_if (
+    input logic       clk_core,
+    input logic [7:0] clk_port
+);
+  logic         rst_core_n = 1'b0;
+  logic   [7:0] rst_port_n = '0;
+  logic         pps_in = 1'b0;
+  logic         pps_out;
+  logic         irq;
+  longint       master_activity;
+endinterface
+
+interface gsb_chan_if (
+    input logic clk,
+    input logic rst_n
+);
+  import gsb_pkg::*;
+  logic                desc_valid;
+  logic                desc_ready;
+  gsb_desc_t           desc;
+  logic                verdict_valid;
+  logic                verdict_ready;
+  gsb_verdict_t        verdict;
+  logic                sample_valid;
+  logic                sample_ready;
+  gsb_sample_t         sample;
+  logic                hist_valid;
+  gsb_hist_req_t       hist_req;
+  logic                commit_valid;
+  logic          [7:0] commit_gen;
+  logic                commit_map_swap;
+endinterface

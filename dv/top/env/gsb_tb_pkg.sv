@@ -199,7 +199,9 @@ package gsb_tb_pkg;
     ERR_NONE,
     ERR_FCS,
     ERR_RUNT,
-    ERR_CODE
+    ERR_CODE,
+    ERR_PREAMBLE,
+    ERR_TRUNC
   } err_e;
 
   class gsb_frame;
@@ -211,6 +213,7 @@ package gsb_tb_pkg;
     int               length;
     int               number;
     err_e             err;
+    int               error_at;  // byte replaced by an error character (ERR_CODE)
     int               gap;  // idle bytes before the start, terminate included
     realtime          arrival;  // earliest start time, 0 for as soon as possible
 
@@ -219,6 +222,7 @@ package gsb_tb_pkg;
     realtime          sof_edge;  // port edge that samples the start character
     int               lane;
     realtime          eof_time;
+    realtime          retire_time;  // order commit or tick retirement, from the model
     bit               in_reset;  // port was in reset or unsynchronized near its start
 
     // Filled by the reference model
@@ -244,9 +248,10 @@ package gsb_tb_pkg;
     bit               hw_good;
 
     function new();
-      id  = next_id++;
+      id = next_id++;
       gap = 12;
       err = ERR_NONE;
+      error_at = 72;
     endfunction
 
     function bit expected_good();
@@ -419,9 +424,9 @@ package gsb_tb_pkg;
   function automatic void classify(gsb_settings s, gsb_frame f);
     logic [159:0] rk = '0;
     int           payload = 0;
-    int           length = (f.err == ERR_CODE) ? 72 : f.length;
+    int           length = (f.err == ERR_CODE) ? f.error_at : f.length;
     int           count = (length < 128) ? length : 128;
-    logic [ 63:0] v                                            [4];
+    logic [ 63:0] v                                                    [4];
     f.role    = int'(ROLE_IGNORE);
     f.group   = 0;
     f.profile = 0;
@@ -507,9 +512,10 @@ package gsb_tb_pkg;
 
     // XGMII bytes of one frame: start, preamble, SFD, frame, terminate
     protected function void load(gsb_frame f);
-      int error_at = (f.err == ERR_CODE) ? 72 : -1;
+      int error_at = (f.err == ERR_CODE) ? f.error_at : -1;
       stream.push_back({1'b1, XGMII_START});
-      repeat (6) stream.push_back({1'b0, PREAMBLE});
+      for (int i = 0; i < 6; i++)
+      stream.push_back({1'b0, (f.err == ERR_PREAMBLE && i == 3) ? 8'h57 : PREAMBLE});
       stream.push_back({1'b0, SFD});
       for (int i = 0; i < f.length; i++)
       stream.push_back((i == error_at) ? {1'b1, XGMII_ERROR} : {1'b0, f.data[i]});

@@ -1,0 +1,7 @@
+-f rtl/gsb.f
++incdir+dv/top/env
+dv/top/env/gsb_tb_if.sv
+dv/top/env/gsb_io_if.sv
+dv/top/env/gsb_tb_pkg.sv
+dv/top/env/gsb_tb_io_pkg.sv
+dv/top/top_dma/tb_top_dma.sv

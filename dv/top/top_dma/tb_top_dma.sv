@@ -1,0 +1,1228 @@
+// ============================================================================
+// tb_top_dma.sv : record DMA top-level testbench
+// ============================================================================
+
+module tb_top_dma;
+
+  timeunit 1ns; timeprecision 1fs;
+
+  import gsb_pkg::*;
+  import gsb_tb_pkg::*;
+  import gsb_tb_io_pkg::*;
+
+  localparam gsb_cfg_t CFG = GSB_CFG_SMALL;
+  localparam int NP = 8;
+  localparam int RINGS = 4;
+
+  // --------------------------------------------------------------------------
+  // Register offsets
+  // --------------------------------------------------------------------------
+
+  localparam logic [19:0] R_STATUS = 20'h004;
+  localparam logic [19:0] R_SAMPLES = 20'h010;
+  localparam logic [19:0] R_DMA_SAMPLES = 20'h018;
+  localparam logic [19:0] R_BELOW = 20'h01C;
+  localparam logic [19:0] R_MAP = 20'h8000;
+  localparam logic [19:0] R_THRESHOLD = 20'h8080;
+
+  localparam logic [19:0] D_CONTROL = 20'h000;
+  localparam logic [19:0] D_STATUS = 20'h004;
+  localparam logic [19:0] D_IRQ = 20'h008;
+  localparam logic [19:0] D_STRAY = 20'h00C;
+  localparam logic [19:0] D_RING = 20'h100;
+  localparam logic [19:0] D_ENABLE = 20'h00;
+  localparam logic [19:0] D_SIZE = 20'h04;
+  localparam logic [19:0] D_BASE_LO = 20'h08;
+  localparam logic [19:0] D_BASE_HI = 20'h0C;
+  localparam logic [19:0] D_WRITE_INDEX = 20'h10;
+  localparam logic [19:0] D_READ_INDEX = 20'h14;
+  localparam logic [19:0] D_FLUSH = 20'h18;
+  localparam logic [19:0] D_IRQ_COUNT = 20'h1C;
+  localparam logic [19:0] D_IRQ_TIMEOUT = 20'h20;
+  localparam logic [19:0] D_RECORD_NUMBER = 20'h24;
+  localparam logic [19:0] D_WRITTEN_LO = 20'h30;
+  localparam logic [19:0] D_WRITTEN_HI = 20'h34;
+  localparam logic [19:0] D_DROP_FULL = 20'h38;
+  localparam logic [19:0] D_DROP_STAGING = 20'h3C;
+  localparam logic [19:0] D_DROP_STOPPED = 20'h40;
+  localparam logic [19:0] D_ERRORS = 20'h44;
+
+  // --------------------------------------------------------------------------
+  // Clocks and resets
+  // --------------------------------------------------------------------------
+
+  logic            clk_core = 1'b0;
+  logic            rst_core_n = 1'b0;
+  logic   [NP-1:0] clk_port = '0;
+  logic   [NP-1:0] rst_port_n = '0;
+  logic            pps_out;
+  logic            irq;
+
+  int              ppm               [NP] = '{100, -100, 37, -64, 81, -12, -93, 55};
+  longint          port_half_fs      [NP];
+  real             port_period       [NP];
+
+  initial begin
+    #0.6ns;
+    forever begin
+      clk_core = ~clk_core;
+      #(CORE_HALF_FS * 1fs);
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_port_clock
+    initial begin
+      port_half_fs[p] = longint'(1280000.0 / (1.0 + real'(ppm[p]) * 1.0e-6));
+      port_period[p]  = 2.0 * real'(port_half_fs[p]) * 1.0e-6;
+      #(0.1ns + real'(p) * 0.05ns);
+      forever begin
+        clk_port[p] = ~clk_port[p];
+        #(port_half_fs[p] * 1fs);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Interfaces and design
+  // --------------------------------------------------------------------------
+
+  gsb_axil_if axil (.clk(clk_core));
+  gsb_axi_wr_if axi (.clk(clk_core));
+  logic [NP-1:0][63:0] xgmii_rxd;
+  logic [NP-1:0][7:0] xgmii_rxc;
+  logic [NP-1:0][63:0] xgmii_txd;
+  logic [NP-1:0][7:0] xgmii_txc;
+  virtual gsb_xgmii_if xgmii_vif[NP];
+
+  assign axi.rst_n = rst_core_n;
+
+  for (genvar p = 0; p < NP; p++) begin : g_xgmii
+    gsb_xgmii_if u_if (.clk(clk_port[p]));
+    assign xgmii_rxd[p] = u_if.rxd;
+    assign xgmii_rxc[p] = u_if.rxc;
+    assign u_if.txd = xgmii_txd[p];
+    assign u_if.txc = xgmii_txc[p];
+    assign u_if.rst_n = rst_port_n[p];
+    initial xgmii_vif[p] = u_if;
+  end
+
+  gsb_top #(
+      .CFG(CFG)
+  ) dut (
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .clk_port      (clk_port),
+      .rst_port_n    (rst_port_n),
+      .xgmii_rxd     (xgmii_rxd),
+      .xgmii_rxc     (xgmii_rxc),
+      .xgmii_txd     (xgmii_txd),
+      .xgmii_txc     (xgmii_txc),
+      .s_axil_awvalid(axil.awvalid),
+      .s_axil_awready(axil.awready),
+      .s_axil_awaddr (axil.awaddr),
+      .s_axil_wvalid (axil.wvalid),
+      .s_axil_wready (axil.wready),
+      .s_axil_wdata  (axil.wdata),
+      .s_axil_wstrb  (4'hF),
+      .s_axil_bvalid (axil.bvalid),
+      .s_axil_bready (axil.bready),
+      .s_axil_bresp  (axil.bresp),
+      .s_axil_arvalid(axil.arvalid),
+      .s_axil_arready(axil.arready),
+      .s_axil_araddr (axil.araddr),
+      .s_axil_rvalid (axil.rvalid),
+      .s_axil_rready (axil.rready),
+      .s_axil_rdata  (axil.rdata),
+      .s_axil_rresp  (axil.rresp),
+      .m_axi_awvalid (axi.awvalid),
+      .m_axi_awready (axi.awready),
+      .m_axi_awid    (axi.awid),
+      .m_axi_awaddr  (axi.awaddr),
+      .m_axi_awlen   (axi.awlen),
+      .m_axi_awsize  (axi.awsize),
+      .m_axi_awburst (axi.awburst),
+      .m_axi_wvalid  (axi.wvalid),
+      .m_axi_wready  (axi.wready),
+      .m_axi_wdata   (axi.wdata),
+      .m_axi_wstrb   (axi.wstrb),
+      .m_axi_wlast   (axi.wlast),
+      .m_axi_bvalid  (axi.bvalid),
+      .m_axi_bready  (axi.bready),
+      .m_axi_bid     (axi.bid),
+      .m_axi_bresp   (axi.bresp),
+      .irq           (irq),
+      .pps_in        (1'b0),
+      .pps_out       (pps_out)
+  );
+
+  // --------------------------------------------------------------------------
+  // Cycle watchdog
+  // --------------------------------------------------------------------------
+
+  longint core_cycles;
+  longint watchdog_limit = 600000;
+
+  always @(posedge clk_core) begin
+    core_cycles <= core_cycles + 1;
+    if (core_cycles > watchdog_limit) $fatal(1, "watchdog: %0d core cycles", core_cycles);
+  end
+
+  // --------------------------------------------------------------------------
+  // Expected samples
+  // --------------------------------------------------------------------------
+
+  class exp_sample;
+    gsb_frame tick;
+    gsb_frame order;
+    int       group;
+    int       ring;
+    int       gen;
+    int       alt_gen;  // -1 unless the order starts near a commit
+    int       start_gen;
+    bit       written;
+    bit       skipped;
+    int       record_gen;
+  endclass
+
+  typedef struct {
+    realtime t;    // commit write finished
+    int      gen;
+  } commit_t;
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+
+  gsb_axil      bus;
+  gsb_pcs       pcs                 [   NP];
+  gsb_templates templates;
+  gsb_axi_mem   mem;
+  int           errors;
+  string        test_name;
+  string        dump_path;
+  int           dump_fd;
+  int           seed;
+
+  // Settings as written, per generation
+  int           generation;
+  int           threshold           [  256] [RINGS];
+  int           shadow_threshold    [RINGS];
+  commit_t      commits             [    $];
+
+  // Ring state seen by the host
+  longint       ring_base           [RINGS];
+  int           ring_log2           [RINGS];
+  bit           ring_on             [RINGS];
+  longint       read_index          [RINGS];
+  longint       next_number         [RINGS];
+  bit           host_run            [RINGS];
+  bit           host_hold           [RINGS];
+  int           host_poll = 40;
+  int           host_batch = 1;
+
+  // Model queues per ring and order port, in order SOF order
+  exp_sample    expected            [RINGS] [   NP] [$];
+  exp_sample    below               [    $];
+  int           tag_base            [   NP];
+  int           tag_scanned         [   NP];
+  bit           tag_free            [   NP];
+  int           frame_index         [int];
+  int           interval_now;
+  bit           check_interval = 1;
+  int           next_message = 1000;
+
+  // Time calibration from the first record
+  bit           wall_calibrated;
+  real          wall_offset;
+  real          worst_latency_error;
+  real          worst_wall_error;
+  real          latency_tol = 1.0;
+  real          wall_tol = 2.0;
+  longint       checked_records;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 100) $display("[%0t] ERROR %s", $realtime, msg);
+  endfunction
+
+  function automatic real absolute(real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
+  function automatic logic [19:0] ring_reg(int r, logic [19:0] offset);
+    return A_DMA + D_RING + 20'(r * 'h100) + offset;
+  endfunction
+
+  function automatic longint ring_size(int r);
+    return 64'd1 << ring_log2[r];
+  endfunction
+
+  function automatic real lane_time(gsb_frame f, int port);
+    return real'(f.sof_edge) + real'(f.lane) * port_period[port] / 8.0;
+  endfunction
+
+  class dma_test;
+
+    // --------------------------------------------------------------------------
+    // Bring-up
+    // --------------------------------------------------------------------------
+
+    task automatic reset_all();
+      rst_core_n = 1'b0;
+      rst_port_n = '0;
+      repeat (20) @(posedge clk_core);
+      rst_port_n = '1;
+      repeat (3) @(posedge clk_core);
+      rst_core_n = 1'b1;
+      repeat (64) @(posedge clk_core);
+    endtask
+
+    task automatic wait_ready();
+      logic [31:0] value = '0;
+      for (int i = 0; i < 4000; i++) begin
+        bus.rd(A_HIST, value);
+        if (!value[4]) break;
+        repeat (50) @(posedge clk_core);
+      end
+      if (value[4]) fail("histogram clear did not finish");
+      for (int i = 0; i < 4000; i++) begin
+        bus.rd(A_CORR + 20'h4, value);
+        if (value[1]) break;
+        repeat (50) @(posedge clk_core);
+      end
+      if (!value[1]) fail("correlator table clear did not finish");
+    endtask
+
+    task automatic wait_locked();
+      logic [31:0] value = '0;
+      bit          all = 0;
+      for (int i = 0; i < 400; i++) begin
+        all = 1;
+        for (int p = 0; p < NP; p++) begin
+          bus.rd(A_PORT + 20'(p * 'h400) + 20'h4, value);
+          all &= value[0];
+        end
+        if (all) return;
+        repeat (200) @(posedge clk_core);
+      end
+      fail("port replicas did not lock");
+    endtask
+
+    task automatic set_rule(int r, logic [159:0] value, logic [159:0] mask, int role, int group,
+                            int profile);
+      logic [19:0] base = A_CLS + 20'h8000 + 20'(r * 'h40);
+      for (int w = 0; w < 5; w++) begin
+        bus.wr(base + 20'(4 * w), value[32*w+:32] & mask[32*w+:32]);
+        bus.wr(base + 20'h14 + 20'(4 * w), mask[32*w+:32]);
+      end
+      bus.wr(base + 20'h28, {1'b1, 19'd0, 4'(profile), 4'(group), 2'd0, 2'(role)});
+    endtask
+
+    task automatic set_field(int p, int f, int offset, int size, logic [63:0] mask);
+      logic [19:0] base = A_CLS + 20'hC000 + 20'(p * 'h40 + f * 'h10);
+      bus.wr(base, {20'd0, 4'(size), 1'b0, 7'(offset)});
+      bus.wr(base + 4, mask[31:0]);
+      bus.wr(base + 8, mask[63:32]);
+    endtask
+
+    // Source g maps to histogram g-1 and ring g-1
+    task automatic set_map(int source, int hist, bit hist_en, int ring, bit ring_en);
+      bus.wr(A_ROUTER + R_MAP + 20'(4 * source), {
+             7'd0, ring_en, 6'd0, 2'(ring), 7'd0, hist_en, 3'd0, 5'(hist)});
+    endtask
+
+    task automatic set_threshold(int r, int value);
+      bus.wr(A_ROUTER + R_THRESHOLD + 20'(4 * r), 32'(value));
+      shadow_threshold[r] = value;
+    endtask
+
+    task automatic commit();
+      logic [1:0] resp = '0;
+      for (int i = 0; i < 1000; i++) begin
+        bus.write(A_COMMIT, 32'h1, resp);
+        if (resp == RESP_OKAY) break;
+        repeat (4) @(posedge clk_core);
+      end
+      if (resp != RESP_OKAY) fail("COMMIT write refused");
+      generation = (generation + 1) & 255;
+      foreach (shadow_threshold[r]) threshold[generation][r] = shadow_threshold[r];
+      commits.push_back('{bus.last_write_done, generation});
+    endtask
+
+    task automatic wait_barrier();
+      logic [31:0] status = '0;
+      for (int i = 0; i < 2000; i++) begin
+        bus.rd(A_COMMIT_STATUS, status);
+        if (!status[0] && !status[3]) return;
+        repeat (20) @(posedge clk_core);
+      end
+      fail("commit barrier did not complete");
+    endtask
+
+    // Four groups: plain IPv4, IPv4 all-match, VLAN and IPv6, each with its
+    // tick and order rule. The IPv6 orders carry two tags, so the IPv6 rules
+    // come first.
+    task automatic configure();
+      logic [159:0] mask = '0;
+      logic [159:0] value = '0;
+      mask[95:80]   = '1;
+      mask[119:112] = '1;
+      mask[122]     = 1'b1;
+      value[122]    = 1'b1;
+      for (int r = 0; r < 8; r++) begin
+        int group = (r < 2) ? 4 : (r < 4) ? 3 : (r < 6) ? 1 : 2;
+        bit order = r[0];
+        logic [159:0] m = mask;
+        logic [159:0] v = value;
+        v[119:112] = order ? 8'd6 : 8'd17;
+        v[95:80]   = (group == 2) ? (order ? 16'd9002 : 16'd30002) : (order ? 16'd9001 : 16'd30001);
+        if (r < 2) begin
+          m[121:120] = '1;
+          v[121:120] = 2'd2;
+        end else if (r < 4) begin
+          m[144] = 1'b1;
+          v[144] = 1'b1;
+        end
+        set_rule(r, v, m, order ? int'(ROLE_ORDER) : int'(ROLE_TICK), group, order ? 2 : 1);
+      end
+      set_field(1, 0, 4, 4, 64'hFFFF_FFFF);
+      set_field(2, 0, 2, 4, 64'hFFFF_FFFF);
+      for (int g = 1; g <= 4; g++)
+        bus.wr(A_CORR + 20'h8000 + 20'(4 * g), {14'd0, 1'b0, 1'(g == 2), 1'b0, 15'd156});
+      for (int g = 1; g <= 4; g++) set_map(g, g - 1, 1'b1, g - 1, 1'b1);
+      bus.wr(A_HIST + 20'h8000, {19'd0, 5'd6, 7'd0, 1'b0});
+      bus.wr(A_HIST + 20'h8004, 32'd0);
+      bus.wr(A_HIST + 20'h8008, {19'd0, 5'd8, 7'd0, 1'b1});
+      bus.wr(A_HIST + 20'h800C, 32'd8000);
+      bus.wr(A_HIST + 20'h8010, {19'd0, 5'd4, 7'd0, 1'b0});
+      bus.wr(A_HIST + 20'h8014, 32'd0);
+      bus.wr(A_HIST + 20'h8018, {19'd0, 5'd9, 7'd0, 1'b1});
+      bus.wr(A_HIST + 20'h801C, -32'sd16000);
+      for (int r = 0; r < RINGS; r++) set_threshold(r, -32'sh8000_0000);
+      commit();
+      wait_barrier();
+    endtask
+
+    task automatic bring_up();
+      logic [31:0] value = '0;
+      logic [ 1:0] resp = '0;
+      reset_all();
+      bus.read(A_DMA + D_STATUS, value, resp);
+      if (resp != RESP_OKAY) begin
+        fail($sformatf("record DMA block answers %0d, it is not in the top level", resp));
+        finish();
+      end
+      wait_ready();
+      configure();
+      wait_locked();
+      bus.rd(A_ROUTER + R_STATUS, value);
+      interval_now = value[31:16];
+    endtask
+
+    // --------------------------------------------------------------------------
+    // Rings
+    // --------------------------------------------------------------------------
+
+    task automatic ring_setup(int r, int log2_size, int flush = 200, longint base = 0);
+      ring_log2[r] = log2_size;
+      ring_base[r] = (base != 0) ? base : 64'h0000_0010_0000_0000 + 64'(r) * 64'h100_0000;
+      bus.wr(ring_reg(r, D_SIZE), 32'(log2_size));
+      bus.wr(ring_reg(r, D_BASE_LO), ring_base[r][31:0]);
+      bus.wr(ring_reg(r, D_BASE_HI), ring_base[r][63:32]);
+      bus.wr(ring_reg(r, D_FLUSH), 32'(flush));
+      ring_enable(r);
+    endtask
+
+    task automatic ring_enable(int r);
+      bus.wr(ring_reg(r, D_ENABLE), 32'h1);
+      ring_on[r] = 1;
+      read_index[r] = 0;
+      next_number[r] = 0;
+    endtask
+
+    task automatic ring_disable(int r);
+      logic [31:0] status = '0;
+      bus.wr(ring_reg(r, D_ENABLE), 32'h0);
+      ring_on[r] = 0;
+      for (int i = 0; i < 2000; i++) begin
+        bus.rd(A_DMA + D_STATUS, status);
+        if (!status[8+r]) return;
+        repeat (20) @(posedge clk_core);
+      end
+      fail($sformatf("ring %0d stays BUSY after disable", r));
+    endtask
+
+    // --------------------------------------------------------------------------
+    // Host
+    // --------------------------------------------------------------------------
+
+    // Records up to the write index are checked and the read index written
+    task automatic host_pass(int r);
+      logic   [31:0] value = '0;
+      longint        write_index;
+      longint        modulus = 2 * ring_size(r);
+      int            taken = 0;
+      bus.rd(ring_reg(r, D_WRITE_INDEX), value);
+      write_index = longint'(value[20:0]) % modulus;
+      while (read_index[r] != write_index) begin
+        longint slot = read_index[r] % ring_size(r);
+        longint addr = ring_base[r] + 32 * slot;
+        gsb_record rec = new(
+            mem.qword(addr), mem.qword(addr + 8), mem.qword(addr + 16), mem.qword(addr + 24)
+        );
+        check_record(r, rec, read_index[r]);
+        read_index[r] = (read_index[r] + 1) % modulus;
+        if (++taken % host_batch == 0) bus.wr(ring_reg(r, D_READ_INDEX), 32'(read_index[r]));
+      end
+      if (taken % host_batch != 0) bus.wr(ring_reg(r, D_READ_INDEX), 32'(read_index[r]));
+    endtask
+
+    task automatic host_loop(int r);
+      while (host_run[r]) begin
+        if (!host_hold[r] && ring_on[r]) host_pass(r);
+        repeat (host_poll) @(posedge clk_core);
+      end
+    endtask
+
+    task automatic host_start();
+      for (int r = 0; r < RINGS; r++) begin
+        automatic int ring = r;
+        host_run[ring] = 1;
+        fork
+          host_loop(ring);
+        join_none
+      end
+    endtask
+
+    task automatic host_stop();
+      for (int r = 0; r < RINGS; r++) host_run[r] = 0;
+      repeat (host_poll + 400) @(posedge clk_core);
+      for (int r = 0; r < RINGS; r++) if (ring_on[r] && !host_hold[r]) host_pass(r);
+    endtask
+
+    // --------------------------------------------------------------------------
+    // Traffic
+    // --------------------------------------------------------------------------
+
+    function automatic string tick_name(int group);
+      case (group)
+        1: return "tick_v4";
+        2: return "tick_all_v4";
+        3: return "tick_v4_vlan";
+        default: return "tick_v6";
+      endcase
+    endfunction
+
+    function automatic string order_name(int group);
+      case (group)
+        1: return "order_v4";
+        2: return "order_all_v4";
+        3: return "order_v4_vlan";
+        default: return "order_v6";
+      endcase
+    endfunction
+
+    function automatic gsb_frame make_frame(string name, int number, int length = 0);
+      gsb_frame f = new();
+      int       index = templates.find(name);
+      if (index < 0) $fatal(1, "no frame template %s", name);
+      f.template_name = name;
+      f.number = number;
+      f.data = templates.build(index, number, length);
+      f.length = f.data.size();
+      return f;
+    endfunction
+
+    function automatic void send(int port, gsb_frame f, realtime arrival, int gap = 12);
+      f.arrival = arrival;
+      f.gap = gap;
+      pcs[port].push(f);
+    endfunction
+
+    // Generation of a frame starting at t, with the other allowed one near a commit
+    function automatic int gen_at(realtime t, output int alt);
+      int gen = commits[0].gen;
+      alt = -1;
+      foreach (commits[i]) begin
+        realtime boundary = commits[i].t + 35 * CORE_PERIOD;
+        if (t >= boundary + 200.0) gen = commits[i].gen;
+        else if (t >= boundary - 200.0) begin
+          alt = commits[i].gen;
+        end
+      end
+      if (alt == gen) alt = -1;
+      return gen;
+    endfunction
+
+    // One tick and its orders; every order gives one sample
+    function automatic void pair(int group, int tick_port, int order_ports[$], realtime at,
+                                 realtime delays[$], int order_length = 0);
+      gsb_frame tick = make_frame(tick_name(group), next_message);
+      send(tick_port, tick, at);
+      foreach (order_ports[i]) begin
+        exp_sample e = new();
+        e.order = make_frame(order_name(group), next_message, order_length);
+        e.tick  = tick;
+        e.group = group;
+        e.ring  = group - 1;
+        send(order_ports[i], e.order, at + delays[i]);
+        insert_expected(order_ports[i], e);
+      end
+      next_message++;
+    endfunction
+
+    function automatic void insert_expected(int port, exp_sample e);
+      int at = expected[e.ring][port].size();
+      while (at > 0 && expected[e.ring][port][at-1].order.arrival > e.order.arrival) at--;
+      expected[e.ring][port].insert(at, e);
+    endfunction
+
+    // Pairs on random groups, ports and latencies from a fixed set
+    function automatic void mixed(int count, realtime spacing, realtime start = 0,
+                                  int groups_mask = 15);
+      realtime      t0 = (start == 0) ? $realtime + 200.0 : start;
+      gsb_pair_item item = new();
+      item.groups_mask = groups_mask;
+      for (int i = 0; i < count; i++) begin
+        int      ports [$];
+        realtime delays[$];
+        if (!item.randomize()) $fatal(1, "pair item does not randomize");
+        ports.push_back(item.order_port);
+        delays.push_back(item.latency());
+        pair(item.group, item.tick_port, ports, t0 + i * spacing, delays);
+      end
+    endfunction
+
+    task automatic wait_sent();
+      bit busy = 0;
+      do begin
+        @(posedge clk_core);
+        busy = 0;
+        for (int p = 0; p < NP; p++) busy |= pcs[p].busy();
+      end while (busy);
+    endtask
+
+    // --------------------------------------------------------------------------
+    // Record checks
+    // --------------------------------------------------------------------------
+
+    // Frame tags count the frames each port has accepted
+    function automatic void scan_tags();
+      for (int p = 0; p < NP; p++)
+      while (tag_scanned[p] < pcs[p].sent_frames.size()) begin
+        frame_index[pcs[p].sent_frames[tag_scanned[p]].id] = tag_scanned[p];
+        tag_scanned[p]++;
+      end
+    endfunction
+
+    function automatic int tag(gsb_frame f);
+      return frame_index.exists(f.id) ? (tag_base[f.port] + frame_index[f.id]) & 255 : -1;
+    endfunction
+
+    // After a core reset the tag count of a port is taken from its first record
+    function automatic void calibrate(gsb_frame f, int seen);
+      if (!tag_free[f.port] || !frame_index.exists(f.id)) return;
+      tag_base[f.port] = (seen - frame_index[f.id]) & 255;
+      tag_free[f.port] = 0;
+      $display("port %0d: tag count restarts at %0d frames before the first record", f.port,
+               tag_base[f.port]);
+    endfunction
+
+    function automatic bit passes(exp_sample e, int gen);
+      real latency = (lane_time(
+          e.order, e.order.port
+      ) - lane_time(
+          e.tick, e.tick.port
+      )) * U_RATE * 16.0;
+      return latency >= real'(threshold[gen][e.ring]);
+    endfunction
+
+    function automatic void check_record(int r, gsb_record rec, longint index);
+      int        port = rec.end_port();
+      exp_sample e = null;
+      int        skip = 0;
+      real       latency;
+      real       wall;
+      real       wall_model;
+      scan_tags();
+      checked_records++;
+      if (dump_fd != 0)
+        $fdisplay(
+            dump_fd,
+            "R %0d %0d %0d %0d %0d %0d",
+            r,
+            rec.number(),
+            rec.source(),
+            rec.gen(),
+            rec.interval(),
+            rec.latency()
+        );
+      if (rec.number() != next_number[r])
+        fail($sformatf(
+             "ring %0d index %0d: record number %0d, expected %0d",
+             r,
+             index,
+             rec.number(),
+             next_number[r]
+             ));
+      next_number[r] = rec.number() + 1;
+      if (rec.number() % (2 * ring_size(r)) != index)
+        fail($sformatf("ring %0d: record number %0d at index %0d", r, rec.number(), index));
+      if (!rec.spare_bits_zero())
+        fail($sformatf("ring %0d: unlisted bits set: %s", r, rec.image()));
+      if (rec.probe()) fail($sformatf("ring %0d: probe flag on a correlator record", r));
+      if (rec.seq() != 0)
+        fail($sformatf("ring %0d: sequence %0d on a correlator record", r, rec.seq()));
+
+      // Find the order among the port's expected samples, skipping drops
+      foreach (expected[r][port][i]) begin
+        if (expected[r][port][i].written || expected[r][port][i].skipped) continue;
+        calibrate(expected[r][port][i].order, rec.end_tag());
+        calibrate(expected[r][port][i].tick, rec.start_tag());
+        break;
+      end
+      foreach (expected[r][port][i]) begin
+        exp_sample c = expected[r][port][i];
+        if (c.written || c.skipped) continue;
+        if (tag(c.order) == rec.end_tag() && tag(c.tick) == rec.start_tag()) begin
+          e = c;
+          break;
+        end
+        skip++;
+        if (skip > 512) break;
+      end
+      if (e == null) begin
+        fail($sformatf("ring %0d: record matches no expected sample: %s", r, rec.image()));
+        return;
+      end
+      foreach (expected[r][port][i]) begin
+        if (expected[r][port][i] == e) break;
+        if (!expected[r][port][i].written) expected[r][port][i].skipped = 1;
+      end
+      e.written = 1;
+      e.record_gen = rec.gen();
+
+      // Fields
+      if (rec.source() != e.group) fail($sformatf("source %0d, group %0d", rec.source(), e.group));
+      e.gen = gen_at(e.order.sof_edge, e.alt_gen);
+      if (rec.gen() != e.gen && rec.gen() != e.alt_gen)
+        fail(
+            $sformatf(
+            "ring %0d: gen %0d, model %0d (or %0d): %s", r, rec.gen(), e.gen, e.alt_gen, rec.image()
+            ));
+      e.start_gen = gen_at(e.tick.sof_edge, e.alt_gen);
+      if (rec.start_gen() != e.start_gen && rec.start_gen() != e.alt_gen)
+        fail($sformatf(
+             "ring %0d: start_gen %0d, model %0d: %s", r, rec.start_gen(), e.start_gen, rec.image()
+             ));
+      if (!passes(e, rec.gen()))
+        fail($sformatf(
+             "ring %0d: record below the threshold of gen %0d: %s", r, rec.gen(), rec.image()));
+      if (rec.step() || rec.end_epoch() != 0) fail($sformatf("step or epoch set: %s", rec.image()));
+      if (!rec.start_locked() || !rec.end_locked())
+        fail($sformatf("lock flags clear: %s", rec.image()));
+      if (rec.start_port() != e.tick.port || rec.end_port() != e.order.port)
+        fail($sformatf(
+             "ports %0d/%0d, model %0d/%0d",
+             rec.start_port(),
+             rec.end_port(),
+             e.tick.port,
+             e.order.port
+             ));
+      if (check_interval && rec.interval() != interval_now)
+        fail($sformatf("interval %0d, model %0d: %s", rec.interval(), interval_now, rec.image()));
+
+      latency = (lane_time(e.order, e.order.port) - lane_time(e.tick, e.tick.port)) * U_RATE;
+      if (absolute(real'(rec.latency()) / 16.0 - latency) > worst_latency_error)
+        worst_latency_error = absolute(real'(rec.latency()) / 16.0 - latency);
+      if (absolute(real'(rec.latency()) / 16.0 - latency) > latency_tol)
+        fail($sformatf(
+             "latency %0.3f ns, model %0.3f ns: %s",
+             real'(rec.latency()) / 16.0,
+             latency,
+             rec.image()
+             ));
+
+      wall = real'(rec.wall() >> 16) + real'(rec.wall() & 64'hFFFF) / 65536.0;
+      wall_model = lane_time(e.order, e.order.port) * U_RATE;
+      if (!wall_calibrated) begin
+        wall_offset = wall - wall_model;
+        wall_calibrated = 1;
+      end
+      if (absolute(wall - wall_model - wall_offset) > worst_wall_error)
+        worst_wall_error = absolute(wall - wall_model - wall_offset);
+      if (absolute(wall - wall_model - wall_offset) > wall_tol)
+        fail($sformatf("wall time off by %0.3f ns: %s", wall - wall_model - wall_offset, rec.image()
+             ));
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Counters
+    // --------------------------------------------------------------------------
+
+    typedef struct {
+      longint written;
+      longint full;
+      longint staging;
+      longint stopped;
+      longint errors;
+    } ring_counts_t;
+
+    task automatic read_counts(int r, output ring_counts_t c);
+      logic [31:0] lo = '0;
+      logic [31:0] hi = '0;
+      bus.rd(ring_reg(r, D_WRITTEN_LO), lo);
+      bus.rd(ring_reg(r, D_WRITTEN_HI), hi);
+      c.written = longint'({hi, lo});
+      bus.rd(ring_reg(r, D_DROP_FULL), lo);
+      c.full = lo;
+      bus.rd(ring_reg(r, D_DROP_STAGING), lo);
+      c.staging = lo;
+      bus.rd(ring_reg(r, D_DROP_STOPPED), lo);
+      c.stopped = lo;
+      bus.rd(ring_reg(r, D_ERRORS), lo);
+      c.errors = lo;
+    endtask
+
+    // Every sample of the model is a checked record or a counted drop
+    task automatic check_accounts(longint exact_full[RINGS] = '{-1, -1, -1, -1});
+      ring_counts_t        c;
+      logic         [31:0] value = '0;
+      longint              dma_samples_model = 0;
+      longint              dma_samples = 0;
+      for (int r = 0; r < RINGS; r++) begin
+        longint samples = 0;
+        longint written = 0;
+        longint missing = 0;
+        longint drops;
+        read_counts(r, c);
+        for (int p = 0; p < NP; p++)
+        foreach (expected[r][p][i]) begin
+          exp_sample e = expected[r][p][i];
+          int        alt;
+          int        gen = gen_at(e.order.sof_edge, alt);
+          if (!e.written && !passes(e, gen) && (alt < 0 || !passes(e, alt))) continue;
+          samples++;
+          if (e.written) written++;
+          else missing++;
+        end
+        drops = c.full + c.staging + c.stopped;
+        $display(
+            "ring %0d: %0d samples, %0d records checked, %0d written, drops full %0d staging %0d stopped %0d, errors %0d",
+            r, samples, written, c.written, c.full, c.staging, c.stopped, c.errors);
+        if (c.written != written)
+          fail($sformatf("ring %0d: WRITTEN %0d, host checked %0d", r, c.written, written));
+        if (missing != drops)
+          fail($sformatf(
+               "ring %0d: %0d samples without a record, %0d drops counted", r, missing, drops));
+        if (exact_full[r] >= 0 && c.full != exact_full[r])
+          fail($sformatf("ring %0d: DROP_FULL %0d, model %0d", r, c.full, exact_full[r]));
+        dma_samples_model += samples;
+      end
+      bus.rd(A_ROUTER + R_DMA_SAMPLES, value);
+      dma_samples = value;
+      if (dma_samples != dma_samples_model)
+        fail($sformatf("router DMA_SAMPLES %0d, model %0d", dma_samples, dma_samples_model));
+      bus.rd(A_DMA + D_STRAY, value);
+      if (value != 0) fail($sformatf("%0d stray write responses", value));
+    endtask
+
+    task automatic finish();
+      if (mem.violations != 0) fail($sformatf("%0d AXI4 rule violations", mem.violations));
+      if (bus.errors != 0)
+        fail($sformatf("%0d AXI4-Lite accesses with an error response", bus.errors));
+      $display("records checked %0d, worst latency error %0.3f ns, worst wall time error %0.3f ns",
+               checked_records, worst_latency_error, worst_wall_error);
+      $display("AXI4: %0d bursts, %0d beats, %0d error responses, peak outstanding %0d",
+               mem.bursts, mem.beats, mem.error_bursts, mem.outstanding_peak);
+      if (dump_fd != 0) begin
+        int rc;
+        $fclose(dump_fd);
+        dump_fd = 0;
+        rc = $system({"python3 dv/scripts/hist_records.py ", dump_path});
+        if (rc != 0) fail("NumPy recomputation from the records disagrees");
+      end
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED: %0d errors", errors);
+      $finish;
+    endtask
+
+    // --------------------------------------------------------------------------
+    // Frozen bank dump for the NumPy check
+    // --------------------------------------------------------------------------
+
+    task automatic swap_and_dump();
+      logic [31:0] status = '0;
+      logic [31:0] interval = '0;
+      logic [31:0] lo = '0;
+      logic [31:0] hi = '0;
+      logic [31:0] word = '0;
+      bus.wr(A_ROUTER, 32'h2);
+      for (int i = 0; i < 4000; i++) begin
+        repeat (50) @(posedge clk_core);
+        bus.rd(A_HIST, status);
+        if (status[1] && status[5] && !status[3]) break;
+      end
+      if (!(status[1] && status[5])) begin
+        fail("frozen bank not ready after the swap");
+        return;
+      end
+      bus.rd(A_HIST + 20'hC, interval);
+      for (int k = 0; k < 4; k++) begin
+        bus.rd(A_HIST + 20'h8400 + 20'(4 * k), word);
+        $fdisplay(dump_fd, "F %0d %0d", k, word[15:0]);
+      end
+      for (int h = 0; h < 4; h++) begin
+        logic [63:0] sum = '0;
+        logic [95:0] sumsq = '0;
+        logic [31:0] vmin = '0;
+        logic [31:0] vmax = '0;
+        bus.rd(A_HIST + 20'h1000 + 20'(h * 'h40), lo);
+        bus.rd(A_HIST + 20'h1004 + 20'(h * 'h40), hi);
+        bus.rd(A_HIST + 20'h1008 + 20'(h * 'h40), vmin);
+        bus.rd(A_HIST + 20'h100C + 20'(h * 'h40), vmax);
+        bus.rd64(A_HIST + 20'h1010 + 20'(h * 'h40), sum);
+        bus.rd(A_HIST + 20'h1018 + 20'(h * 'h40), sumsq[31:0]);
+        bus.rd(A_HIST + 20'h101C + 20'(h * 'h40), sumsq[63:32]);
+        bus.rd(A_HIST + 20'h1020 + 20'(h * 'h40), sumsq[95:64]);
+        $fdisplay(dump_fd, "C %0d %0d %0d %0d %0d %0d %0h", interval[15:0], h, {hi[15:0], lo},
+                  $signed(vmin), $signed(vmax), $signed(sum), sumsq);
+        for (int b = 0; b < 512; b++) begin
+          bus.rd(A_BINS + 20'((512 * h + b) * 8), lo);
+          bus.rd(A_BINS + 20'((512 * h + b) * 8 + 4), hi);
+          $fdisplay(dump_fd, "B %0d %0d %0d %0d", interval[15:0], h, b, {hi[15:0], lo});
+        end
+        for (int q = 0; q < 4; q++) begin
+          bus.rd(A_HIST + 20'h400 + 20'((4 * h + q) * 4), word);
+          $fdisplay(dump_fd, "Q %0d %0d %0d %0d %0d", interval[15:0], h, q, word[31], word[8:0]);
+        end
+      end
+    endtask
+
+    function automatic void dump_maps();
+      int linear[4] = '{0, 1, 0, 1};
+      int shift [4] = '{6, 8, 4, 9};
+      int offset[4] = '{0, 8000, 0, -16000};
+      if (dump_fd == 0) return;
+      foreach (commits[i])
+      for (int h = 0; h < 4; h++)
+      $fdisplay(
+          dump_fd, "M %0d %0d %0d %0d %0d", commits[i].gen, h, linear[h], shift[h], offset[h]
+      );
+      for (int s = 1; s <= 4; s++) $fdisplay(dump_fd, "H %0d %0d", s, s - 1);
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Scenarios
+    // --------------------------------------------------------------------------
+
+    // Four rings of 16 to 128 records, random ready and latency, wraps
+    task automatic scenario_basic();
+      bring_up();
+      mem.aw_ready_pct = 70;
+      mem.w_ready_pct  = 80;
+      mem.b_valid_pct  = 70;
+      mem.latency_min  = 10;
+      mem.latency_max  = 300;
+      for (int r = 0; r < RINGS; r++) ring_setup(r, 4 + r, 100 + 50 * r);
+      host_batch = 3;
+      host_start();
+      mixed(400, 150.0);
+      wait_sent();
+      repeat (6000) @(posedge clk_core);
+      host_stop();
+      check_accounts();
+      dump_maps();
+      if (dump_fd != 0) swap_and_dump();
+    endtask
+
+    // Seven order ports against one tick port, all-match, at the given length.
+    // The orders of one tick are spread over 900 ns so that the orders in
+    // flight at any time hit different keys and banks.
+    task automatic peak(int order_length, realtime duration);
+      realtime frame_ns = real'(order_length + 20) * 0.32 * 1.0002;
+      int      count = int'(duration / frame_ns);
+      realtime t0 = $realtime + 300.0;
+      int      ports                                               [$] = '{1, 2, 3, 4, 5, 6, 7};
+      realtime delays                                              [$];
+      longint  beats0;
+      longint  cycle0;
+      realtime first_record;
+      foreach (ports[i]) delays.push_back(2000.0 + real'(i) * 150.0);
+      for (int i = 0; i < count; i++) pair(2, 0, ports, t0 + i * frame_ns, delays, order_length);
+      wait_sent();
+      repeat (3000) @(posedge clk_core);
+      host_stop();
+      $display(
+          "peak: %0d order frames of %0d bytes on 7 ports, %0.3f samples per core cycle offered",
+          7 * count, order_length, 7.0 * CORE_PERIOD / frame_ns);
+      if (mem.last_beat_cycle > mem.first_beat_cycle)
+        $display(
+            "peak: %0d beats in %0d cycles from the first to the last beat",
+            mem.beats,
+            mem.last_beat_cycle - mem.first_beat_cycle + 1
+        );
+    endtask
+
+    task automatic scenario_peak();
+      bring_up();
+      mem.latency_min = 480;
+      mem.latency_max = 480;
+      mem.reorder = 0;
+      ring_setup(1, 12, 64);
+      host_poll  = 20;
+      host_batch = 8;
+      host_start();
+      peak(72, 12000.0);
+      check_accounts('{-1, 0, -1, -1});
+      begin
+        ring_counts_t c;
+        read_counts(1, c);
+        if (c.full + c.staging + c.stopped != 0)
+          fail($sformatf(
+               "peak: %0d records dropped below one record every two cycles",
+               c.full + c.staging + c.stopped
+               ));
+      end
+    endtask
+
+    // Review finding 14: 64-byte orders on seven ports exceed the write channel
+    task automatic scenario_overload();
+      ring_counts_t c;
+      bring_up();
+      mem.latency_min = 480;
+      mem.latency_max = 480;
+      mem.reorder = 0;
+      ring_setup(1, 12, 64);
+      host_poll  = 20;
+      host_batch = 8;
+      host_start();
+      peak(64, 12000.0);
+      check_accounts();
+      read_counts(1, c);
+      $display("overload: %0d records written, %0d dropped (full %0d, staging %0d)", c.written,
+               c.full + c.staging, c.full, c.staging);
+    endtask
+
+    // A commit while ring 0 is full; then the host drains it
+    task automatic scenario_full_commit();
+      logic         [31:0] latency = '0;
+      longint              held_full;
+      longint              exact        [RINGS] = '{-1, -1, -1, -1};
+      ring_counts_t        c;
+      bring_up();
+      mem.latency_min = 20;
+      mem.latency_max = 120;
+      for (int r = 0; r < RINGS; r++) ring_setup(r, 4, 100);
+      host_hold[0] = 1;
+      host_start();
+      mixed(120, 250.0, 0, 4'b0001);
+      wait_sent();
+      repeat (4000) @(posedge clk_core);
+      read_counts(0, c);
+      held_full = c.full;
+      if (c.written != 16) fail($sformatf("full ring holds %0d records, size 16", c.written));
+      if (c.full != 120 - 16)
+        fail($sformatf("DROP_FULL %0d with the host stopped, model %0d", c.full, 120 - 16));
+
+      // Commit while full, with traffic running
+      mixed(80, 250.0, 0, 4'b0001);
+      repeat (300) @(posedge clk_core);
+      set_threshold(2, 30000);
+      commit();
+      wait_barrier();
+      bus.rd(A_COMMIT_LATENCY, latency);
+      if (latency > 64) fail($sformatf("commit latency %0d cycles with ring 0 full", latency));
+      $display("full_commit: commit latency %0d core cycles while ring 0 was full", latency);
+      wait_sent();
+      repeat (4000) @(posedge clk_core);
+      read_counts(0, c);
+      if (c.full != held_full + 80)
+        fail($sformatf("DROP_FULL %0d after the commit, model %0d", c.full, held_full + 80));
+
+      // Drain the full ring, then fill it partly again
+      host_hold[0] = 0;
+      repeat (2000) @(posedge clk_core);
+      mixed(10, 300.0, 0, 4'b0001);
+      wait_sent();
+      repeat (4000) @(posedge clk_core);
+      host_stop();
+      exact[0] = 120 - 16 + 80;
+      check_accounts(exact);
+    endtask
+
+    // Threshold changes by commit, with quiet gaps around each commit
+    task automatic scenario_threshold();
+      int values[3] = '{24000, 48000, 80000};
+      bring_up();
+      mem.latency_min = 5;
+      mem.latency_max = 60;
+      for (int r = 0; r < RINGS; r++) ring_setup(r, 6, 100);
+      host_start();
+      for (int step = 0; step < 3; step++) begin
+        mixed(60, 200.0);
+        wait_sent();
+        repeat (4000) @(posedge clk_core);
+        for (int r = 0; r < RINGS; r++) set_threshold(r, values[(step+r)%3]);
+        commit();
+        wait_barrier();
+      end
+      mixed(60, 200.0);
+      wait_sent();
+      repeat (4000) @(posedge clk_core);
+      host_stop();
+      check_accounts();
+    endtask
+
+    // An error response stops ring 1; the host restarts it
+    task automatic scenario_errors();
+      logic [31:0] status = '0;
+      logic [31:0] value = '0;
+      ring_counts_t c;
+      bring_up();
+      mem.latency_min = 5;
+      mem.latency_max = 40;
+      for (int r = 0; r < RINGS; r++) ring_setup(r, 5, 60);
+      host_start();
+      mixed(40, 200.0, 0, 4'b0010);
+      wait_sent();
+      repeat (3000) @(posedge clk_core);
+      host_hold[1] = 1;
+      repeat (host_poll + 200) @(posedge clk_core);
+      host_pass(1);
+      mem.error_next = 1;
+      mem.error_resp = 2'b10;
+      mixed(40, 200.0, 0, 4'b0010);
+      wait_sent();
+      repeat (3000) @(posedge clk_core);
+      bus.rd(A_DMA + D_STATUS, status);
+      if (!status[5]) fail("ring 1 not stopped after SLVERR");
+      bus.rd(A_DMA + D_IRQ, value);
+      if (!value[5]) fail("ring 1 IRQ_STATUS.ERROR clear after SLVERR");
+      read_counts(1, c);
+      if (c.errors != 1) fail($sformatf("ring 1 ERRORS %0d, one error response", c.errors));
+      if (c.stopped == 0) fail("no record counted as stopped after the error");
+      host_pass(1);
+      bus.wr(A_DMA + D_IRQ, 32'hF0);
+      ring_disable(1);
+      for (int p = 0; p < NP; p++)
+        foreach (expected[1][p][i]) if (!expected[1][p][i].written) expected[1][p][i].skipped = 1;
+      ring_enable(1);
+      host_hold[1] = 0;
+      mixed(40, 200.0, 0, 4'b0010);
+      wait_sent();
+      repeat (3000) @(posedge clk_core);
+      host_stop();
+      read_counts(1, c);
+      $display("errors: ring 1 written %0d, stopped drops %0d, error responses %0d", c.written,
+               c.stopped, c.errors);
+      if (mem.error_bursts != 1)
+        fail($sformatf("%0d error responses sent, 1 planned", mem.error_bursts));
+    endtask
+
+    // Core reset while a burst is on the write channel
+    task automatic scenario_core_reset();
+      logic [31:0] value = '0;
+      logic [ 1:0] resp = '0;
+      bring_up();
+      mem.w_ready_pct = 30;
+      mem.latency_min = 200;
+      mem.latency_max = 400;
+      for (int r = 0; r < RINGS; r++) ring_setup(r, 6, 60);
+      host_start();
+      mixed(200, 60.0);
+      for (int i = 0; i < 20000; i++) begin
+        @(posedge clk_core);
+        if (axi.wvalid === 1'b1 && mem.open_bursts.size() != 0 && mem.open_bursts[0].data.size() > 0)
+          break;
+      end
+      if (mem.open_bursts.size() == 0) fail("no burst in flight to reset");
+      for (int r = 0; r < RINGS; r++) host_run[r] = 0;
+      rst_core_n = 1'b0;
+      repeat (30) @(posedge clk_core);
+      fork
+        rst_core_n = 1'b1;
+        bus.read(ring_reg(0, D_SIZE), value, resp);
+      join
+      if (resp != RESP_OKAY || value != 3)
+        fail($sformatf("RING_SIZE right after the core reset: %0d response %0d", value, resp));
+      bus.rd(A_DMA + D_STATUS, value);
+      if (value != 0) fail($sformatf("DMA STATUS 0x%08h after the core reset", value));
+      $display("core_reset: %0d bursts abandoned by the reset", mem.abandoned);
+      wait_sent();
+      repeat (2000) @(posedge clk_core);
+
+      // Start again from the reset state
+      foreach (expected[r, p]) expected[r][p].delete();
+      commits.delete();
+      generation = 0;
+      for (int r = 0; r < RINGS; r++) threshold[0][r] = 0;
+      commits.push_back('{0, 0});
+      for (int p = 0; p < NP; p++) tag_free[p] = 1;
+      wall_calibrated = 0;
+      mem.w_ready_pct = 90;
+      wait_ready();
+      configure();
+      wait_locked();
+      bus.rd(A_ROUTER + R_STATUS, value);
+      interval_now = value[31:16];
+      for (int r = 0; r < RINGS; r++) ring_setup(r, 6, 60);
+      host_start();
+      mixed(200, 150.0);
+      wait_sent();
+      repeat (4000) @(posedge clk_core);
+      host_stop();
+      check_accounts();
+    endtask
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+
+  dma_test test;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("cycles=%d", watchdog_limit));
+    void'($urandom(seed));
+    test = new();
+    templates = new();
+    if (templates.load("dv/tests/cases/frames.txt") == 0) $fatal(1, "frame templates not found");
+    bus = new(axil);
+    bus.init();
+    mem = new(axi);
+    commits.push_back('{0, 0});
+    for (int r = 0; r < RINGS; r++) threshold[0][r] = 0;
+    #0;
+    for (int p = 0; p < NP; p++) pcs[p] = new(xgmii_vif[p], p, 2.56);
+    #1ns;
+    for (int p = 0; p < NP; p++) pcs[p].period = port_period[p];
+    fork
+      pcs[0].run();
+      pcs[1].run();
+      pcs[2].run();
+      pcs[3].run();
+      pcs[4].run();
+      pcs[5].run();
+      pcs[6].run();
+      pcs[7].run();
+      mem.run();
+    join_none
+    if ($value$plusargs("dump=%s", dump_path)) dump_fd = $fopen(dump_path, "w");
+
+    case (test_name)
+      "basic":       test.scenario_basic();
+      "peak":        test.scenario_peak();
+      "overload":    test.scenario_overload();
+      "full_commit": test.scenario_full_commit();
+      "threshold":   test.scenario_threshold();
+      "errors":      test.scenario_errors();
+      "core_reset":  test.scenario_core_reset();
+      default:       $fatal(1, "unknown test %s", test_name);
+    endcase
+    test.finish();
+  end
+
+endmodule

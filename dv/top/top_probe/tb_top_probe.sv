@@ -1,0 +1,946 @@
+// ============================================================================
+// tb_top_probe.sv : probe generator and checker top-level testbench
+// ============================================================================
+
+module tb_top_probe;
+
+  timeunit 1ns; timeprecision 1fs;
+
+  import gsb_pkg::*;
+  import gsb_tb_pkg::*;
+  import gsb_tb_io_pkg::*;
+
+  localparam gsb_cfg_t CFG = GSB_CFG_SMALL;
+  localparam int NP = 8;
+  localparam int RINGS = 4;
+
+  // --------------------------------------------------------------------------
+  // Register offsets
+  // --------------------------------------------------------------------------
+
+  localparam logic [19:0] R_STATUS = 20'h004;
+  localparam logic [19:0] R_SAMPLES = 20'h010;
+  localparam logic [19:0] R_DMA_SAMPLES = 20'h018;
+  localparam logic [19:0] R_BELOW = 20'h01C;
+  localparam logic [19:0] R_MAP = 20'h8000;
+  localparam logic [19:0] R_THRESHOLD = 20'h8080;
+
+  localparam logic [19:0] D_CONTROL = 20'h000;
+  localparam logic [19:0] D_STATUS = 20'h004;
+  localparam logic [19:0] D_IRQ = 20'h008;
+  localparam logic [19:0] D_STRAY = 20'h00C;
+  localparam logic [19:0] D_RING = 20'h100;
+  localparam logic [19:0] D_ENABLE = 20'h00;
+  localparam logic [19:0] D_SIZE = 20'h04;
+  localparam logic [19:0] D_BASE_LO = 20'h08;
+  localparam logic [19:0] D_BASE_HI = 20'h0C;
+  localparam logic [19:0] D_WRITE_INDEX = 20'h10;
+  localparam logic [19:0] D_READ_INDEX = 20'h14;
+  localparam logic [19:0] D_FLUSH = 20'h18;
+  localparam logic [19:0] D_IRQ_COUNT = 20'h1C;
+  localparam logic [19:0] D_IRQ_TIMEOUT = 20'h20;
+  localparam logic [19:0] D_RECORD_NUMBER = 20'h24;
+  localparam logic [19:0] D_WRITTEN_LO = 20'h30;
+  localparam logic [19:0] D_WRITTEN_HI = 20'h34;
+  localparam logic [19:0] D_DROP_FULL = 20'h38;
+  localparam logic [19:0] D_DROP_STAGING = 20'h3C;
+  localparam logic [19:0] D_DROP_STOPPED = 20'h40;
+  localparam logic [19:0] D_ERRORS = 20'h44;
+
+  // --------------------------------------------------------------------------
+  // Clocks and resets
+  // --------------------------------------------------------------------------
+
+  logic            clk_core = 1'b0;
+  logic            rst_core_n = 1'b0;
+  logic   [NP-1:0] clk_port = '0;
+  logic   [NP-1:0] rst_port_n = '0;
+  logic            pps_out;
+  logic            irq;
+
+  int              ppm               [NP] = '{100, -100, 37, -64, 81, -12, -93, 55};
+  longint          port_half_fs      [NP];
+  real             port_period       [NP];
+
+  initial begin
+    #0.6ns;
+    forever begin
+      clk_core = ~clk_core;
+      #(CORE_HALF_FS * 1fs);
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_port_clock
+    initial begin
+      port_half_fs[p] = longint'(1280000.0 / (1.0 + real'(ppm[p]) * 1.0e-6));
+      port_period[p]  = 2.0 * real'(port_half_fs[p]) * 1.0e-6;
+      #(0.1ns + real'(p) * 0.05ns);
+      forever begin
+        clk_port[p] = ~clk_port[p];
+        #(port_half_fs[p] * 1fs);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Interfaces and design
+  // --------------------------------------------------------------------------
+
+  gsb_axil_if axil (.clk(clk_core));
+  gsb_axi_wr_if axi (.clk(clk_core));
+  logic [NP-1:0][63:0] xgmii_rxd;
+  logic [NP-1:0][7:0] xgmii_rxc;
+  logic [NP-1:0][63:0] xgmii_txd;
+  logic [NP-1:0][7:0] xgmii_txc;
+  virtual gsb_xgmii_if xgmii_vif[NP];
+
+  assign axi.rst_n = rst_core_n;
+
+  for (genvar p = 0; p < NP; p++) begin : g_xgmii
+    gsb_xgmii_if u_if (.clk(clk_port[p]));
+    assign xgmii_rxd[p] = u_if.rxd;
+    assign xgmii_rxc[p] = u_if.rxc;
+    assign u_if.txd = xgmii_txd[p];
+    assign u_if.txc = xgmii_txc[p];
+    assign u_if.rst_n = rst_port_n[p];
+    initial xgmii_vif[p] = u_if;
+  end
+
+  gsb_top #(
+      .CFG(CFG)
+  ) dut (
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .clk_port      (clk_port),
+      .rst_port_n    (rst_port_n),
+      .xgmii_rxd     (xgmii_rxd),
+      .xgmii_rxc     (xgmii_rxc),
+      .xgmii_txd     (xgmii_txd),
+      .xgmii_txc     (xgmii_txc),
+      .s_axil_awvalid(axil.awvalid),
+      .s_axil_awready(axil.awready),
+      .s_axil_awaddr (axil.awaddr),
+      .s_axil_wvalid (axil.wvalid),
+      .s_axil_wready (axil.wready),
+      .s_axil_wdata  (axil.wdata),
+      .s_axil_wstrb  (4'hF),
+      .s_axil_bvalid (axil.bvalid),
+      .s_axil_bready (axil.bready),
+      .s_axil_bresp  (axil.bresp),
+      .s_axil_arvalid(axil.arvalid),
+      .s_axil_arready(axil.arready),
+      .s_axil_araddr (axil.araddr),
+      .s_axil_rvalid (axil.rvalid),
+      .s_axil_rready (axil.rready),
+      .s_axil_rdata  (axil.rdata),
+      .s_axil_rresp  (axil.rresp),
+      .m_axi_awvalid (axi.awvalid),
+      .m_axi_awready (axi.awready),
+      .m_axi_awid    (axi.awid),
+      .m_axi_awaddr  (axi.awaddr),
+      .m_axi_awlen   (axi.awlen),
+      .m_axi_awsize  (axi.awsize),
+      .m_axi_awburst (axi.awburst),
+      .m_axi_wvalid  (axi.wvalid),
+      .m_axi_wready  (axi.wready),
+      .m_axi_wdata   (axi.wdata),
+      .m_axi_wstrb   (axi.wstrb),
+      .m_axi_wlast   (axi.wlast),
+      .m_axi_bvalid  (axi.bvalid),
+      .m_axi_bready  (axi.bready),
+      .m_axi_bid     (axi.bid),
+      .m_axi_bresp   (axi.bresp),
+      .irq           (irq),
+      .pps_in        (1'b0),
+      .pps_out       (pps_out)
+  );
+
+  localparam logic [19:0] A_PGEN = 20'h70000;
+  localparam logic [19:0] A_PCHK = 20'hA0000;
+  localparam logic [19:0] G_STATUS = 20'h004;
+  localparam logic [19:0] G_FRAMES = 20'h100;
+  localparam logic [19:0] G_ABANDONED = 20'h108;
+  localparam logic [19:0] G_LANE = 20'h8000;
+  localparam logic [19:0] C_STATUS = 20'h004;
+  localparam logic [19:0] C_STREAM_COUNT = 20'h100;
+  localparam logic [19:0] C_LANE_COUNT = 20'h400;
+  localparam logic [19:0] C_STREAM = 20'h8000;
+  localparam int HISTS = 4;
+
+  // --------------------------------------------------------------------------
+  // Cycle watchdog
+  // --------------------------------------------------------------------------
+
+  longint core_cycles;
+  longint watchdog_limit = 600000;
+
+  always @(posedge clk_core) begin
+    core_cycles <= core_cycles + 1;
+    if (core_cycles > watchdog_limit) $fatal(1, "watchdog: %0d core cycles", core_cycles);
+  end
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    bit  enable;
+    int  port;      // transmit port of the lane, receive port of the stream
+    int  dest;
+    int  kind;
+    int  length;
+    int  interval;
+    real delay;
+  } link_t;
+
+  typedef struct {
+    int      port;
+    realtime start;
+    realtime stop;
+  } window_t;
+
+  gsb_axil            bus;
+  gsb_pcs             pcs              [NP];
+  gsb_templates       templates;
+  gsb_axi_mem         mem;
+  gsb_xconnect        xc;
+  int                 errors;
+  string              test_name;
+  int                 seed;
+  int                 generation;
+  bit                 dma_present;
+
+  link_t              links            [NP];  // indexed by stream, lane s on port links[s].port
+  gsb_probe_tx_model  tx_model         [NP];
+  gsb_prbs_lane_model lane_model       [NP];
+  gsb_seq_model       seq_model        [NP];
+  window_t            unsure           [ $];  // receive frames here may be ignored by a reset
+  window_t            rx_resets        [ $];
+  int                 abandoned_model  [NP];
+  int                 max_length       [NP];
+
+  // Samples of the model per stream
+  int                 samples          [NP];
+  real                lat_min          [NP];
+  real                lat_max          [NP];
+  real                worst_error;
+  bit                 check_delay = 1;
+  longint             slack_bits       [NP];
+  int                 slack_frames     [NP];
+  real                worst_wire_error;
+  longint             checked_records;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 100) $display("[%0t] ERROR %s", $realtime, msg);
+  endfunction
+
+  function automatic real absolute(real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
+  function automatic int kind_code(int kind);
+    return (kind == 7) ? 0 : (kind == 15) ? 1 : (kind == 23) ? 2 : 3;
+  endfunction
+
+  class probe_test;
+
+    // --------------------------------------------------------------------------
+    // Bring-up
+    // --------------------------------------------------------------------------
+
+    task automatic reset_all();
+      rst_core_n = 1'b0;
+      rst_port_n = '0;
+      repeat (20) @(posedge clk_core);
+      rst_port_n = '1;
+      repeat (3) @(posedge clk_core);
+      rst_core_n = 1'b1;
+      repeat (64) @(posedge clk_core);
+    endtask
+
+    task automatic wait_ready();
+      logic [31:0] value = '0;
+      for (int i = 0; i < 4000; i++) begin
+        bus.rd(A_HIST, value);
+        if (!value[4]) break;
+        repeat (50) @(posedge clk_core);
+      end
+      if (value[4]) fail("histogram clear did not finish");
+      for (int i = 0; i < 4000; i++) begin
+        bus.rd(A_CORR + 20'h4, value);
+        if (value[1]) break;
+        repeat (50) @(posedge clk_core);
+      end
+      if (!value[1]) fail("correlator table clear did not finish");
+    endtask
+
+    task automatic wait_locked();
+      logic [31:0] value = '0;
+      bit          all = 0;
+      for (int i = 0; i < 400; i++) begin
+        all = 1;
+        for (int p = 0; p < NP; p++) begin
+          bus.rd(A_PORT + 20'(p * 'h400) + 20'h4, value);
+          all &= value[0];
+        end
+        if (all) return;
+        repeat (200) @(posedge clk_core);
+      end
+      fail("port replicas did not lock");
+    endtask
+
+    task automatic set_rule(int r, logic [159:0] value, logic [159:0] mask, int role, int group,
+                            int profile);
+      logic [19:0] base = A_CLS + 20'h8000 + 20'(r * 'h40);
+      for (int w = 0; w < 5; w++) begin
+        bus.wr(base + 20'(4 * w), value[32*w+:32] & mask[32*w+:32]);
+        bus.wr(base + 20'h14 + 20'(4 * w), mask[32*w+:32]);
+      end
+      bus.wr(base + 20'h28, {1'b1, 19'd0, 4'(profile), 4'(group), 2'd0, 2'(role)});
+    endtask
+
+    task automatic commit();
+      logic [1:0] resp = '0;
+      for (int i = 0; i < 1000; i++) begin
+        bus.write(A_COMMIT, 32'h1, resp);
+        if (resp == RESP_OKAY) break;
+        repeat (4) @(posedge clk_core);
+      end
+      if (resp != RESP_OKAY) fail("COMMIT write refused");
+      generation = (generation + 1) & 255;
+    endtask
+
+    task automatic wait_barrier();
+      logic [31:0] status = '0;
+      for (int i = 0; i < 2000; i++) begin
+        bus.rd(A_COMMIT_STATUS, status);
+        if (!status[0] && !status[3]) return;
+        repeat (20) @(posedge clk_core);
+      end
+      fail("commit barrier did not complete");
+    endtask
+
+    // Probe rule, tick and order rules for the mixed run, and the maps:
+    // stream s to histogram s mod 4 and ring 0
+    task automatic configure();
+      logic [159:0] mask = '0;
+      logic [159:0] value = '0;
+      mask[111:96]  = '1;
+      value[111:96] = 16'h88B5;
+      set_rule(0, value, mask, int'(ROLE_PROBE), 0, 0);
+      mask = '0;
+      value = '0;
+      mask[95:80] = '1;
+      mask[119:112] = '1;
+      value[119:112] = 8'd17;
+      value[95:80] = 16'd30002;
+      set_rule(1, value, mask, int'(ROLE_TICK), 2, 1);
+      value[119:112] = 8'd6;
+      value[95:80]   = 16'd9002;
+      set_rule(2, value, mask, int'(ROLE_ORDER), 2, 2);
+      bus.wr(A_CLS + 20'hC000 + 20'h40, {20'd0, 4'd4, 1'b0, 7'd4});
+      bus.wr(A_CLS + 20'hC004 + 20'h40, 32'hFFFF_FFFF);
+      bus.wr(A_CLS + 20'hC000 + 20'h80, {20'd0, 4'd4, 1'b0, 7'd2});
+      bus.wr(A_CLS + 20'hC004 + 20'h80, 32'hFFFF_FFFF);
+      bus.wr(A_CORR + 20'h8000 + 20'h8, {14'd0, 1'b0, 1'b1, 1'b0, 15'd156});
+      for (int s = 0; s < NP; s++)
+        bus.wr(A_ROUTER + R_MAP + 20'(4 * (16 + s)), {
+               7'd0, 1'b1, 6'd0, 2'd0, 7'd0, 1'b1, 3'd0, 5'(s % HISTS)});
+      for (int h = 0; h < HISTS; h++) begin
+        bus.wr(A_HIST + 20'h8000 + 20'(8 * h), {19'd0, 5'd0, 7'd0, 1'b1});
+        bus.wr(A_HIST + 20'h8004 + 20'(8 * h), 32'd0);
+      end
+      bus.wr(A_ROUTER + R_THRESHOLD, 32'h8000_0000);
+      commit();
+      wait_barrier();
+    endtask
+
+    task automatic bring_up();
+      logic [31:0] value = '0;
+      logic [ 1:0] resp = '0;
+      reset_all();
+      bus.read(A_PGEN + G_STATUS, value, resp);
+      if (resp != RESP_OKAY) begin
+        fail($sformatf("probe generator block answers %0d, it is not in the top level", resp));
+        finish();
+      end
+      bus.read(A_PCHK + C_STATUS, value, resp);
+      if (resp != RESP_OKAY) begin
+        fail($sformatf("probe checker block answers %0d, it is not in the top level", resp));
+        finish();
+      end
+      bus.read(A_DMA + D_STATUS, value, resp);
+      dma_present = resp == RESP_OKAY;
+      if (!dma_present)
+        $display("record DMA absent: samples are checked through the histograms only");
+      wait_ready();
+      configure();
+      wait_locked();
+      if (dma_present) begin
+        bus.wr(A_DMA + D_RING + D_SIZE, 32'd13);
+        bus.wr(A_DMA + D_RING + D_BASE_LO, 32'h0);
+        bus.wr(A_DMA + D_RING + D_BASE_HI, 32'h20);
+        bus.wr(A_DMA + D_RING + D_FLUSH, 32'd64);
+        bus.wr(A_DMA + D_RING + D_ENABLE, 32'h1);
+      end
+    endtask
+
+    // --------------------------------------------------------------------------
+    // Links
+    // --------------------------------------------------------------------------
+
+    // Lane of port tx sends stream s to port rx through the cross-connect
+    task automatic link(int s, int tx, int rx, int kind, int length, int interval, real delay);
+      links[s] = '{1, tx, rx, kind, length, interval, delay};
+      xc.connect(tx, rx, delay);
+      pcs[rx].idle_check = 0;
+      tx_model[s] = new(tx, s, length, kind);
+      tx_model[s].restart();
+      lane_model[rx] = new(kind);
+      if (length > max_length[rx]) begin
+        bus.wr(A_PORT + 20'(rx * 'h400) + 20'h8, 32'd9216);
+        max_length[rx] = 9216;
+      end
+      bus.wr(A_PCHK + C_STREAM + 20'(4 * s), {22'd0, 2'(kind_code(kind)), 1'b0, 3'(rx), 3'd0, 1'b1
+             });
+      lane_write(s, 1'b0);
+    endtask
+
+    task automatic lane_write(int s, bit enable);
+      logic [19:0] base = A_PGEN + G_LANE + 20'(links[s].port * 'h20);
+      bus.wr(base, {21'd0, 3'(s), 2'd0, 2'(kind_code(links[s].kind)), 3'd0, enable});
+      bus.wr(base + 4, 32'(links[s].interval));
+      bus.wr(base + 8, 32'(links[s].length));
+      bus.wr(base + 20'hC, 32'h0200_0000 + 32'(s));
+      bus.wr(base + 20'h10, 32'h0000_0200);
+      bus.wr(base + 20'h14, 32'h0300_0000 + 32'(links[s].port));
+      bus.wr(base + 20'h18, 32'h0000_0200);
+    endtask
+
+    task automatic start_lanes();
+      for (int s = 0; s < NP; s++) if (links[s].enable) lane_write(s, 1'b1);
+      commit();
+      wait_barrier();
+    endtask
+
+    task automatic stop_lanes();
+      for (int s = 0; s < NP; s++) if (links[s].enable) lane_write(s, 1'b0);
+      commit();
+      wait_barrier();
+      repeat (4000) @(posedge clk_core);
+    endtask
+
+    task automatic run_for(real ns);
+      repeat (int'(ns / CORE_PERIOD)) @(posedge clk_core);
+    endtask
+
+    // --------------------------------------------------------------------------
+    // Model of the received frames
+    // --------------------------------------------------------------------------
+
+    function automatic bit is_unsure(int port, realtime t);
+      foreach (unsure[i])
+      if (unsure[i].port == port && t >= unsure[i].start && t <= unsure[i].stop) return 1;
+      return 0;
+    endfunction
+
+    function automatic bit good_frame(gsb_wire_frame w);
+      int          n = w.data.size();
+      logic [31:0] fcs;
+      if (n < 64 || n > max_length[w.dest] || w.code_error || w.bad_preamble) return 0;
+      fcs = crc32(w.data, n - 4);
+      return fcs == {w.data[n-1], w.data[n-2], w.data[n-3], w.data[n-4]};
+    endfunction
+
+    // Runs the checker models over every frame each port received
+    function automatic void model_receive();
+      for (int q = 0; q < NP; q++) begin
+        gsb_wire_frame list[$];
+        foreach (xc.delivered[q][i])
+        if (xc.delivered[q][i].rx.sent) list.push_back(xc.delivered[q][i]);
+        list.sort(w) with (w.rx.sof_edge);
+        foreach (list[i]) begin
+          gsb_wire_frame   w = list[i];
+          gsb_probe_fields h;
+          int              s;
+          bit              good;
+          real             on_wire;
+          foreach (rx_resets[r])
+          if (rx_resets[r].port == q && lane_model[q] != null && rx_resets[r].start <= w.rx.sof_edge &&
+              (i == 0 || rx_resets[r].start > list[i-1].rx.sof_edge))
+            lane_model[q].cut();
+          if (w.data.size() < 20) continue;
+          h    = new(w.data);
+          s    = h.stream();
+          good = good_frame(w);
+          if (is_unsure(q, w.rx.sof_edge)) begin
+            $display("port %0d: probe seq %0d near a reset left out of the model", q, h.seq);
+            slack_frames[q]++;
+            slack_bits[q] += 8 * (w.data.size() - 36);
+            continue;
+          end
+          if (lane_model[q] != null)
+            lane_model[q].take_frame(w.data, links[s].enable && links[s].dest == q);
+          if (!(links[s].enable && links[s].dest == q)) continue;
+          seq_model[s].take(h.seq, good);
+          if (!good) continue;
+          on_wire = (real'(w.rx.sof_edge) + real'(w.rx.lane) * port_period[q] / 8.0 - w.sof_time) *
+              U_RATE;
+          if (samples[s] == 0 || on_wire < lat_min[s]) lat_min[s] = on_wire;
+          if (samples[s] == 0 || on_wire > lat_max[s]) lat_max[s] = on_wire;
+          samples[s]++;
+        end
+      end
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Checks
+    // --------------------------------------------------------------------------
+
+    task automatic read48(logic [19:0] addr, output longint value);
+      logic [31:0] lo = '0;
+      logic [31:0] hi = '0;
+      bus.rd(addr, lo);
+      bus.rd(addr + 4, hi);
+      value = longint'({hi, lo});
+    endtask
+
+    task automatic compare(string what, logic [19:0] addr, longint model, longint slack = 0);
+      longint value;
+      read48(addr, value);
+      if (value < model - slack || value > model + slack)
+        fail($sformatf("%s: %0d, model %0d (slack %0d)", what, value, model, slack));
+      else $display("%s: %0d, model %0d", what, value, model);
+    endtask
+
+    task automatic check_transmit();
+      logic [31:0] value = '0;
+      for (int s = 0; s < NP; s++) begin
+        if (!links[s].enable) continue;
+        foreach (xc.sent[links[s].port][i]) begin
+          gsb_wire_frame w = xc.sent[links[s].port][i];
+          if (w.code_error) tx_model[s].check_cut(w.data);
+          else tx_model[s].check(w.data);
+        end
+        errors += tx_model[s].errors;
+        if (xc.tx_faults[links[s].port] != 0)
+          fail($sformatf(
+               "port %0d: %0d stray transmit characters", links[s].port, xc.tx_faults[links[s].port]
+               ));
+        bus.rd(A_PGEN + G_ABANDONED + 20'(links[s].port * 'h10), value);
+        if (value != abandoned_model[links[s].port])
+          fail($sformatf(
+               "lane %0d ABANDONED %0d, model %0d",
+               links[s].port,
+               value,
+               abandoned_model[links[s].port]
+               ));
+        $display("stream %0d: %0d frames on the on_wire from port %0d", s, tx_model[s].frames,
+                 links[s].port);
+      end
+    endtask
+
+    task automatic check_checker();
+      logic [31:0] status = '0;
+      bus.rd(A_PCHK + C_STATUS, status);
+      for (int s = 0; s < NP; s++) begin
+        logic [19:0] base = A_PCHK + C_STREAM_COUNT + 20'(s * 'h40);
+        if (!links[s].enable) continue;
+        compare($sformatf("stream %0d RECEIVED", s), base + 20'h00, seq_model[s].received,
+                slack_frames[links[s].dest]);
+        compare($sformatf("stream %0d LOST", s), base + 20'h08, seq_model[s].lost,
+                slack_frames[links[s].dest]);
+        compare($sformatf("stream %0d DUPLICATE", s), base + 20'h10, seq_model[s].duplicates);
+        compare($sformatf("stream %0d REORDERED", s), base + 20'h18, seq_model[s].reordered);
+        compare($sformatf("stream %0d LATE", s), base + 20'h20, seq_model[s].late);
+        compare($sformatf("stream %0d BAD", s), base + 20'h28, seq_model[s].bad,
+                slack_frames[links[s].dest]);
+      end
+      for (int q = 0; q < NP; q++) begin
+        logic [19:0] base = A_PCHK + C_LANE_COUNT + 20'(q * 'h40);
+        gsb_prbs_lane_model m = lane_model[q];
+        if (m == null) continue;
+        compare($sformatf("lane %0d CHECKED_BITS", q), base + 20'h00, m.checked_bits,
+                slack_bits[q]);
+        compare($sformatf("lane %0d ERROR_BITS", q), base + 20'h08, m.error_bits);
+        compare($sformatf("lane %0d UNLOCKED_BITS", q), base + 20'h10, m.unlocked_bits,
+                slack_bits[q]);
+        compare($sformatf("lane %0d LOCK_GAINS", q), base + 20'h18, m.lock_gains);
+        compare($sformatf("lane %0d LOCK_LOSSES", q), base + 20'h20, m.lock_losses);
+        compare($sformatf("lane %0d FRAMES", q), base + 20'h28, m.frames, slack_frames[q]);
+        compare($sformatf("lane %0d MISROUTED", q), base + 20'h30, m.misrouted);
+        compare($sformatf("lane %0d RESEEDS", q), base + 20'h38, m.reseeds);
+        if (status[q] != m.locked)
+          fail($sformatf("lane %0d LOCKED %0d, model %0d", q, status[q], m.locked));
+      end
+    endtask
+
+    // Every probe sample reaches its histogram, within 1 ns of the delay
+    task automatic check_histograms();
+      logic [31:0] status = '0;
+      logic [31:0] lo = '0;
+      logic [31:0] hi = '0;
+      logic [31:0] vmin = '0;
+      logic [31:0] vmax = '0;
+      bus.wr(A_ROUTER, 32'h2);
+      for (int i = 0; i < 4000; i++) begin
+        repeat (50) @(posedge clk_core);
+        bus.rd(A_HIST, status);
+        if (status[1] && status[5] && !status[3]) break;
+      end
+      if (!(status[1] && status[5])) begin
+        fail("frozen bank not ready after the swap");
+        return;
+      end
+      for (int h = 0; h < HISTS; h++) begin
+        int  count_model = 0;
+        real model_min = 1.0e9;
+        real model_max = -1.0e9;
+        real delay = -1.0;
+        for (int s = h; s < NP; s += HISTS) begin
+          if (!links[s].enable || samples[s] == 0) continue;
+          count_model += samples[s];
+          if (lat_min[s] < model_min) model_min = lat_min[s];
+          if (lat_max[s] > model_max) model_max = lat_max[s];
+          delay = links[s].delay;
+        end
+        bus.rd(A_HIST + 20'h1000 + 20'(h * 'h40), lo);
+        bus.rd(A_HIST + 20'h1004 + 20'(h * 'h40), hi);
+        if ({hi[15:0], lo} != count_model)
+          fail($sformatf(
+               "histogram %0d: count %0d, model %0d probe samples", h, {hi[15:0], lo}, count_model
+               ));
+        if (count_model == 0) continue;
+        bus.rd(A_HIST + 20'h1008 + 20'(h * 'h40), vmin);
+        bus.rd(A_HIST + 20'h100C + 20'(h * 'h40), vmax);
+        $display(
+            "histogram %0d: %0d samples, latency %0.3f to %0.3f ns, on_wire %0.3f to %0.3f ns, delay %0.3f ns",
+            h, count_model, real'($signed(vmin)) / 16.0, real'($signed(vmax)) / 16.0, model_min,
+            model_max, delay);
+        note_error(real'($signed(vmin)) / 16.0, delay, model_min);
+        note_error(real'($signed(vmax)) / 16.0, delay, model_max);
+      end
+    endtask
+
+    function automatic void note_error(real measured, real delay, real on_wire);
+      if (absolute(measured - on_wire) > worst_wire_error)
+        worst_wire_error = absolute(measured - on_wire);
+      if (absolute(measured - on_wire) > 1.0)
+        fail($sformatf("probe latency %0.3f ns, %0.3f ns on the on_wire", measured, on_wire));
+      if (!check_delay) return;
+      if (absolute(measured - delay) > worst_error) worst_error = absolute(measured - delay);
+      if (absolute(measured - delay) > 1.0)
+        fail($sformatf("probe latency %0.3f ns, modeled delay %0.3f ns", measured, delay));
+    endfunction
+
+    // Every record of ring 0 against the received frames
+    task automatic check_records();
+      logic   [31:0] value = '0;
+      longint        written;
+      int            seen       [string];
+      if (!dma_present) return;
+      repeat (2000) @(posedge clk_core);
+      bus.rd(A_DMA + D_RING + D_WRITE_INDEX, value);
+      written = value[20:0];
+      for (longint i = 0; i < written; i++) begin
+        longint addr = 64'h20_0000_0000 + 32 * i;
+        gsb_record rec = new(
+            mem.qword(addr), mem.qword(addr + 8), mem.qword(addr + 16), mem.qword(addr + 24)
+        );
+        int s = rec.source() - 16;
+        gsb_wire_frame match = null;
+        checked_records++;
+        if (s < 0 || s >= NP || !links[s].enable) begin
+          fail($sformatf("record %0d from source %0d: %s", i, rec.source(), rec.image()));
+          continue;
+        end
+        foreach (xc.delivered[links[s].dest][k]) begin
+          gsb_wire_frame   w = xc.delivered[links[s].dest][k];
+          gsb_probe_fields h;
+          if (w.data.size() < 20 || !w.rx.sent) continue;
+          h = new(w.data);
+          if (h.stream() == s && h.seq == rec.seq() && good_frame(
+                  w
+              ) && !seen.exists(
+                  $sformatf("%0d/%0d", s, k)
+              )) begin
+            seen[$sformatf("%0d/%0d", s, k)] = 1;
+            match = w;
+            break;
+          end
+        end
+        if (match == null) begin
+          fail($sformatf("record %0d matches no good probe frame: %s", i, rec.image()));
+          continue;
+        end
+        if (!rec.probe() || rec.end_port() != links[s].dest || rec.start_port() != 0 ||
+            rec.start_tag() != 0 || rec.gen() != rec.start_gen() || rec.step() ||
+            !rec.start_locked() || !rec.end_locked() || !rec.spare_bits_zero())
+          fail($sformatf("record %0d fields: %s", i, rec.image()));
+        note_error(real'(rec.latency()) / 16.0, links[s].delay,
+                   (real'(match.rx.sof_edge) + real'(match.rx.lane) * port_period[links[s].dest] /
+                    8.0 - match.sof_time) * U_RATE);
+      end
+      $display("%0d DMA records checked", written);
+    endtask
+
+    task automatic finish();
+      if (mem.violations != 0) fail($sformatf("%0d AXI4 rule violations", mem.violations));
+      if (bus.errors != 0)
+        fail($sformatf("%0d AXI4-Lite accesses with an error response", bus.errors));
+      $display(
+          "worst probe latency error: %0.3f ns against the modeled delay, %0.3f ns against the on_wire",
+          worst_error, worst_wire_error);
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED: %0d errors", errors);
+      $finish;
+    endtask
+
+    task automatic check_all();
+      stop_lanes();
+      model_receive();
+      check_transmit();
+      check_checker();
+      check_histograms();
+      check_records();
+    endtask
+
+    // --------------------------------------------------------------------------
+    // Scenarios
+    // --------------------------------------------------------------------------
+
+    // Ports 0 (+100 ppm) and 1 (-100 ppm) both ways, 2 and 3 both ways
+    task automatic scenario_latency();
+      bring_up();
+      link(0, 0, 1, 31, 64, 200, 150.0);
+      link(1, 1, 0, 23, 128, 230, 150.0);
+      link(2, 2, 3, 15, 100, 260, 1000.0);
+      link(3, 3, 2, 7, 1500, 1500, 37.5);
+      start_lanes();
+      run_for(60000.0);
+      check_all();
+    endtask
+
+    // Single errors, a random rate, then a burst that breaks lock
+    task automatic scenario_bit_errors();
+      int positions[$];
+      bring_up();
+      link(0, 0, 1, 31, 1500, 1600, 200.0);
+      link(1, 1, 0, 15, 256, 300, 200.0);
+      start_lanes();
+      run_for(8000.0);
+      xc.plan_errors(0, 0, '{gsb_xconnect::payload_bit(5, 3)});
+      xc.plan_errors(0, 1, '{gsb_xconnect::payload_bit(0, 63), gsb_xconnect::payload_bit(17, 0)});
+      xc.plan_errors(1, 0, '{gsb_xconnect::payload_bit(2, 40)});
+      run_for(10000.0);
+      positions.delete();
+      for (int b = 0; b < 20; b++) positions.push_back(gsb_xconnect::payload_bit(40, b));
+      xc.plan_errors(0, 0, positions);
+      positions.delete();
+      for (int b = 0; b < 12; b++) positions.push_back(gsb_xconnect::payload_bit(10 + b, 7));
+      xc.plan_errors(1, 0, positions);
+      run_for(10000.0);
+      xc.bit_rate[1] = 2.0e-5;
+      run_for(20000.0);
+      xc.bit_rate[1] = 0.0;
+      run_for(10000.0);
+      check_all();
+      if (lane_model[1].lock_losses == 0 || lane_model[0].lock_losses == 0)
+        fail("the error bursts did not break lock in the model");
+      $display("bit errors injected: %0d on port 0, %0d on port 1", xc.injected[0], xc.injected[1]);
+    endtask
+
+    // Loss, duplicates and reordering from the cross-connect
+    task automatic scenario_seq_faults();
+      bring_up();
+      link(0, 0, 1, 7, 64, 200, 120.0);
+      link(1, 1, 0, 31, 200, 250, 120.0);
+      start_lanes();
+      run_for(6000.0);
+      for (int i = 0; i < 6; i++) begin
+        xc.drop_next[0] = 1 + i % 3;
+        run_for(2500.0);
+        xc.dup_next[0] = 1;
+        run_for(2500.0);
+        xc.swap_next[0] = 1;
+        xc.swap_next[1] = 1;
+        run_for(2500.0);
+        xc.drop_next[1] = 2;
+        run_for(2500.0);
+      end
+      run_for(5000.0);
+      check_all();
+      $display("cross-connect: dropped %0d/%0d, duplicated %0d/%0d, reordered %0d/%0d",
+               xc.dropped[0], xc.dropped[1], xc.duplicated[0], xc.duplicated[1], xc.swapped[0],
+               xc.swapped[1]);
+    endtask
+
+    // Review finding 10: errors in the first payload word, short and long probes
+    task automatic scenario_first_word();
+      bring_up();
+      link(0, 0, 1, 15, 64, 200, 150.0);
+      link(2, 2, 3, 23, 9216, 12000, 150.0);
+      start_lanes();
+      run_for(6000.0);
+      for (int i = 0; i < 8; i++) begin
+        xc.plan_errors(0, 2 * i, '{gsb_xconnect::payload_bit(0, (5 * i) % 64)});
+        if (i < 4)
+          xc.plan_errors(
+              2, i,
+              '{gsb_xconnect::payload_bit(0, 9 * i), gsb_xconnect::payload_bit(0, 9 * i + 1)});
+      end
+      run_for(110000.0);
+      check_all();
+      $display("first-word errors injected: %0d short, %0d long", xc.injected[0], xc.injected[2]);
+    endtask
+
+    // Probes among tick and order frames on every port at nearly full rate
+    task automatic scenario_mixed();
+      realtime frame_ns = 88.0 * 0.32 * 1.0002;
+      realtime t0;
+      int      count;
+      bring_up();
+      check_delay = 0;
+      link(0, 0, 1, 31, 64, 400, 150.0);
+      link(1, 5, 6, 23, 200, 500, 150.0);
+      for (int p = 0; p < NP; p++) xc.rx_gap[p] = 5;
+      start_lanes();
+      t0 = $realtime + 200.0;
+      count = int'(12000.0 / frame_ns);
+      for (int i = 0; i < count; i++) begin
+        for (int p = 0; p < NP; p++) begin
+          gsb_frame f = new();
+          int       index = templates.find((p < 4) ? "tick_all_v4" : "order_all_v4");
+          f.data = templates.build(index, 5000 + i * 4 + (p % 4), 64);
+          f.length = f.data.size();
+          f.arrival = t0 + i * frame_ns + ((p >= 4) ? 500.0 : 0.0);
+          f.gap = 5;
+          pcs[p].push(f);
+        end
+      end
+      run_for(16000.0);
+      check_all();
+    endtask
+
+    // A commit changes the probe length of lane 0 in mid-stream
+    task automatic scenario_commit_lane();
+      int frames_before;
+      bring_up();
+      link(0, 0, 1, 31, 64, 200, 150.0);
+      link(1, 1, 0, 15, 300, 300, 150.0);
+      start_lanes();
+      run_for(8000.0);
+      links[0].length   = 1000;
+      links[1].interval = 600;
+      lane_write(0, 1'b1);
+      lane_write(1, 1'b1);
+      frames_before = xc.sent[0].size();
+      commit();
+      wait_barrier();
+      run_for(10000.0);
+      foreach (xc.sent[0][i])
+        if (i >= frames_before + 2 && xc.sent[0][i].data.size() != 1000)
+          fail($sformatf(
+               "frame %0d of lane 0 after the commit is %0d bytes", i, xc.sent[0][i].data.size()));
+      // The transmit model takes the length per frame from the on_wire here
+      tx_model[0].length = -1;
+      check_all();
+    endtask
+
+    // Reset of the transmit port, then of the receive port, in mid-probe
+    task automatic scenario_port_reset();
+      logic [31:0] value = '0;
+      logic [ 1:0] resp = '0;
+      bring_up();
+      link(0, 0, 1, 31, 1500, 1200, 150.0);
+      start_lanes();
+      run_for(10000.0);
+
+      // Transmit port five cycles into a frame, while its lane still writes
+      do @(posedge clk_port[0]); while (xgmii_txc[0] == 8'hFF);
+      repeat (5) @(posedge clk_port[0]);
+      rst_port_n[0] = 1'b0;
+      abandoned_model[0]++;
+      repeat (30) @(posedge clk_port[0]);
+      rst_port_n[0] = 1'b1;
+      run_for(10000.0);
+
+      // Receive port inside a frame, and a register read as it leaves reset
+      do @(posedge clk_port[1]); while (xgmii_rxc[1] == 8'hFF);
+      repeat (20) @(posedge clk_port[1]);
+      rst_port_n[1] = 1'b0;
+      unsure.push_back('{1, $realtime - 1300.0, $realtime + 600.0});
+      repeat (30) @(posedge clk_port[1]);
+      fork
+        rst_port_n[1] = 1'b1;
+        bus.read(A_PORT + 20'h400 + 20'h4, value, resp);
+      join
+      if (resp != RESP_OKAY)
+        fail($sformatf("port 1 STATUS right after its reset: response %0d", resp));
+      rx_resets.push_back('{1, $realtime - 30 * 2.56, $realtime});
+      run_for(15000.0);
+      check_all();
+    endtask
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+
+  probe_test test;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "latency";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("cycles=%d", watchdog_limit));
+    void'($urandom(seed));
+    test = new();
+    templates = new();
+    if (templates.load("dv/tests/cases/frames.txt") == 0) $fatal(1, "frame templates not found");
+    bus = new(axil);
+    bus.init();
+    mem = new(axi);
+    xc  = new();
+    for (int s = 0; s < NP; s++) begin
+      seq_model[s]  = new();
+      max_length[s] = 1518;
+    end
+    #0;
+    for (int p = 0; p < NP; p++) begin
+      pcs[p] = new(xgmii_vif[p], p, 2.56);
+      xc.tx_vif[p] = xgmii_vif[p];
+      xc.rx_pcs[p] = pcs[p];
+    end
+    #1ns;
+    for (int p = 0; p < NP; p++) begin
+      pcs[p].period = port_period[p];
+      xc.period[p]  = port_period[p];
+    end
+    fork
+      pcs[0].run();
+      pcs[1].run();
+      pcs[2].run();
+      pcs[3].run();
+      pcs[4].run();
+      pcs[5].run();
+      pcs[6].run();
+      pcs[7].run();
+      mem.run();
+      xc.run();
+    join_none
+
+    case (test_name)
+      "latency":     test.scenario_latency();
+      "bit_errors":  test.scenario_bit_errors();
+      "seq_faults":  test.scenario_seq_faults();
+      "first_word":  test.scenario_first_word();
+      "mixed":       test.scenario_mixed();
+      "commit_lane": test.scenario_commit_lane();
+      "port_reset":  test.scenario_port_reset();
+      default:       $fatal(1, "unknown test %s", test_name);
+    endcase
+    test.finish();
+  end
+
+endmodule
