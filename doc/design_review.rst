@@ -117,7 +117,8 @@ The findings of the first review are listed below.
        were never checked.
      - serious
      - Every word of a probe-EtherType frame goes to the lane.
-     - Not yet covered: the probe checker is not present.
+     - Unit test ``probe_chk`` (run ``first_word``). Top-level ``top_probe``
+       run ``first_word``.
    * - 11
      - All-match never set the matched flag, so every all-match tick was
        later counted as an unmatched expiry.
@@ -142,7 +143,9 @@ The findings of the first review are listed below.
      - The DMA peak rate fills the 128-bit write channel with no headroom.
      - minor
      - Stated as the peak rate, with drops counted.
-     - Not yet covered: the record DMA is not present.
+     - Unit test ``dma`` (runs ``peak``, ``peak4`` and ``peak_slow``, which
+       report records written and dropped). Top-level ``top_dma`` runs
+       ``peak`` and ``overload``.
 
 Second review
 =============
@@ -204,3 +207,68 @@ The cases of the second reading are listed below.
      - A duplicate partner must not have expired at the new tick's SOF.
      - Unit test ``corr_table`` (expired partner held for the guard).
        Top-level ``top_sys`` run ``review``.
+
+Code review
+===========
+
+A review of the landed RTL and tests found the cases below. Each fix has a
+test that failed on the earlier design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - Two commits accepted a few cycles apart reach a port after the first
+       commit time, because a port held one pending commit. Frames are tagged
+       one or two generations late.
+     - serious
+     - Each port holds four pending commit times, one per settings slot, and
+       tags a frame with the newest generation whose commit time is not
+       after its SOF.
+     - Unit test ``port_commit``. Top-level ``top_sys`` run ``commit_b2b``.
+   * - C2
+     - The record FIFO can fill in mid-frame while the assembler waits on a
+       classifier barrier or a verdict lane, and the loss is not counted.
+     - serious
+     - Every wait is bounded and stated in the specification, the buffering
+       is sized from the bound, a frame that cannot be admitted whole is
+       dropped at its start, and a frame cut by a full FIFO is counted.
+     - Unit tests ``port_overrun``, ``cls_rate``, ``cls_barrier``.
+   * - C3
+     - The record FIFO is 128 entries of 201 bits in flops per port, over the
+       limit above which arrays must be RAM macros.
+     - serious
+     - A 16-entry clock-crossing FIFO feeds a 128-entry 1R1W RAM FIFO of
+       105-bit entries on the core side.
+     - Unit tests ``prim_ram_fifo`` and the ``port_*`` tests. Synthesis
+       of ``gsb_port`` shows two RAM macros per port.
+   * - C4
+     - The copy check reads the first-valid generation of the stored tick's
+       settings slot, which four commits could overwrite.
+     - minor
+     - No fault: the earlier copy is still in flight, so its slot cannot be
+       reused. An assertion checks that no commit is accepted into a busy
+       slot.
+     - Unit test ``corr_table`` (run ``directed_e``, commits between copies).
+   * - C5
+     - Asynchronous FIFO assertions fire at time 0 on random initial state,
+       so the top-level runs gated them off.
+     - minor
+     - Each assertion is disabled by its own domain's reset as seen at that
+       point, and the gating is removed.
+     - Unit test ``prim_async_fifo`` (runs with reset low from time 0).
+       Every top-level run.
+   * - C6
+     - Three correlator faults (wrong port on a lookup result, wrong stash
+       index on the second write-back, missing high-word latch) pass every
+       test.
+     - minor
+     - New directed cases.
+     - Unit test ``corr_table`` (run ``directed_e``).
+

@@ -45,7 +45,7 @@ done | { grep -P "^$class\t" || true; } | cut -f2- |
   shuf --random-source="$seed" >"$candidates"
 
 python3 - "$candidates" "$table" "$count" "$class" <<'PYTHON'
-import random, re, sys
+import os, random, re, sys
 
 candidates, table, count, wanted = sys.argv[1:5]
 count = int(count)
@@ -89,7 +89,10 @@ operators = [swap("==", "!="), swap("!=", "=="), swap(" < ", " <= "), swap(" > "
 pool = [line.rstrip("\n").split("\t", 2) for line in open(candidates)]
 pool = [(file, int(number), text) for file, number, text in pool]
 
-existing = [line.split("\t") for line in open(table) if re.match(r"M\d+\t", line)]
+# Removed rows keep their number and line, so a later draw never repeats them
+removed = table.replace("mutants.tsv", "removed.tsv")
+rows = list(open(table)) + (list(open(removed)) if os.path.exists(removed) else [])
+existing = [line.split("\t") for line in rows if re.match(r"M\d+\t", line)]
 taken = {(r[1], int(r[2])) for r in existing}
 next_id = max([int(r[0][1:]) for r in existing] + [0]) + 1
 
