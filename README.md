@@ -131,10 +131,12 @@ synthesized before the changes of this release and were not run again.
 
 | Item | Reason |
 |---|---|
-| Probe top-level runs `latency`, `bit_errors`, `commit_lane` fail | The testbench's cross-connect model delays frames by more than its programmed delay on some lanes (484 ns against 37.5 ns). The design's latencies match the on-wire time within 0.165 ns. The model must be fixed. |
+| Probe top-level runs `latency`, `bit_errors`, `commit_lane`, `first_word` and `port_reset` fail | The testbench's cross-connect model delays frames by more than its programmed delay on some lanes (484 ns against 37.5 ns). The design's latencies match the on-wire time within 0.165 ns, and ERROR_BITS equal the model on every lane. The model must be fixed. |
 | Probe top-level runs `mixed` and `seq_faults` fail | Received, lost, duplicate and reorder counts differ from the model by a few frames. Not yet traced to the design or the model. |
 | DMA top-level runs `full_commit` and `threshold` fail | The testbench model keeps the histogram interval across a commit that wrote a router shadow register. The specification turns such a commit into a bank swap, so the model is wrong. |
 | DMA top-level runs `overload` and `peak` fail | A few records match no sample the model expects when orders arrive within a few ns of each other. Not yet traced. |
+| DMA top-level run `basic` fails | The NumPy recomputation matches none of the dumped records to a histogram, a mismatch between the dump and the script. All 400 records match the model (latency within 0.210 ns, wall time within 0.162 ns). |
+| DMA top-level run `core_reset` fails | An AXI4-Lite read of a DMA register after the core reset gets no response. Not yet traced to the design or the testbench. |
 | Correlator setup slack +354 ps | Below the 420 ps margin for wires and skew after one attempt. The worst path runs from the ring's retry-slot ages through the retirement arbiter into a bank queue. |
 | No full-size synthesis, no layout | `gsb_top` is not synthesized whole, and `make pnr` does not exist. The classifier alone is about 860,000 cells. |
 | Classifier descriptor queues in flops | 16 entries of 298 bits, 4,768 bits, over the 4,096-bit limit for flop arrays. |
