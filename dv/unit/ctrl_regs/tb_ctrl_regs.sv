@@ -45,6 +45,9 @@ module tb_ctrl_regs;
       4'h4:             return REGP_CORR;
       4'h5:             return REGP_ROUTER;
       4'h6, 4'h8, 4'h9: return REGP_HIST;
+      4'h7:             return REGP_PROBE_GEN;
+      4'hA:             return REGP_PROBE_CHK;
+      4'hB:             return REGP_DMA;
       default:          return -1;
     endcase
   endfunction
@@ -69,7 +72,7 @@ module tb_ctrl_regs;
         20'h00020,
         20'h00028
     };
-    logic [3:0] absent[5] = '{4'h7, 4'hA, 4'hB, 4'hC, 4'hF};
+    logic [3:0] absent[4] = '{4'hC, 4'hD, 4'hE, 4'hF};
 
     axi_idle_after = 0;
     release_reset();
@@ -210,7 +213,7 @@ module tb_ctrl_regs;
     expect_read(20'h00030, 32'h7F, OKAY);
 
     // Control errors raise the ERROR interrupt bit
-    expect_read(20'hB0000, 32'h0, DECERR);
+    expect_read(20'hC0000, 32'h0, DECERR);
     repeat (2) @(negedge clk);
     check(irq, "DECERR did not raise the error interrupt");
     expect_read(20'h0002C, 32'h1, OKAY);
