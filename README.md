@@ -144,7 +144,7 @@ synthesized before the changes of this release and were not run again.
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof | Bounded at depth 33 after the bank pipeline grew by one stage. The run reached step 32 without a failure and was not completed. |
 | Coverage target not built | Line and branch coverage is not measured. Cover points: 85 of 109 bins hit over the `top_sys` runs (stash use, table full and impossible header-shape crosses not hit). |
-| CI time | Over the 30-minute aim on 8 cores. The top-level builds dominate. |
+| CI time | `make test` took 2,041 s in `.ci/run` on 8 cores (phase times printed by `.ci/run`), over the 30-minute aim before the mutants phase. The five whole-design builds dominate, each with one large class file compiled as a unit. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
