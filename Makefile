@@ -48,6 +48,7 @@ SYNTH_CELL_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t
 	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_COMMON := rtl/pkg/gsb_pkg.sv rtl/prim/prim.f
 SYNTH_FILES_gsb_top := rtl/gsb.f
+SYNTH_HIER := $(if $(filter gsb_top,$(UNIT)),1,0)
 SYNTH_FILES_gsb_port := $(SYNTH_COMMON) rtl/time/time.f rtl/port/port.f
 SYNTH_FILES_gsb_time_base := $(SYNTH_COMMON) rtl/time/time.f
 SYNTH_FILES_gsb_classifier := $(SYNTH_COMMON) rtl/cls/cls.f
@@ -150,7 +151,7 @@ synth:
 	done
 	@echo "synth $(UNIT)"
 	TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_FILES="$(SYNTH_FILES_$(UNIT))" SYNTH_DIR=$(SYNTH_DIR) \
-	  SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) SYNTH_DELAY=$(SYNTH_ABC_DELAY) \
+	  SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) SYNTH_DELAY=$(SYNTH_ABC_DELAY) SYNTH_HIER=$(SYNTH_HIER) \
 	  yosys -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl >/dev/null
 	TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) \
 	  SYNTH_SDC=syn/gsb.sdc sta -no_init -no_splash -exit syn/sta.tcl >$(SYNTH_DIR)/sta.log 2>&1

@@ -51,7 +51,12 @@ yosys hierarchy -check -top $top
 # Generic synthesis
 # ----------------------------------------------------------------------------
 # Kogge-Stone carry lookahead, as in the layout flow, so adders map fast
-yosys synth -top $top -flatten -noabc -booth \
+# The whole design keeps its unit hierarchy, so each unit gets its own figures
+set flatten_args {-flatten}
+if {[info exists ::env(SYNTH_HIER)] && $::env(SYNTH_HIER)} {
+  set flatten_args {}
+}
+yosys synth -top $top {*}$flatten_args -noabc -booth \
   -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 yosys chformal -remove
 yosys delete t:\$print

@@ -10,5 +10,6 @@ package gsb_tb_io_pkg;
   `include "gsb_axi_mem.sv"
   `include "gsb_xconnect.sv"
   `include "gsb_io_model.sv"
+  `include "gsb_dma_model.sv"
 
 endpackage
