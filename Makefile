@@ -134,7 +134,7 @@ seeds:
 	dv/top/seeds.sh $(N)
 
 # Full-size worst case over more than one age limit, outside CI
-FULL_LONG_ARGS := +test=worst +seed=41 +age=1563 +traffic_ns=120000 +cycles=4000000
+FULL_LONG_ARGS := +test=worst +seed=41 +age=1563 +traffic_ns=120000 +cycles=4000000 +distinct=1
 full_long:
 	dv/run_tests.sh top_full
 	log=$(BUILD)/test/top_full/long.log; \

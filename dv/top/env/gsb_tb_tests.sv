@@ -75,33 +75,36 @@ class gsb_top_test;
     realtime t0 = $realtime + 100.0;
     realtime frame_ns = 84.0 * 0.32;
     int      count = int'(duration / frame_ns);
-    int      numbers1                          [$];
-    int      numbers2                          [$];
-    realtime times                             [$];
-    numbers1.delete();
-    numbers2.delete();
-    times.delete();
+    int      numbers                           [4][$];
+    bit      distinct = 0;
+    void'($value$plusargs("distinct=%d", distinct));
+    for (int f = 0; f < 4; f++) numbers[f].delete();
+
+    // Feeds 0 and 1 (first-match) and 2 and 3 (all-match) carry A and B
+    // copies of one tick stream, or four streams of their own with +distinct=1
     for (int i = 0; i < count; i++) begin
-      int n1 = env.next_number++;
-      int n2 = env.next_number++;
-      numbers1.push_back(n1);
-      numbers2.push_back(n2);
-      times.push_back(t0 + i * frame_ns);
-      env.send(0, env.make_frame("tick_v4", n1), t0);
-      env.send(1, env.make_frame("tick_v4", n1), t0 + 120.0);
-      env.send(2, env.make_frame("tick_all_v4", n2), t0);
-      env.send(3, env.make_frame("tick_all_v4", n2), t0 + 60.0);
+      for (int f = 0; f < 4; f++) begin
+        if (f % 2 == 0 || distinct) numbers[f].push_back(env.next_number++);
+        else numbers[f].push_back(numbers[f-1][i]);
+      end
+      env.send(0, env.make_frame("tick_v4", numbers[0][i]), t0);
+      env.send(1, env.make_frame("tick_v4", numbers[1][i]), t0 + 120.0);
+      env.send(2, env.make_frame("tick_all_v4", numbers[2][i]), t0);
+      env.send(3, env.make_frame("tick_all_v4", numbers[3][i]), t0 + 60.0);
     end
+
+    // Orders answer a tick 1 to 40 frames back, from either feed of their policy
     for (int p = 4; p < 8; p++) begin
       for (int i = 0; i < count; i++) begin
         realtime at = t0 + 400.0 + i * frame_ns;
         int      back = $urandom_range(1, 40);
         int      index = i - back;
         bit      all = (p >= 6);
+        int      feed = (all ? 2 : 0) + (distinct ? $urandom_range(0, 1) : 0);
         int      number = 0;
         if (index < 0 || $urandom_range(0, 99) < order_miss_pct)
           number = 900000 + env.next_number++;
-        else number = all ? numbers2[index] : numbers1[index];
+        else number = numbers[feed][index];
         env.send(p, env.make_frame(all ? "order_all_v4" : "order_v4", number), at);
       end
     end
@@ -166,6 +169,15 @@ class gsb_top_test;
           "worst case: %0d frames in %.1f us, %0d samples, table full %0d, ingress overruns %0d",
           env.frames.size(), real'(traffic_ns) / 1000.0, env.mon.samples.size(), c.table_full,
           total_overruns);
+    end
+    begin
+      bit distinct = 0;
+      int per_feed;
+      void'($value$plusargs("distinct=%d", distinct));
+      per_feed = int'(real'(age) * 64.0 / (84.0 * 0.32));
+      if (per_feed > int'(real'(traffic_ns) / (84.0 * 0.32)))
+        per_feed = int'(real'(traffic_ns) / (84.0 * 0.32));
+      $display("distinct ticks within one age limit (stimulus): %0d", per_feed * (distinct ? 4 : 2));
     end
     $display("stash peak per bank: %0d %0d %0d %0d", peak[0], peak[1], peak[2], peak[3]);
     for (int b = 0; b < 4; b++)
