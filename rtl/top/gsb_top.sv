@@ -148,6 +148,18 @@ module gsb_top
   gsb_irq_src_t    irq_src;
 
   // --------------------------------------------------------------------------
+  // Core reset release
+  // --------------------------------------------------------------------------
+
+  logic core_rst_n;
+
+  gsb_reset_sync u_core_reset (
+    .clk        (clk_core),
+    .rst_n      (rst_core_n),
+    .rst_sync_n (core_rst_n)
+  );
+
+  // --------------------------------------------------------------------------
   // Control, registers and commit
   // --------------------------------------------------------------------------
 
@@ -157,7 +169,7 @@ module gsb_top
     .reg_rsp_t (gsb_reg_rsp_t)
   ) u_control (
     .clk             (clk_core),
-    .rst_n           (rst_core_n),
+    .rst_n           (core_rst_n),
     .s_axil_awvalid  (s_axil_awvalid),
     .s_axil_awready  (s_axil_awready),
     .s_axil_awaddr   (s_axil_awaddr),
@@ -210,7 +222,7 @@ module gsb_top
     .reg_rsp_t (gsb_reg_rsp_t)
   ) u_time_base (
     .clk             (clk_core),
-    .rst_n           (rst_core_n),
+    .rst_n           (core_rst_n),
     .reg_req         (reg_req[REGP_TIME]),
     .reg_rsp         (reg_rsp[REGP_TIME]),
     .commit          (commit),
@@ -239,7 +251,7 @@ module gsb_top
       .reg_rsp_t  (gsb_reg_rsp_t)
     ) u_port (
       .clk_core      (clk_core),
-      .rst_core_n    (rst_core_n),
+      .rst_core_n    (core_rst_n),
       .clk_port      (clk_port[p]),
       .rst_port_n    (rst_port_n[p]),
       .xgmii_rxd     (xgmii_rxd[p]),
@@ -285,7 +297,7 @@ module gsb_top
     .reg_rsp_t (gsb_reg_rsp_t)
   ) u_classifier (
     .clk             (clk_core),
-    .rst_n           (rst_core_n),
+    .rst_n           (core_rst_n),
     .reg_req         (reg_req[REGP_CLASSIFY]),
     .reg_rsp         (reg_rsp[REGP_CLASSIFY]),
     .commit          (commit),
@@ -323,7 +335,7 @@ module gsb_top
     .reg_rsp_t (gsb_reg_rsp_t)
   ) u_probe_gen (
     .clk           (clk_core),
-    .rst_n         (rst_core_n),
+    .rst_n         (core_rst_n),
     .reg_req       (reg_req[REGP_PROBE_GEN]),
     .reg_rsp       (reg_rsp[REGP_PROBE_GEN]),
     .commit        (commit),
@@ -341,7 +353,7 @@ module gsb_top
     .reg_rsp_t (gsb_reg_rsp_t)
   ) u_probe_chk (
     .clk           (clk_core),
-    .rst_n         (rst_core_n),
+    .rst_n         (core_rst_n),
     .reg_req       (reg_req[REGP_PROBE_CHK]),
     .reg_rsp       (reg_rsp[REGP_PROBE_CHK]),
     .commit        (commit),
@@ -372,7 +384,7 @@ module gsb_top
     .reg_rsp_t (gsb_reg_rsp_t)
   ) u_correlator (
     .clk        (clk_core),
-    .rst_n      (rst_core_n),
+    .rst_n      (core_rst_n),
     .reg_req    (reg_req[REGP_CORR]),
     .reg_rsp    (reg_rsp[REGP_CORR]),
     .commit     (commit),
@@ -400,7 +412,7 @@ module gsb_top
     .reg_rsp_t (gsb_reg_rsp_t)
   ) u_router (
     .clk        (clk_core),
-    .rst_n      (rst_core_n),
+    .rst_n      (core_rst_n),
     .reg_req    (reg_req[REGP_ROUTER]),
     .reg_rsp    (reg_rsp[REGP_ROUTER]),
     .commit     (commit),
@@ -426,7 +438,7 @@ module gsb_top
     .reg_rsp_t (gsb_reg_rsp_t)
   ) u_hist (
     .clk        (clk_core),
-    .rst_n      (rst_core_n),
+    .rst_n      (core_rst_n),
     .reg_req    (reg_req[REGP_HIST]),
     .reg_rsp    (reg_rsp[REGP_HIST]),
     .commit     (commit),
@@ -447,7 +459,7 @@ module gsb_top
     .reg_rsp_t (gsb_reg_rsp_t)
   ) u_dma (
     .clk           (clk_core),
-    .rst_n         (rst_core_n),
+    .rst_n         (core_rst_n),
     .reg_req       (reg_req[REGP_DMA]),
     .reg_rsp       (reg_rsp[REGP_DMA]),
     .wall_offset   (wall_offset),
