@@ -235,7 +235,14 @@ Descriptors
 Tick and order frames give a descriptor to the correlator and probe frames to
 the probe checker. The pipeline takes one window per core cycle and never
 stalls. Windows are taken only while both descriptor queues have room for every
-window in the pipeline. The descriptor carries port, tag, role,
+window in the pipeline. Each queue holds 16 descriptors, counted from the
+push until the consumer accepts the descriptor. The entries are kept in a 1R1W
+RAM behind a three-entry output stage. A descriptor pushed while no older
+descriptor is in the RAM or being read from it, and while the output stage has
+room, goes straight to the output stage and is offered in the next cycle, so
+the RAM adds no latency while the consumer keeps up. A queue that has backed up
+into the RAM offers one descriptor per core cycle until it is empty. The
+descriptor carries port, tag, role,
 group, rule index, key, SOF timestamp and the window's generation. A probe
 descriptor also carries the probe header at fixed bytes of the window: the
 stream is b[14] bits [2:0], the sequence number b[16..19], the transmit time

@@ -60,15 +60,13 @@ module gsb_cls_exit
   logic push_p;
   logic c_full;
   logic p_full;
-  logic c_empty;
-  logic p_empty;
   logic exit_ignore;
 
   assign push_c      = exit_valid && (exit_desc.role == ROLE_TICK || exit_desc.role == ROLE_ORDER);
   assign push_p      = exit_valid && (exit_desc.role == ROLE_PROBE);
   assign exit_ignore = exit_valid && (exit_desc.role == ROLE_IGNORE);
 
-  gsb_fifo #(
+  gsb_cls_desc_queue #(
       .T    (gsb_desc_t),
       .DEPTH(DESC_DEPTH)
   ) u_cdesc (
@@ -78,12 +76,12 @@ module gsb_cls_exit
       .wdata(exit_desc),
       .full (c_full),
       .pop  (cdesc_ready),
+      .valid(cdesc_valid),
       .rdata(cdesc),
-      .empty(c_empty),
       .count(c_count)
   );
 
-  gsb_fifo #(
+  gsb_cls_desc_queue #(
       .T    (gsb_desc_t),
       .DEPTH(DESC_DEPTH)
   ) u_pdesc (
@@ -93,13 +91,10 @@ module gsb_cls_exit
       .wdata(exit_desc),
       .full (p_full),
       .pop  (pdesc_ready),
+      .valid(pdesc_valid),
       .rdata(pdesc),
-      .empty(p_empty),
       .count(p_count)
   );
-
-  assign cdesc_valid = !c_empty;
-  assign pdesc_valid = !p_empty;
 
   // --------------------------------------------------------------------------
   // In-flight counts by port and by generation slot
