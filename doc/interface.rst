@@ -120,6 +120,12 @@ access in the first core cycle after ``rst_core_n`` rises is accepted once
 the slave leaves reset, and a SOF in the first port cycle after
 ``rst_port_n`` rises is ignored as above.
 
+An AXI4-Lite access whose address was accepted before a core reset, and that
+has not been answered, is abandoned without a response, because the slave
+keeps no state through the reset. The host must reset its AXI4-Lite master
+with the core, or have no access outstanding when the core reset is
+asserted.
+
 Receive path
 ============
 
@@ -561,7 +567,9 @@ lookup recorded a PENDING tick holds its ring until that tick's port has
 retired the tick. An order whose order commit finds a PENDING earliest
 candidate is set aside in one of four retry slots of its port, and later
 frames of the port go on retiring. When the tick's port has retired the tick,
-the order commit is issued again. When all four retry slots are taken, the
+the order commit is issued again. When several retry slots of a port are
+ready, they are issued again in the order in which they were taken, and ahead
+of the ring head. When all four retry slots are taken, the
 ring waits. This cannot deadlock: a waited-for
 tick has a SOF not after the order's, and each port retires in SOF order, so
 a cycle of waits would need a SOF earlier than itself. A flush token retracts

@@ -240,9 +240,12 @@ module gsb_corr_ring
   logic        [    RETRY_W-1:0] free_slot;
   logic                          reissue;
   logic        [    RETRY_W-1:0] reissue_slot;
-  logic        [      TAG_W-1:0] slot_age_q     [RETRY_SLOTS];
-  logic        [      TAG_W-1:0] age_q;
   logic        [RETRY_SLOTS-1:0] slot_ready;
+  logic                          slot_take;
+
+  // Allocation order of the slots: older_q[s][o] is set when slot s was
+  // taken before slot o. It replaces an age compare on the retirement path.
+  logic        [RETRY_SLOTS-1:0] older_q        [RETRY_SLOTS];
 
   // Retirement of a waited-for tick is compared a cycle ahead and registered,
   // because the tags come from every other ring. A slot is ready only while
@@ -269,11 +272,7 @@ module gsb_corr_ring
       logic oldest;
       oldest = slot_ready[s];
       for (int o = 0; o < RETRY_SLOTS; o++) begin
-        if ((o != s) && slot_ready[o] && retired(
-                slot_age_q[s], 1'b1, slot_age_q[o]
-            ) && (slot_age_q[s] != slot_age_q[o])) begin
-          oldest = 1'b0;
-        end
+        if ((o != s) && slot_ready[o] && older_q[o][s]) oldest = 1'b0;
       end
       if (oldest && !reissue) begin
         reissue      = 1'b1;
@@ -347,13 +346,13 @@ module gsb_corr_ring
     op_req = reissue ? slot_req_q[reissue_slot] : head_req;
     take_head = op_grant && !reissue;
     advance = head_drops || (take_head && head_wants_op);
+    slot_take = take_head && head_wants_op && entry_q.is_order;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_state_q <= HEAD_IDLE;
       head_q       <= '0;
-      age_q        <= '0;
       last_tag_q   <= '0;
       seen_q       <= 1'b0;
     end else begin
@@ -363,7 +362,6 @@ module gsb_corr_ring
         HEAD_READY: if (advance) head_state_q <= HEAD_IDLE;
         default:    head_state_q <= HEAD_IDLE;
       endcase
-      if (take_head && head_wants_op && entry_q.is_order) age_q <= age_q + 1'b1;
       if (advance) begin
         head_q     <= head_q + 1'b1;
         last_tag_q <= entry_q.tag;
@@ -389,19 +387,27 @@ module gsb_corr_ring
           slot_state_q[s] <= commit_rsp.wait_valid ? SLOT_WAITING : SLOT_FREE;
         end else if (op_grant && reissue && (reissue_slot == RETRY_W'(s))) begin
           slot_state_q[s] <= SLOT_IN_FLIGHT;
-        end else if (take_head && head_wants_op && entry_q.is_order && (free_slot == RETRY_W'(s))) begin
+        end else if (slot_take && (free_slot == RETRY_W'(s))) begin
           slot_state_q[s] <= SLOT_IN_FLIGHT;
         end
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < RETRY_SLOTS; s++) older_q[s] <= '0;
+    end else if (slot_take) begin
+      for (int s = 0; s < RETRY_SLOTS; s++) begin
+        if (free_slot == RETRY_W'(s)) older_q[s] <= '0;
+        else older_q[s][free_slot] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < RETRY_SLOTS; s++) begin
-      if (take_head && head_wants_op && entry_q.is_order && (free_slot == RETRY_W'(s))) begin
-        slot_req_q[s] <= head_req;
-        slot_age_q[s] <= age_q;
-      end
+      if (slot_take && (free_slot == RETRY_W'(s))) slot_req_q[s] <= head_req;
       if (commit_valid && commit_rsp.wait_valid && (commit_rsp.req.retry_slot == RETRY_W'(s))) begin
         slot_port_q[s] <= commit_rsp.wait_port;
         slot_tag_q[s]  <= commit_rsp.wait_tag;
@@ -449,6 +455,24 @@ module gsb_corr_ring
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     op_valid && !op_grant && !reissue |=> op_valid);
+
+  // Every two taken slots are ordered one way round
+  logic order_consistent;
+
+  always_comb begin
+    order_consistent = 1'b1;
+    for (int s = 0; s < RETRY_SLOTS; s++) begin
+      for (int o = 0; o < RETRY_SLOTS; o++) begin
+        if ((s != o) && (slot_state_q[s] != SLOT_FREE) && (slot_state_q[o] != SLOT_FREE) &&
+            (older_q[s][o] == older_q[o][s])) begin
+          order_consistent = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_consistent);
 `endif
 
 endmodule

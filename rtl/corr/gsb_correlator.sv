@@ -117,13 +117,28 @@ module gsb_correlator
     end
   end
 
+  // Settings slot of each buffered descriptor, decoded, so busy_slot does not
+  // load the descriptor fields
+  logic [NUM_SLOTS-1:0] desc_slot_onehot;
+  logic [NUM_SLOTS-1:0] intake_slot_q[2];
+
+  always_comb begin
+    desc_slot_onehot = '0;
+    desc_slot_onehot[gen_slot(desc.gen)] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (intake_pop) begin
-      intake_q[0] <= intake_valid_q[1] ? intake_q[1] : desc;
+      intake_q[0]      <= intake_valid_q[1] ? intake_q[1] : desc;
+      intake_slot_q[0] <= intake_valid_q[1] ? intake_slot_q[1] : desc_slot_onehot;
     end else if (intake_push && !intake_valid_q[0]) begin
-      intake_q[0] <= desc;
+      intake_q[0]      <= desc;
+      intake_slot_q[0] <= desc_slot_onehot;
     end
-    if (intake_push && intake_valid_q[0] && !intake_pop) intake_q[1] <= desc;
+    if (intake_push && intake_valid_q[0] && !intake_pop) begin
+      intake_q[1]      <= desc;
+      intake_slot_q[1] <= desc_slot_onehot;
+    end
   end
 
   // Request, deadline and room checks on the buffered descriptor
@@ -180,12 +195,13 @@ module gsb_correlator
   end
 
   // Enqueue into the ring and the bank queue
-  corr_ring_entry_t              desc_entry;
-  corr_req_t                     desc_req;
-  logic             [    BW-1:0] desc_bank;
-  logic             [    PW-1:0] desc_port;
-  logic             [SLOT_W-1:0] desc_slot;
-  logic                          desc_accept;
+  corr_ring_entry_t                 desc_entry;
+  corr_req_t                        desc_req;
+  logic             [       BW-1:0] desc_bank;
+  logic             [       PW-1:0] desc_port;
+  logic             [   SLOT_W-1:0] desc_slot;
+  logic             [NUM_SLOTS-1:0] desc_slot_q;
+  logic                             desc_accept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) desc_accept <= 1'b0;
@@ -194,11 +210,12 @@ module gsb_correlator
 
   always_ff @(posedge clk) begin
     if (intake_pop) begin
-      desc_entry <= head_entry;
-      desc_req   <= head_req;
-      desc_bank  <= head_bank;
-      desc_port  <= head_port;
-      desc_slot  <= head_slot;
+      desc_entry  <= head_entry;
+      desc_req    <= head_req;
+      desc_bank   <= head_bank;
+      desc_port   <= head_port;
+      desc_slot   <= head_slot;
+      desc_slot_q <= intake_slot_q[0];
     end
   end
 
@@ -278,11 +295,14 @@ module gsb_correlator
   logic          port_grant_valid;
   logic [PW-1:0] port_grant_index;
   logic [NP-1:0] port_grant_onehot;
+  logic [NB-1:0] port_bank_hit     [NP];
 
   always_comb begin
     for (int p = 0; p < NP; p++) begin
       logic [BW-1:0] bank;
       bank = BW'(port_op_req[p].op.key[BANK_W-1:0]);
+      port_bank_hit[p] = '0;
+      port_bank_hit[p][bank] = 1'b1;
       // The descriptor takes its bank queue first in a cycle
       port_eligible[p] = port_op_valid[p] && !bank_full[bank] && !(desc_accept && (desc_bank == bank));
     end
@@ -302,6 +322,23 @@ module gsb_correlator
 
   assign port_grant = port_grant_onehot;
 
+  // Granted operation, an AND-OR select on the one-hot grant
+  logic      [$bits(corr_req_t)-1:0] granted_bits;
+  corr_req_t                         granted_req;
+  logic      [               NB-1:0] granted_bank;
+
+  always_comb begin
+    granted_bits = '0;
+    granted_bank = '0;
+    for (int p = 0; p < NP; p++) begin
+      if (port_grant_onehot[p]) begin
+        granted_bits = granted_bits | port_op_req[p];
+        granted_bank = granted_bank | port_bank_hit[p];
+      end
+    end
+    granted_req = granted_bits;
+  end
+
   // --------------------------------------------------------------------------
   // Banks
   // --------------------------------------------------------------------------
@@ -320,10 +357,9 @@ module gsb_correlator
       bank_push_req[b] = desc_req;
       if (desc_accept && (desc_bank == BW'(b))) begin
         bank_push[b] = 1'b1;
-      end else if (port_grant_valid &&
-                   (BW'(port_op_req[port_grant_index].op.key[BANK_W-1:0]) == BW'(b))) begin
+      end else if (granted_bank[b]) begin
         bank_push[b]     = 1'b1;
-        bank_push_req[b] = port_op_req[port_grant_index];
+        bank_push_req[b] = granted_req;
       end
       if (desc_accept && (desc_bank == BW'(b))) begin
         bank_push_req[b].ring_index = ring_index[desc_port];
@@ -463,6 +499,20 @@ module gsb_correlator
   // without a sample, or its sample handed to the router.
   logic [HELD_W-1:0] held_q[NUM_SLOTS];
 
+  // A sample hands its token back a cycle after it leaves, because smp_ready
+  // arrives late in the cycle. The slot reads busy for that extra cycle.
+  logic [NUM_SLOTS-1:0] sample_given_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_given_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        sample_given_q[s] <= sample_sent && (gen_slot(smp.gen) == SLOT_W'(s));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < NUM_SLOTS; s++) held_q[s] <= '0;
@@ -483,7 +533,7 @@ module gsb_correlator
                          (gen_slot(
             merged_rsp.req.op.gen
         ) == SLOT_W'(s)));
-        given += HELD_W'(sample_sent && (gen_slot(smp.gen) == SLOT_W'(s)));
+        given += HELD_W'(sample_given_q[s]);
         held_q[s] <= held_q[s] + taken - given;
       end
     end
@@ -492,9 +542,9 @@ module gsb_correlator
   always_comb begin
     // Descriptors in the intake hold their slot as well
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      busy_slot[s] = (held_q[s] != '0) || (desc_accept && (desc_slot == SLOT_W'(s)));
+      busy_slot[s] = (held_q[s] != '0) || (desc_accept && desc_slot_q[s]);
       for (int i = 0; i < 2; i++) begin
-        if (intake_valid_q[i] && (gen_slot(intake_q[i].gen) == SLOT_W'(s))) busy_slot[s] = 1'b1;
+        if (intake_valid_q[i] && intake_slot_q[i][s]) busy_slot[s] = 1'b1;
       end
     end
     all_idle  = 1'b1;
@@ -508,7 +558,7 @@ module gsb_correlator
   end
 
   logic unused;
-  assign unused = ^{smp_full, vrd.length, vrd.errors, vrd.tag, head.rule, head.probe};
+  assign unused = ^{smp_full, vrd.length, vrd.errors, vrd.tag, head.rule, head.probe, port_grant_index};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -552,6 +602,16 @@ module gsb_correlator
   assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> !busy_slot[gen_slot(
       commit.gen
   )]);
+
+  a_intake_slot_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    intake_valid_q[0] |-> intake_slot_q[0] == NUM_SLOTS'(1 << gen_slot(
+      intake_q[0].gen
+  )));
+
+  a_desc_slot_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_accept |-> desc_slot_q == NUM_SLOTS'(1 << desc_slot));
 
   a_banks_four :
   assert property (@(posedge clk) NB == (1 << BANK_W));
