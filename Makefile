@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elaboration, models, proofs and mutants
+# Makefile : lint, tests, coverage, elaboration, models, proofs and mutants
 # ============================================================================
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -60,12 +60,16 @@ SYNTH_FILES_gsb_probe_gen := $(SYNTH_COMMON) rtl/probe/probe_gen.f
 SYNTH_FILES_gsb_probe_chk := $(SYNTH_COMMON) rtl/probe/probe_chk.f
 SYNTH_FILES_gsb_dma := $(SYNTH_COMMON) rtl/time/time.f rtl/dma/dma.f
 
-.PHONY: all test lint elab model formal mutants synth seeds full_long clean
+.PHONY: all test coverage lint elab model formal mutants synth seeds full_long clean
 
 all: lint test elab
 
 test:
 	dv/run_tests.sh $(TESTS)
+
+# Line, branch and cover point coverage of the last make test
+coverage:
+	python3 dv/scripts/coverage.py $(TESTS)
 
 lint:
 	@mkdir -p $(BUILD); failed=0; \
@@ -138,7 +142,8 @@ FULL_LONG_ARGS := +test=worst +seed=41 +age=1563 +traffic_ns=120000 +cycles=4000
 full_long:
 	dv/run_tests.sh top_full
 	log=$(BUILD)/test/top_full/long.log; \
-	  $(BUILD)/test/top_full/obj_dir/sim +verilator+rand+reset+2 $(FULL_LONG_ARGS) | tee $$log; \
+	  $(BUILD)/test/top_full/obj_dir/sim +verilator+rand+reset+2 $(FULL_LONG_ARGS) \
+	    +verilator+coverage+file+$(BUILD)/test/top_full/long.dat | tee $$log; \
 	  grep -q "TEST PASSED" $$log && ! grep -q -E "TEST FAILED|%Error|%Fatal" $$log
 
 synth:

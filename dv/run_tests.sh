@@ -2,7 +2,8 @@
 # ============================================================================
 # run_tests.sh : build and run every unit and top-level test
 # ============================================================================
-# Usage: dv/run_tests.sh [test ...]   (default: every dv/unit/*/ and dv/top/*/)
+# Usage: dv/run_tests.sh [test ...]          build and run (default: all)
+#        dv/run_tests.sh --list [test ...]   print "<dir> <run>" per run
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -10,6 +11,7 @@ cd "$root"
 out=build/test
 jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-300}
+coverage=${COVERAGE:-1}
 known=dv/known_failures.txt
 
 # Compiler cache shared by every build of this tree and its mutant copies
@@ -20,17 +22,25 @@ if command -v ccache >/dev/null; then
   export CCACHE_NOHASHDIR=1
 fi
 
+# C++ optimization of the generated model. Verilator's default -Os doubles
+# the compile time of the few very large units of a top-level build, and the
+# -O1 code runs as fast. Slow-path code runs once, so it is not optimized.
+cxx_opt=${CXX_OPT:-"OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"}
+
 # One test: build
 build_one() {
-  local dir=$1 name build_jobs=2
+  local dir=$1 name build_jobs=2 extra=()
   name=$(basename "$dir")
   # Whole-design builds are the long pole, so they get half the cores
   [[ $dir == dv/top/* && $jobs -gt 4 ]] && build_jobs=$((jobs / 2))
+  [[ $coverage == 1 ]] && extra+=(--coverage-line --coverage-user)
   mkdir -p "$out/$name"
-  if verilator --binary --timing --assert -Wno-fatal --x-initial unique \
+  TIMEFORMAT="$name build %R s wall, %U s user, %S s system"
+  if { time verilator --binary --timing --assert -Wno-fatal --x-initial unique \
     --x-assign unique -O2 -j "$build_jobs" --timescale 1ns/1ps --top-module "tb_$name" \
+    "${extra[@]}" -MAKEFLAGS "$cxx_opt" \
     --Mdir "$out/$name/obj_dir" -o "sim" -f "$dir/files.f" \
-    >"$out/$name/build.log" 2>&1; then
+    >"$out/$name/build.log" 2>&1; } 2>"$out/$name/build.time"; then
     echo ok >"$out/$name/build.status"
   else
     echo failed >"$out/$name/build.status"
@@ -39,17 +49,20 @@ build_one() {
 
 # One run: <test dir> <run name> <plusargs...>
 run_one() {
-  local dir=$1 run=$2 name log rc
+  local dir=$1 run=$2 name log rc extra=()
   shift 2
   name=$(basename "$dir")
   log="$out/$name/$run.log"
+  rm -f "$out/$name/$run.dat"
   if [[ $(cat "$out/$name/build.status" 2>/dev/null) != ok ]]; then
     echo "build failed, see $out/$name/build.log" >"$log"
     echo "FAIL $name/$run build" >"$log.result"
     return
   fi
-  timeout "$timeout_s" "$out/$name/obj_dir/sim" +verilator+rand+reset+2 "$@" \
-    >"$log" 2>&1
+  [[ $coverage == 1 ]] && extra+=("+verilator+coverage+file+$out/$name/$run.dat")
+  TIMEFORMAT="$name/$run run %R s wall, %U s user, %S s system"
+  { time timeout "$timeout_s" "$out/$name/obj_dir/sim" +verilator+rand+reset+2 "${extra[@]}" "$@" \
+    >"$log" 2>&1; } 2>"$out/$name/$run.time"
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "TEST PASSED" "$log" &&
     ! grep -q -E "TEST FAILED|%Error|%Fatal" "$log"; then
@@ -60,10 +73,13 @@ run_one() {
     echo "FAIL $name/$run exit $rc" >"$log.result"
   fi
 }
-export -f build_one run_one
-export out timeout_s jobs
 
 # Test selection
+list_only=0
+if [[ ${1:-} == --list ]]; then
+  list_only=1
+  shift
+fi
 dirs=()
 if [[ $# -gt 0 ]]; then
   for name in "$@"; do
@@ -79,6 +95,7 @@ fi
 
 # Run list: one line per run, "<dir> <run> <plusargs...>"
 runlist=$(mktemp)
+trap 'rm -f "$runlist"' EXIT
 for d in "${dirs[@]}"; do
   if [[ -f $d/runs ]]; then
     grep -v -E '^\s*(#|$)' "$d/runs" | sed "s|^|$d |" >>"$runlist"
@@ -86,14 +103,49 @@ for d in "${dirs[@]}"; do
     echo "$d $(basename "$d")" >>"$runlist"
   fi
 done
+if [[ $list_only == 1 ]]; then
+  cut -d' ' -f1,2 "$runlist"
+  exit 0
+fi
 for d in "${dirs[@]}"; do
   rm -f "$out/$(basename "$d")"/*.result
 done
 
-# Build and run in parallel
-printf '%s\n' "${dirs[@]}" |
-  xargs -P "$jobs" -I{} bash -c 'build_one {}'
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$runlist"
+# Scheduler: a run starts as soon as its own build is done, ahead of any
+# build still waiting, so unit runs proceed while the top builds compile
+mkdir -p "$out"
+for d in "${dirs[@]}"; do
+  mkdir -p "$out/$(basename "$d")"
+  rm -f "$out/$(basename "$d")/build.status"
+done
+builds=("${dirs[@]}")
+mapfile -t runs <"$runlist"
+active=0
+while [[ $((${#builds[@]} + ${#runs[@]})) -gt 0 ]]; do
+  started=0
+  for i in "${!runs[@]}"; do
+    read -r -a fields <<<"${runs[$i]}"
+    if [[ -f $out/$(basename "${fields[0]}")/build.status ]]; then
+      run_one "${fields[@]}" &
+      unset 'runs[i]'
+      started=1
+      break
+    fi
+  done
+  if [[ $started == 0 && ${#builds[@]} -gt 0 ]]; then
+    build_one "${builds[0]}" &
+    builds=("${builds[@]:1}")
+    started=1
+  fi
+  active=$((active + started))
+  if [[ $active -ge $jobs || ($started == 0 && $active -gt 0) ]]; then
+    wait -n
+    active=$((active - 1))
+  elif [[ $started == 0 ]]; then
+    break
+  fi
+done
+wait
 
 # Summary
 passed=0
@@ -115,7 +167,6 @@ while read -r dir run _; do
     fi
   fi
 done <"$runlist"
-rm -f "$runlist"
 
 echo "$passed passed, $failed failed"
 [[ $unknown -eq 0 ]]

@@ -28,7 +28,8 @@ fi
 failed=0
 for ((seed = first; seed < first + count; seed++)); do
   log=$out/seed_$seed.log
-  timeout "$timeout_s" "$sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +test=random +seed="$seed" >"$log" 2>&1
+  timeout "$timeout_s" "$sim" +verilator+rand+reset+2 +verilator+coverage+file+"$out/seed_$seed.dat" \
+    +verilator+seed+"$seed" +test=random +seed="$seed" >"$log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "TEST PASSED" "$log" &&
     ! grep -q -E "TEST FAILED|%Error|%Fatal" "$log"; then
