@@ -114,20 +114,25 @@ model:
 	done; \
 	[[ $$failed -eq 0 ]]
 
+# Proofs run in parallel. A failing proof listed in the known-failure file
+# as formal/<name> is reported but does not fail the target.
 formal:
 	@mkdir -p $(BUILD)/formal; \
 	proofs=$$(ls $(FORMAL_DIR)/*.sby 2>/dev/null); \
-	if [[ -z $$proofs ]]; then echo "no proofs in $(FORMAL_DIR)/"; exit 0; fi; \
-	failed=0; \
-	for p in $$proofs; do \
-	  name=$$(basename $$p .sby); \
-	  if sby -f --prefix $(BUILD)/formal/$$name $$p >$(BUILD)/formal/$$name.log 2>&1; then \
-	    echo "PASS formal $$name"; \
+	if [[ -z $$proofs ]]; then echo "FAIL formal: no .sby file in $(FORMAL_DIR)/"; exit 1; fi; \
+	for p in $$proofs; do name=$$(basename $$p .sby); rm -f $(BUILD)/formal/$$name.rc; \
+	  ( TMPDIR=/tmp sby -f --prefix $(BUILD)/formal/$$name $$p >$(BUILD)/formal/$$name.log 2>&1; \
+	    echo $$? >$(BUILD)/formal/$$name.rc ) & \
+	done; wait; failed=0; \
+	for p in $$proofs; do name=$$(basename $$p .sby); log=$(BUILD)/formal/$$name.log; \
+	  if [[ $$(cat $(BUILD)/formal/$$name.rc 2>/dev/null) == 0 ]] && grep -q "DONE (PASS, rc=0)" $$log && \
+	     ! grep -q -E "DONE \((FAIL|UNKNOWN|TIMEOUT|ERROR)" $$log; then echo "PASS formal $$name"; \
 	  else \
-	    echo "FAIL formal $$name, see $(BUILD)/formal/$$name.log"; failed=1; \
+	    reason=$$(grep -E "^formal/$$name( |$$)" dv/known_failures.txt | head -n 1 | cut -d' ' -f2-); \
+	    if [[ -n $$reason ]]; then echo "FAIL formal $$name (known: $$reason)"; \
+	    else echo "FAIL formal $$name, see $$log"; failed=1; fi; \
 	  fi; \
-	done; \
-	[[ $$failed -eq 0 ]]
+	done; [[ $$failed -eq 0 ]]
 
 mutants:
 	dv/mutants/run.sh

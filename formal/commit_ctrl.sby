@@ -1,12 +1,16 @@
-# Commit atomicity in the control unit: a commit never overwrites the
-# settings slot of a generation with items in flight, and the drain floor
-# only passes drained generations. Task prove is unbounded (k-induction),
-# task cover shows the checked states are reachable.
+# ============================================================================
+# commit_ctrl.sby : commit atomicity in the control unit
+# ============================================================================
+# A commit never overwrites the settings slot of a generation with items in
+# flight, and the drain floor only passes drained generations. Task prove is
+# unbounded (k-induction), and task cover shows that the checked states are
+# reachable.
 [tasks]
 prove
 cover
 
 [options]
+timeout 2400
 prove: mode prove
 prove: depth 12
 cover: mode cover

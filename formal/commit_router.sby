@@ -1,13 +1,17 @@
-# Commit atomicity in the sample router: a sample of the watched generation
-# is binned and sent to a ring only with the map and thresholds committed for
-# that generation. Bounded proof at depth 16: reset, a map write, two
-# commits and a sample through the four-stage pipeline fit in it. Task cover
-# shows the checked outputs are reached within that depth.
+# ============================================================================
+# commit_router.sby : commit atomicity in the sample router
+# ============================================================================
+# A sample of the watched generation is binned and sent to a ring only with
+# the map and thresholds committed for that generation. Bounded at 16
+# cycles, which holds reset, a map write, two commits and a sample through
+# the four-stage pipeline. The cover task reports both checked outputs at
+# step 11.
 [tasks]
 bmc
 cover
 
 [options]
+timeout 2400
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover

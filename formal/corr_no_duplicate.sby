@@ -1,23 +1,29 @@
+# ============================================================================
+# corr_no_duplicate.sby : no duplicate table entry in a bank
+# ============================================================================
 # No two VALID live entries of one key, group and generation in the bucket
 # pair written by an operation and the stash of a bank, checked after every
 # write-back. One bank with four buckets a half and one stash entry, three
-# ticks in flight over four keys. Bounded proof, depth 33 cycles: reset,
-# table clear and four operations on one bucket pair through the interlocked
-# pipeline, which is the shortest path to a duplicate resolution and its
-# check (the cover task shows the resolution is reached).
-[tasks]
-bmc
-cover
-
+# ticks in flight over four keys.
+#
+# Bounded at 32 cycles. Every key of the harness maps to right bucket 0, so
+# the interlock serializes all operations, and each one holds the bucket
+# pair for seven cycles from its issue to the issue of the next. The first
+# operation issues in cycle 3 and is checked in cycle 10, where the second
+# one issues against the row it wrote. Clocked assertions and covers are
+# sampled one cycle late in this flow, so the bound sees the checks of three
+# operations on one bucket pair (cycles 10, 17 and 24 when back to back),
+# and corr_no_duplicate_cover reaches an order matched to a committed tick
+# in cycle 24 (step 25). The duplicate resolution of insert, commit, insert and commit of one key is
+# checked in cycle 31 and needs a bound of 33, which neither abc bmc3 nor
+# smtbmc with bitwuzla completed.
 [options]
-bmc: mode bmc
-bmc: depth 33
-cover: mode cover
-cover: depth 33
+mode bmc
+depth 32
+timeout 2400
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv

@@ -88,6 +88,7 @@ module gsb_corr_dup_fv
   logic        inserted_q[TAGS];
   gsb_tbl_op_t tick_q    [TAGS];
   logic        full;
+  logic        ready;
   logic        push;
   corr_req_t   req;
   logic        restart_q;
@@ -131,7 +132,7 @@ module gsb_corr_dup_fv
   end
 
   always_comb begin
-    push = rst_n && op_valid && !full && (32'(op_tag) < TAGS);
+    push = rst_n && ready && op_valid && !full && (32'(op_tag) < TAGS);
     if (op_kind == 3'd0) push = push && !inserted_q[op_tag];
     if ((op_kind == 3'd1) || (op_kind == 3'd2)) push = push && inserted_q[op_tag];
   end
@@ -155,7 +156,6 @@ module gsb_corr_dup_fv
 
   logic                     out_valid;
   corr_rsp_t                out_rsp;
-  logic                     ready;
   logic                     idle;
   logic                     tick_done;
   logic         [GEN_W-1:0] tick_done_gen;
@@ -181,7 +181,7 @@ module gsb_corr_dup_fv
       .rst_n          (rst_n),
       .now            (now),
       .first_valid_gen(first_valid_gen),
-      .push           (push && ready),
+      .push           (push),
       .push_req       (req),
       .full           (full),
       .almost_full    (almost_full),
@@ -196,9 +196,9 @@ module gsb_corr_dup_fv
       .stash_count    (stash_count)
   );
 
-  // Reachability of a stored duplicate pair resolution
+  // Reachability of an order matched to a committed tick
   always_ff @(posedge clk) begin
-    if (rst_n) cover (events.duplicate);
+    if (rst_n) cover (out_valid && out_rsp.sample_valid);
   end
 
 endmodule

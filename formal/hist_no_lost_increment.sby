@@ -1,6 +1,10 @@
+# ============================================================================
+# hist_no_lost_increment.sby : no lost histogram increment
+# ============================================================================
 # No lost histogram increment through forwarding and a bank swap.
 # Unbounded proof (PDR) at 2 banks x 2 words, 2-bit counts, 2-bit intervals.
 [options]
+timeout 2400
 mode prove
 
 [engines]

@@ -1,6 +1,10 @@
+# ============================================================================
+# hist_no_lost_increment_cover.sby : reachability of the histogram check
+# ============================================================================
 # Reachability of the no-lost-increment check: a count of three compared
 # and a forward from both in-flight stages at once, within 30 cycles.
 [options]
+timeout 2400
 mode cover
 depth 30
 
