@@ -1116,6 +1116,100 @@ module tb_dma;
     check_accounting(1'b1);
   endtask
 
+  // A register read is presented as the reset falls and held through it. The
+  // block must not answer while in reset, and must answer within REG_TIMEOUT
+  // cycles after the reset ends.
+  task automatic test_reset_access();
+    logic [31:0] value;
+    int          hold;
+    int          waited;
+    int          stale_before;
+    program_all(8, 10, 32);
+    latency_min    = 200;
+    latency_jitter = 200;
+    aw_ready_pct   = 70;
+    w_ready_pct    = 30;
+    fork
+      host_loop();
+      send(400, 4'hF, 0);
+    join_none
+    repeat (300 + $urandom_range(0, 200)) @(negedge clk);
+    disable fork;
+    dma_valid = 1'b0;
+    reg_req   = '0;
+    @(negedge clk);
+
+    // Read of ring 1 WRITE_INDEX held across the reset
+    hold = $urandom_range(1, 40);
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr = ring_reg(1, R_WRITE_INDEX);
+    reg_req.wdata = '0;
+    #0.2 rst_n = 1'b0;
+    repeat (hold) begin
+      @(negedge clk);
+      check(!reg_rsp.ready, "register response while in reset");
+    end
+    @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    @(negedge clk);
+    check(!reg_rsp.ready, "register response before a clock edge out of reset");
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!reg_rsp.ready && waited < REG_TIMEOUT);
+    check(reg_rsp.ready, "no register response after the reset");
+    check(!reg_rsp.error && reg_rsp.rdata == '0, $sformatf(
+          "WRITE_INDEX after the reset: error %0d value %h", reg_rsp.error, reg_rsp.rdata));
+    reg_req = '0;
+    @(negedge clk);
+    for (int r = 0; r < RINGS; r++) ring_enabled[r] = 1'b0;
+
+    // Every ring back at reset values
+    reg_read(DMA_STATUS, value);
+    check(value == '0, $sformatf("STATUS after the reset %h", value));
+    for (int r = 0; r < RINGS; r++) begin
+      reg_read(ring_reg(r, R_SIZE), value);
+      check(value == 32'd3, $sformatf("ring %0d RING_SIZE %0d after the reset", r, value));
+      reg_read(ring_reg(r, R_CONTROL), value);
+      check(value == '0, $sformatf("ring %0d enabled after the reset", r));
+      reg_read(ring_reg(r, R_RECORD_NUMBER), value);
+      check(value == '0, $sformatf("ring %0d RECORD_NUMBER %0d after the reset", r, value));
+    end
+
+    // Owed responses drain as strays, then the rings run again
+    stale_before = stale_responses;
+    for (int r = 0; r < RINGS; r++) stale_before += response_queue[r].size();
+    repeat (latency_min + latency_jitter + 200) @(negedge clk);
+    reg_read(DMA_STRAY, value);
+    check(int'(value) == stale_before, $sformatf(
+          "STRAY_RESPONSES %0d, expected %0d", value, stale_before));
+    $display("reset_access: %0d cycles in reset, answer %0d cycles after, %0d stray responses",
+             hold, waited, stale_before);
+
+    memory.delete();
+    for (int r = 0; r < RINGS; r++) begin
+      sent[r] = 0;
+      consumed_ids[r].delete();
+      written_total[r] = 0;
+    end
+    aw_ready_pct = 100;
+    w_ready_pct  = 100;
+    latency_min  = 100;
+    host_stop    = 1'b0;
+    program_all(10, 10, 32);
+    fork
+      host_loop();
+      begin
+        send(300, 4'hF, 2);
+        host_stop = 1'b1;
+      end
+    join
+    drain();
+    check_accounting(1'b1);
+  endtask
+
   task automatic test_peak(int ring_mask, int latency);
     int start;
     for (int r = 0; r < RINGS; r++) begin
@@ -1171,18 +1265,19 @@ module tb_dma;
                  w_ready_pct, latency_min, latency_jitter, host_delay);
         test_traffic(4000, -8, 3, 20, 1'b0);
       end
-      "wrap":       test_wrap();
-      "counter64":  test_counter64();
-      "full":       test_full();
-      "staging":    test_staging();
-      "flush":      test_flush();
-      "moderation": test_moderation();
-      "errors":     test_errors();
-      "reset":      test_reset();
-      "peak":       test_peak(4'h1, 480);
-      "peak4":      test_peak(4'hF, 480);
-      "peak_slow":  test_peak(4'h1, 700);
-      default:      check(0, {"unknown test ", test_name});
+      "wrap":         test_wrap();
+      "counter64":    test_counter64();
+      "full":         test_full();
+      "staging":      test_staging();
+      "flush":        test_flush();
+      "moderation":   test_moderation();
+      "errors":       test_errors();
+      "reset":        test_reset();
+      "reset_access": test_reset_access();
+      "peak":         test_peak(4'h1, 480);
+      "peak4":        test_peak(4'hF, 480);
+      "peak_slow":    test_peak(4'h1, 700);
+      default:        check(0, {"unknown test ", test_name});
     endcase
     repeat (10) @(negedge clk);
     if (errors == 0) $display("TEST PASSED");
