@@ -607,7 +607,9 @@ first-match, and exactly one under all-match outside the first interval.
 Samples
 -------
 
-A correlator sample carries the fields below.
+The samples of one port are not kept in SOF order. An order set aside in a
+retry slot, or whose bank queue is longer, can give its sample after those
+of later orders of the port. A correlator sample carries the fields below.
 
 ============  =====  =====================================================
 Field         Width  Meaning
@@ -776,10 +778,26 @@ time sample period                               64 core cycles
 guard before a way is reclaimed                  4,096 ns (64 units)
 order-free interval                              256 ns
 maximum age limit                                32,767 x 64 ns
-stash entries per bank                           16
+stash entries per bank                           16 (full size)
 ring entries per port                            128
 histogram bins                                   512 (0 underflow,
                                                  511 overflow)
 probe latency error after lock, +/-100 ppm       at most 1 ns
 ingress overruns at line rate                    0
 ===============================================  ==========================
+
+The block is built in two sizes, selected by the ``CFG`` parameter of
+``gsb_top``. Every field width, register address and rule above is the same
+in both. The reduced size keeps the full bank count and ways, so a key's
+left bucket is the low bits of key[11:2] and its right bucket the low bits
+of key[21:12] (key[9:2] and key[19:12] at 256 buckets per half).
+
+=================================  ==============  ==============
+Quantity                           Full size       Reduced size
+=================================  ==============  ==============
+ternary rules                      256             16
+buckets per half of a bank         1,024           256
+stash entries per bank             16              4
+histograms                         32              4
+every other size                   as full         as full
+=================================  ==============  ==============

@@ -52,6 +52,8 @@ gsb_model            generation and epoch of each frame, correlation
 gsb_scoreboard       descriptors, verdicts, samples, counters, histograms
 gsb_coverage         cover points of section 3
 gsb_top_test         traffic patterns and scenarios
+gsb_ingress_test     record buffering at the longest legal waits
+gsb_stress_test      table overflow, stash reclaim and header shapes
 ===================  =======================================================
 
 The internal channels are sampled to compare each descriptor, verdict, sample
@@ -104,7 +106,30 @@ sweep_race     twelve ticks that become reclaimable 1 to 4 ns before the
                aimed at that cycle, exact EXPIRED and UNMATCHED and no sample
 random_a to c  constrained-random settings, scenario and frames, with a
                commit and a bank swap during the traffic
+ingress_64     line rate on every port with bursts of four commits, exact
+               port counters, no overrun and no cut frame
+ingress_jumbo  9,216-byte ticks and orders among 64-byte frames with commit
+               bursts while jumbo frames are in flight
+table_full     40 ticks on one bucket pair, exact TABLE_FULL, STASH_PEAK,
+               EXPIRED after one sweep, and a refill after the sweep
+shapes         non-IP ticks and orders with 0 to 2 VLAN tags, ICMP ticks,
+               demoted non-IP ticks, IPv4 fragments and other L4 protocols
 =============  =============================================================
+
+The ``table_full`` run uses the key hash being linear over GF(2). The
+testbench finds the numbers whose keys agree with a base key in bits [21:0]
+by elimination on the hash of each single bit, so every tick of the run has
+the same bank and bucket pair at any table size (the interface
+specification gives the bucket bits of both sizes). With the bank otherwise
+empty, the first 12 good ticks take the eight ways of the pair and the four
+stash entries of the reduced size, and every later good tick counts once in
+TABLE_FULL. The model receives these ticks as lost, so their orders count as
+unmatched. Two bad ticks are placed after the overflow, because a retract
+before it would free an entry at a time the testbench does not control. Four
+ticks get no order, and the two of them that were stored must count in
+EXPIRED after their deadline, the
+guard and one whole sweep, after which more ticks of the same pair must
+again fill exactly 12 entries.
 
 ``dv/top/seeds.sh N`` runs N further seeds of the random run and prints PASS
 or FAIL for each.
@@ -121,44 +146,67 @@ ingress overrun and no lost tick, order or histogram count.
 Cover points
 ============
 
-The cover points are listed below with the runs that hit them. They are
-covergroups in ``gsb_coverage`` and are collected when the testbench is built
-with ``--coverage-user``.
+The cover points are covergroups of ``gsb_coverage``, collected when the
+testbench is built with ``--coverage-user``. Every bin is listed below with
+the runs that hit it. Verilator ignores ``binsof`` in a cross, so the
+header shape is one coverpoint whose value is 12 x VLAN depth plus 3 x L3
+type plus L4 type (L3 type 0 none, 1 IPv4, 2 IPv4 with options, 3 IPv6, and
+L4 type 0 none, 1 UDP, 2 TCP).
 
-==================  =================================  =====================
-Cover point         Hit by                             Runs
-==================  =================================  =====================
-cg_frame.x_shape    VLAN depth 0 to 2, IPv4, IPv4      basic, random_*
-                    with options, IPv6, UDP and TCP
-cg_frame.x_outcome  tick, order, ignored and demoted   basic, random_*
-                    frames of each L3 type
-cg_frame.cp_err     good, bad FCS, runt, code error,   basic, random_*
-                    preamble error, truncated frame
-cg_first_match      sample, unmatched order and        all runs with traffic
-                    repeat under first-match
-cg_all_match        sample and unmatched order under   all runs with traffic
-                    all-match
-cg_corr             expired tick, duplicate,           expiry, basic, worst
-                    retract, stash use, table full,
-                    order waiting on a PENDING tick
-cg_reset            reset of each port and of the      port_reset, core_reset
-                    core under traffic
-cg_step             a flagged sample after a step      step
-cg_pps              ``pps_in`` captured in the apply   pps
-                    cycle of a step, old or new epoch
-cg_swap             command swap between two           swap
-                    same-bin samples
-cg_sweep            order descriptor taken while the   sweep_race
-                    sweeper is on its bucket pair,
-                    timer 63 (in_cycle) and the three
-                    cycles on either side
-cg_commit           commit accepted while each unit    commit, commit_busy,
-                    is busy (port in a frame, and a    commit_b2b
-                    descriptor, verdict, sample or
-                    histogram request in the 16 core
-                    cycles before), and a commit
-                    within 64 cycles of the previous
-==================  =================================  =====================
+=========================  =================================  ================
+Cover point                Bins                               Runs
+=========================  =================================  ================
+cg_frame.cp_vlan           depth 0, 1 and 2                   basic, random_*
+cg_frame.cp_l3             none, IPv4, IPv4 with options,     basic, random_*
+                           IPv6
+cg_frame.cp_l4             none, UDP, TCP                     basic, random_*
+cg_frame.cp_outcome        tick, order, ignored, demoted      basic, random_*
+cg_frame.cp_err            good, bad FCS, runt, code error,   basic, random_*
+                           preamble error, truncated
+cg_frame.cp_shape          the 30 shapes an Ethernet parser   random_*, shapes
+                           can produce (``untagged``,
+                           ``one_tag``, ``two_tags``, ten
+                           each)
+cg_frame.x_outcome         each L3 type crossed with each     basic, random_*,
+                           outcome (16)                       shapes
+cg_first_match.cp_outcome  sample, unmatched order, repeat    all runs with
+                                                              traffic
+cg_all_match.cp_outcome    sample, unmatched order            all runs with
+                                                              traffic
+cg_corr.cp_event           expired tick, duplicate,           expiry, basic,
+                           retract, stash use, table full,    table_full
+                           order waiting on a PENDING tick
+cg_reset.cp_domain         reset of port 0 to 7 and of the    port_reset,
+                           core under traffic                 core_reset
+cg_pps.cp_pps_step         ``pps_in`` captured in the apply   pps
+                           cycle of a step, old or new epoch
+cg_step.cp_step_flag       a flagged sample after a step      step
+cg_swap.cp_split           command swap between two           swap
+                           same-bin samples
+cg_sweep.cp_timer          order descriptor taken while the   sweep_race
+                           sweeper is on its bucket pair,
+                           timer 63 (``in_cycle``) and the
+                           three cycles on either side
+cg_commit.cp_port          commit accepted while a port is    commit,
+                           in a frame                         commit_busy,
+                                                              commit_b2b
+cg_commit.cp_classifier    commit accepted with a descriptor  as above
+                           in the 16 core cycles before
+cg_commit.cp_correlator    the same with a verdict            as above
+cg_commit.cp_router        the same with a sample             as above
+cg_commit.cp_histogram     the same with a histogram request  as above
+cg_commit.cp_back_to_back  a commit within 64 cycles of the   commit_b2b
+                           previous one
+=========================  =================================  ================
+
+In each of ``untagged``, ``one_tag`` and ``two_tags``, bin 0 is a frame
+without an IP header, and bin 3 x (L3 type - 1) + L4 type + 1 covers the IP
+shapes (bin 1 IPv4 without UDP or TCP, bin 9 IPv6 with TCP).
+
+The shape values 1, 2, 13, 14, 25 and 26 are the ``ignore_bins``
+``l4_without_ip``. They would be L4 ports without an IP header, which the
+parser never produces because the L4 header is parsed only after IPv4 or
+IPv6. They are not counted in the target.
 
 The sweep race places each tick from the sweeper rule alone. The sweeper
 stands on one bucket pair per bank for 64 core cycles, so the testbench reads
@@ -180,15 +228,47 @@ before the commit was accepted (descriptors for the classifier, verdicts for
 the correlator, samples for the router and histogram requests for the
 histogram engine).
 
-A commit while a DMA ring is full is not covered in ``top_sys``, because the
-record DMA is not present there. The stash and table-full bins are not
-expected to be hit by correct operation at the reduced size.
+A commit while a DMA ring is full is covered by ``gsb_dma_coverage`` in
+``top_dma``, because the record DMA is not present in ``top_sys``.
 
-Coverage is collected by building with ``--coverage-user`` and running each
-run with ``+verilator+coverage+file+<file>``. The files are merged and read
-with ``verilator_coverage --write merged.dat <files>`` and
-``verilator_coverage --annotate <folder> merged.dat``, because
-``get_coverage()`` returns 0 in Verilator.
+Every test is built with ``--coverage-line`` and ``--coverage-user``, and
+every run writes its own coverage file, because ``get_coverage()`` returns 0
+in Verilator. ``make coverage`` merges the files of the last ``make test``
+with ``verilator_coverage --write`` and reads the merged database. Line
+points are statement blocks, including each case item and else-if arm.
+Branch points are both arms of every ``if`` (an implicit ``else`` included)
+and both sides of every ``?:``. Code points are counted in ``rtl/`` only and
+merged over instances and runs, so a point counts as hit when any instance
+hit it in any run. Lines and branches are reported per unit and in total
+against the 90% target. ``dv/coverage_exclusions.txt`` lists every excluded
+point with its reason (the simulation models of the RAM macros, and constant
+functions evaluated only at elaboration). A run without a coverage file
+fails the target, unless it is a listed known failure that stopped on
+``$fatal``.
+
+The cover points of this plan are the points of the merged database whose
+page is ``v_covergroup``. Points with a ``bin_type`` of ``ignore`` or
+``illegal`` are exclusions and are not counted, and a bin is hit when its
+count is not zero. The RTL's own cover properties are not cover points of
+this plan.
+
+The bins that no run hits are listed below with their reasons. Over the 23
+runs of ``dv/top/top_sys/runs`` with their fixed seeds, 98 of the 103 bins
+are hit (``make coverage TESTS=top_sys``).
+
+=========================  ====================================================
+Bin                        Reason
+=========================  ====================================================
+cp_shape ``untagged[4]``,  IPv4 with options and neither UDP nor TCP. The
+``one_tag[4]`` and         shape is reachable, but no run sends it. The random
+``two_tags[4]``            frames carry options only with UDP or TCP, and the
+                           ``shapes`` run sends no options.
+cg_pps ``old_epoch``       The ``pps`` run makes one capture in the apply cycle
+                           of a step, and it took the new epoch.
+cg_sweep ``late[2]``       The ``sweep_race`` run aims its orders at the sweep
+                           cycle, and with its seed none was taken two cycles
+                           after it.
+=========================  ====================================================
 
 Probe and record DMA runs
 =========================
@@ -225,11 +305,16 @@ core, as the record DMA section requires.
 The cross-connect takes the transmit SOF time as the port clock edge that
 samples the start character on ``xgmii_txd`` plus 320 ps per lane, and the
 receiving PCS places the start character in the first lane at or after that
-time plus the delay. The probe latency target is checked against the
-programmed delay, and every sample is also held to 1 ns of the time measured
-between the two lanes. A frame cut by a transmit reset is passed on with the
-bytes sent and a terminate, so the receiver sees a bad FCS where a real PCS
-would send an error block.
+time plus the delay. The delay is SOF to SOF, as the probe latency is.
+Frames cut through, and each byte is passed on once four more have been
+captured, so frames of any length keep the delay with the port clocks at
+independent offsets. A start is never placed in a word that holds a
+terminate, because the port discards such a start. A frame cut by a transmit
+reset is passed on with the bytes sent, an error character and a terminate.
+The probe latency target is checked against the programmed delay for every
+frame that the cross-connect did not hold, duplicate or queue behind those,
+and every sample is also held to 1 ns of the time measured between the two
+lanes.
 
 The checker model follows the chain, match, reference and window rules of
 the probe section bit by bit, so every stream and lane counter is compared
@@ -276,8 +361,53 @@ top_dma/overload           the same at 0.54 records per cycle, records
 top_dma/full_commit        a commit while ring 0 is full, exact DROP_FULL,
                            then the host drains the ring
 top_dma/threshold          three threshold changes by commit
-top_dma/errors             a SLVERR response stops ring 1, which the host
-                           restarts
-top_dma/core_reset         core reset with a burst on the write channel, a
-                           register read in the first cycle after it
+top_dma/errors             a SLVERR and then a DECERR response each stop
+                           ring 1, which the host restarts
+top_dma/core_reset         core reset with a burst on the write channel and
+                           the host stopped first, a register read in the
+                           first cycle after it, every ring register read
+                           back at its reset value
 =========================  ==================================================
+
+Cover points
+------------
+
+The probe and DMA cover points are the classes ``gsb_probe_coverage`` and
+``gsb_dma_coverage`` of ``dv/top/env/gsb_io_coverage.sv``. Their sample
+functions take plain counts and addresses, and each is called after the
+testbench has compared those counts with its model, so a bin is hit only by
+a checked outcome. The bins are listed below.
+
+==========================  ============================================  =====================
+Cover point                 Bins                                          Intended runs
+==========================  ============================================  =====================
+cg_prbs_lane.cp_order       PRBS7, PRBS15, PRBS23, PRBS31                 top_probe/latency,
+                                                                          top_probe/mixed
+cg_prbs_lane.cp_lock        a lane gained lock                            every probe run
+cg_prbs_lane.cp_loss        a lane lost lock                              top_probe/bit_errors
+cg_prbs_lane.cp_relock      a lane gained lock again after a loss         top_probe/bit_errors
+cg_prbs_lane.cp_bit_errors  ERROR_BITS counted                            top_probe/bit_errors,
+                                                                          top_probe/first_word
+cg_prbs_lane.cp_misrouted   MISROUTED counted                             top_probe/seq_faults
+cg_stream.cp_lost           LOST counted                                  top_probe/seq_faults
+cg_stream.cp_duplicate      DUPLICATE counted                             top_probe/seq_faults
+cg_stream.cp_reorder        REORDERED counted                             top_probe/seq_faults
+cg_stream.cp_late           LATE counted                                  top_probe/seq_faults
+cg_ring.cp_written          records written                               every DMA run
+cg_ring.cp_drop_full        DROP_FULL counted                             top_dma/full_commit,
+                                                                          top_dma/overload
+cg_ring.cp_drop_staging     DROP_STAGING counted                          top_dma/overload
+cg_response.cp_resp         OKAY, SLVERR, DECERR                          top_dma/errors
+cg_burst.cp_end             a burst up to the 256-byte boundary, and a    top_dma/basic
+                            burst that stops short of it, which only the
+                            flush timer issues
+cg_irq.cp_cause             moderation event by IRQ_COUNT and by          no run
+                            IRQ_TIMEOUT
+cg_commit.cp_ring_full      a commit while a ring is full                 top_dma/full_commit
+==========================  ============================================  =====================
+
+The probe testbench constructs ``gsb_probe_coverage`` and samples it after
+its counter checks. The DMA testbench does not construct
+``gsb_dma_coverage`` yet, so none of the DMA bins is counted as hit. No DMA
+run programs IRQ_COUNT or IRQ_TIMEOUT, so both interrupt bins have no run
+yet.

@@ -36,6 +36,7 @@ typedef enum int {
 
 class gsb_coverage;
   int          vlan_depth;
+  int          shape;
   l3_seen_e    l3;
   l4_seen_e    l4;
   class_seen_e outcome;
@@ -67,8 +68,17 @@ class gsb_coverage;
     cp_err: coverpoint err {
       bins kind[] = {ERR_NONE, ERR_FCS, ERR_RUNT, ERR_CODE, ERR_PREAMBLE, ERR_TRUNC};
     }
-    x_shape: cross cp_vlan, cp_l3, cp_l4;
     x_outcome: cross cp_l3, cp_outcome;
+
+    // Shape is 12 x VLAN depth + 3 x L3 + L4. Verilator ignores binsof in a
+    // cross, so the three-way cross is one coverpoint and the shapes that the
+    // parser cannot produce (L4 ports without an IP header) are ignore_bins.
+    cp_shape: coverpoint shape {
+      bins untagged[] = {0, [3 : 11]};
+      bins one_tag[] = {12, [15 : 23]};
+      bins two_tags[] = {24, [27 : 35]};
+      ignore_bins l4_without_ip = {1, 2, 13, 14, 25, 26};
+    }
   endgroup
 
   // Order outcomes under each policy, and the correlator events seen in its
@@ -158,12 +168,15 @@ class gsb_coverage;
     if (ethertype == 'h0800) begin
       l3 = ((f.data[l3_at] & 15) > 5) ? L3_SEEN_IPV4_OPTIONS : L3_SEEN_IPV4;
       proto = f.data[l3_at+9];
+      // Fragments carry no L4 header
+      if ((f.data[l3_at+6] & 'h1F) != 0 || f.data[l3_at+7] != 0) proto = -1;
     end else if (ethertype == 'h86DD) begin
       l3 = L3_SEEN_IPV6;
       proto = f.data[l3_at+6];
     end
     l4 = (l3 == L3_SEEN_NONE) ? L4_SEEN_NONE : (proto == 17) ? L4_SEEN_UDP :
         (proto == 6) ? L4_SEEN_TCP : L4_SEEN_NONE;
+    shape = 12 * vlan_depth + 3 * int'(l3) + int'(l4);
     if (f.demoted) outcome = CLASS_DEMOTED;
     else if (f.role == int'(ROLE_TICK)) outcome = CLASS_TICK;
     else if (f.role == int'(ROLE_ORDER)) outcome = CLASS_ORDER;

@@ -255,11 +255,11 @@ module gsb_tb_harness
   // Main
   // --------------------------------------------------------------------------
 
-  gsb_env      env;
-  gsb_ingress_test test;
-  string       test_name;
-  string       dump_path;
-  int          seed;
+  gsb_env         env;
+  gsb_stress_test test;
+  string          test_name;
+  string          dump_path;
+  int             seed;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";

@@ -87,9 +87,9 @@ class gsb_model;
   // Model: correlation
   // --------------------------------------------------------------------------
 
-  tick_cluster clusters[string]      [$];
+  tick_cluster clusters[string]        [$];
   order_exp    order_by_id[int];
-  order_exp    orders_exp        [$];
+  order_exp    orders_exp          [$];
   int          exp_unmatched_min;
   int          exp_unmatched_max;
   int          exp_repeats_min;
@@ -99,6 +99,8 @@ class gsb_model;
   int          exp_samples_min;
   int          exp_samples_max;
   int          exp_expired_max;
+  int          exp_table_full;
+  bit          table_full_ids[int];
 
   function automatic string ckey(int group, logic [63:0] key);
     return $sformatf("%0d_%016h", group, key);
@@ -159,6 +161,7 @@ class gsb_model;
     exp_retracts = 0;
     exp_samples_min = 0;
     exp_samples_max = 0;
+    exp_table_full = 0;
     foreach (env.frames[i]) begin
       gsb_frame f = env.frames[i];
       if (f.sent && f.desc_seen && f.role == int'(ROLE_TICK) && f.expected_good() && (near_reset(
@@ -172,8 +175,9 @@ class gsb_model;
         clusters[ckey(f.group, f.key)].push_back(cl);
       end
       if (usable(env.frames[i], int'(ROLE_TICK))) begin
-        if (env.frames[i].expected_good()) ticks.push_back(env.frames[i]);
-        else exp_retracts++;
+        if (!env.frames[i].expected_good()) exp_retracts++;
+        else if (table_full_ids.exists(env.frames[i].id)) exp_table_full++;
+        else ticks.push_back(env.frames[i]);
       end
       if (f.sent && f.desc_seen && f.role == int'(ROLE_ORDER) && f.expected_good())
         orders.push_back(f);

@@ -639,7 +639,8 @@ class gsb_scoreboard;
     if (c.duplicates != 0) env.cov.sample_corr(CORR_DUPLICATE, 0);
     if (c.retracts != 0) env.cov.sample_corr(CORR_RETRACT, 0);
     if (c.table_full != 0) env.cov.sample_corr(CORR_TABLE_FULL, 0);
-    if (c.table_full != 0) env.fail("TABLE_FULL moved");
+    if (c.table_full != model.exp_table_full)
+      env.fail($sformatf("TABLE_FULL %0d, model %0d", c.table_full, model.exp_table_full));
     if (c.stale != 0) env.fail("STALE_PENDING moved");
   endtask
 
