@@ -351,7 +351,7 @@ class gsb_prbs_lane_model;
 
   // One frame on the lane's port; bound says whether its stream is enabled
   // and bound to this port in the frame's generation
-  function void take_frame(const ref bytes_t d, input bit bound);
+  function void take_frame(const ref bytes_t d, input bit bound, input bit code_error = 0);
     gsb_probe_fields        h;
     int                     valid = 0;
     logic            [63:0] word;
@@ -379,5 +379,8 @@ class gsb_prbs_lane_model;
       word = gsb_probe_fields::word(d, w, valid);
       take_word(word, valid);
     end
+
+    // Words may be missing after a frame that ended in a code error
+    if (code_error) chain = 0;
   endfunction
 endclass

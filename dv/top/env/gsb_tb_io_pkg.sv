@@ -11,5 +11,6 @@ package gsb_tb_io_pkg;
   `include "gsb_xconnect.sv"
   `include "gsb_io_model.sv"
   `include "gsb_dma_model.sv"
+  `include "gsb_io_coverage.sv"
 
 endpackage

@@ -200,7 +200,7 @@ module tb_top_probe;
   } window_t;
 
   gsb_axil            bus;
-  gsb_pcs             pcs              [NP];
+  gsb_xc_pcs          pcs               [NP];
   gsb_templates       templates;
   gsb_axi_mem         mem;
   gsb_xconnect        xc;
@@ -210,24 +210,28 @@ module tb_top_probe;
   int                 generation;
   bit                 dma_present;
 
-  link_t              links            [NP];  // indexed by stream, lane s on port links[s].port
-  gsb_probe_tx_model  tx_model         [NP];
-  gsb_prbs_lane_model lane_model       [NP];
-  gsb_seq_model       seq_model        [NP];
-  window_t            unsure           [ $];  // receive frames here may be ignored by a reset
-  window_t            rx_resets        [ $];
-  int                 abandoned_model  [NP];
-  int                 max_length       [NP];
+  link_t              links             [NP];  // indexed by stream, lane s on port links[s].port
+  gsb_probe_tx_model  tx_model          [NP];
+  gsb_prbs_lane_model lane_model        [NP];
+  gsb_seq_model       seq_model         [NP];
+  gsb_probe_coverage  io_cov = new();
+  window_t            unsure            [ $];  // receive frames here may be ignored by a reset
+  window_t            rx_resets         [ $];
+  window_t            relocking         [ $];  // port reset until its replica reads locked
+  int                 abandoned_model   [NP];
+  int                 max_length        [NP];
 
   // Samples of the model per stream
-  int                 samples          [NP];
-  real                lat_min          [NP];
-  real                lat_max          [NP];
+  int                 samples           [NP];
+  real                lat_min           [NP];
+  real                lat_max           [NP];
   real                worst_error;
   bit                 check_delay = 1;
-  longint             slack_bits       [NP];
-  int                 slack_frames     [NP];
+  longint             slack_bits        [NP];
+  int                 slack_frames      [NP];
   real                worst_wire_error;
+  real                worst_start_error;
+  int                 displaced         [NP];
   longint             checked_records;
 
   function automatic void fail(string msg);
@@ -242,6 +246,38 @@ module tb_top_probe;
   function automatic int kind_code(int kind);
     return (kind == 7) ? 0 : (kind == 15) ? 1 : (kind == 23) ? 2 : 3;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Random stimulus items
+  // --------------------------------------------------------------------------
+
+  // One bit error in a full payload word of a frame a few frames ahead
+  class bit_error_item;
+    int               full_words;
+    rand int unsigned ahead;
+    rand int unsigned word;
+    rand int unsigned position;
+    constraint c_place {
+      ahead inside {[0 : 3]};
+      word < full_words;
+      position < 64;
+    }
+  endclass
+
+  // One round of line faults on both directions of a link
+  class line_fault_item;
+    rand int unsigned drops;
+    rand int unsigned drops_back;
+    rand bit          duplicate;
+    rand bit          swap;
+    rand bit          swap_back;
+    rand int unsigned spacing_ns;
+    constraint c_counts {
+      drops inside {[0 : 3]};
+      drops_back inside {[0 : 2]};
+    }
+    constraint c_spacing {spacing_ns inside {[1500 : 3000]};}
+  endclass
 
   class probe_test;
 
@@ -445,6 +481,26 @@ module tb_top_probe;
       return 0;
     endfunction
 
+    function automatic bit is_relocking(int port, realtime t);
+      foreach (relocking[i])
+      if (relocking[i].port == port && t >= relocking[i].start && t <= relocking[i].stop) return 1;
+      return 0;
+    endfunction
+
+    // A port reset unlocks the replica of that port until its STATUS reads
+    // locked again, which takes tens of microseconds of time samples
+    task automatic wait_relock(int port, realtime reset_time);
+      logic [31:0] value = '0;
+      for (int i = 0; i < 400; i++) begin
+        bus.rd(A_PORT + 20'(port * 'h400) + 20'h4, value);
+        if (value[0]) break;
+        repeat (100) @(posedge clk_core);
+      end
+      if (!value[0]) fail($sformatf("port %0d replica did not lock again after its reset", port));
+      relocking.push_back('{port, reset_time, $realtime});
+      $display("port %0d replica locked %0.1f ns after its reset", port, $realtime - reset_time);
+    endtask
+
     function automatic bit good_frame(gsb_wire_frame w);
       int          n = w.data.size();
       logic [31:0] fcs;
@@ -481,16 +537,49 @@ module tb_top_probe;
             continue;
           end
           if (lane_model[q] != null)
-            lane_model[q].take_frame(w.data, links[s].enable && links[s].dest == q);
+            lane_model[q].take_frame(w.data, links[s].enable && links[s].dest == q, w.code_error);
           if (!(links[s].enable && links[s].dest == q)) continue;
           seq_model[s].take(h.seq, good);
+          check_start(w, (i == 0) ? null : list[i-1]);
           if (!good) continue;
           on_wire = (real'(w.rx.sof_edge) + real'(w.rx.lane) * port_period[q] / 8.0 - w.sof_time) *
               U_RATE;
+          if (w.displaced) displaced[s]++;
           if (samples[s] == 0 || on_wire < lat_min[s]) lat_min[s] = on_wire;
           if (samples[s] == 0 || on_wire > lat_max[s]) lat_max[s] = on_wire;
           samples[s]++;
         end
+      end
+    endfunction
+
+    // Receive SOF of a cross-connected frame against its source SOF plus the
+    // delay. The start may fall up to one receive lane late, and later only
+    // for a held or duplicated frame or one queued behind it.
+    function automatic void check_start(gsb_wire_frame w, gsb_wire_frame previous);
+      real lane_ns = port_period[w.dest] / 8.0;
+      real due = ((w.send_time > 0) ? w.send_time : w.sof_time) + xc.delay[w.source];
+      real start = real'(w.rx.sof_edge) + real'(w.rx.lane) * lane_ns;
+      bit  excused = !check_delay || w.reordered || w.duplicate ||
+          (previous != null && (previous.reordered || previous.duplicate || previous.displaced));
+      if (!excused && start - due > worst_start_error) worst_start_error = start - due;
+      if (start < due - 0.001)
+        fail($sformatf(
+             "port %0d: frame %0d of port %0d started %0.3f ns before its delay",
+             w.dest,
+             w.index,
+             w.source,
+             due - start
+             ));
+      else if (start > due + lane_ns + 0.001) begin
+        if (excused) w.displaced = 1;
+        else
+          fail($sformatf(
+               "port %0d: frame %0d of port %0d started %0.3f ns after its delay",
+               w.dest,
+               w.index,
+               w.source,
+               start - due
+               ));
       end
     endfunction
 
@@ -556,6 +645,8 @@ module tb_top_probe;
         compare($sformatf("stream %0d LATE", s), base + 20'h20, seq_model[s].late);
         compare($sformatf("stream %0d BAD", s), base + 20'h28, seq_model[s].bad,
                 slack_frames[links[s].dest]);
+        io_cov.sample_stream(seq_model[s].lost, seq_model[s].duplicates, seq_model[s].reordered,
+                             seq_model[s].late);
       end
       for (int q = 0; q < NP; q++) begin
         logic [19:0] base = A_PCHK + C_LANE_COUNT + 20'(q * 'h40);
@@ -573,6 +664,7 @@ module tb_top_probe;
         compare($sformatf("lane %0d RESEEDS", q), base + 20'h38, m.reseeds);
         if (status[q] != m.locked)
           fail($sformatf("lane %0d LOCKED %0d, model %0d", q, status[q], m.locked));
+        io_cov.sample_lane(m.kind, m.lock_gains, m.lock_losses, m.error_bits, m.misrouted);
       end
     endtask
 
@@ -595,12 +687,14 @@ module tb_top_probe;
       end
       for (int h = 0; h < HISTS; h++) begin
         int  count_model = 0;
+        int  moved = 0;
         real model_min = 1.0e9;
         real model_max = -1.0e9;
         real delay = -1.0;
         for (int s = h; s < NP; s += HISTS) begin
           if (!links[s].enable || samples[s] == 0) continue;
           count_model += samples[s];
+          moved += displaced[s];
           if (lat_min[s] < model_min) model_min = lat_min[s];
           if (lat_max[s] > model_max) model_max = lat_max[s];
           delay = links[s].delay;
@@ -618,17 +712,19 @@ module tb_top_probe;
             "histogram %0d: %0d samples, latency %0.3f to %0.3f ns, on_wire %0.3f to %0.3f ns, delay %0.3f ns",
             h, count_model, real'($signed(vmin)) / 16.0, real'($signed(vmax)) / 16.0, model_min,
             model_max, delay);
-        note_error(real'($signed(vmin)) / 16.0, delay, model_min);
-        note_error(real'($signed(vmax)) / 16.0, delay, model_max);
+        note_error(real'($signed(vmin)) / 16.0, delay, model_min, 1'b1);
+        note_error(real'($signed(vmax)) / 16.0, delay, model_max, moved == 0);
       end
     endtask
 
-    function automatic void note_error(real measured, real delay, real on_wire);
+    // Frames held, duplicated or queued behind those by the cross-connect are
+    // checked against their on-wire time only
+    function automatic void note_error(real measured, real delay, real on_wire, bit fixed);
       if (absolute(measured - on_wire) > worst_wire_error)
         worst_wire_error = absolute(measured - on_wire);
       if (absolute(measured - on_wire) > 1.0)
         fail($sformatf("probe latency %0.3f ns, %0.3f ns on the on_wire", measured, on_wire));
-      if (!check_delay) return;
+      if (!check_delay || !fixed) return;
       if (absolute(measured - delay) > worst_error) worst_error = absolute(measured - delay);
       if (absolute(measured - delay) > 1.0)
         fail($sformatf("probe latency %0.3f ns, modeled delay %0.3f ns", measured, delay));
@@ -676,11 +772,19 @@ module tb_top_probe;
         end
         if (!rec.probe() || rec.end_port() != links[s].dest || rec.start_port() != 0 ||
             rec.start_tag() != 0 || rec.gen() != rec.start_gen() || rec.step() ||
-            !rec.start_locked() || !rec.end_locked() || !rec.spare_bits_zero())
+            !rec.spare_bits_zero())
           fail($sformatf("record %0d fields: %s", i, rec.image()));
+        if (!rec.start_locked() && !is_relocking(links[s].port, match.sof_time))
+          fail($sformatf("record %0d: transmit replica unlocked: %s", i, rec.image()));
+        if (!rec.end_locked() && !is_relocking(
+                links[s].dest,
+                real'(match.rx.sof_edge) + real'(match.rx.lane) * port_period[links[s].dest] / 8.0
+            ))
+          fail($sformatf("record %0d: receive replica unlocked: %s", i, rec.image()));
         note_error(real'(rec.latency()) / 16.0, links[s].delay,
                    (real'(match.rx.sof_edge) + real'(match.rx.lane) * port_period[links[s].dest] /
-                    8.0 - match.sof_time) * U_RATE);
+                    8.0 - match.sof_time) * U_RATE,
+                   !match.displaced);
       end
       $display("%0d DMA records checked", written);
     endtask
@@ -689,6 +793,15 @@ module tb_top_probe;
       if (mem.violations != 0) fail($sformatf("%0d AXI4 rule violations", mem.violations));
       if (bus.errors != 0)
         fail($sformatf("%0d AXI4-Lite accesses with an error response", bus.errors));
+      for (int p = 0; p < NP; p++)
+        if (pcs[p].underruns != 0)
+          fail($sformatf(
+               "port %0d: cross-connect ran out of bytes %0d times inside a frame",
+               p,
+               pcs[p].underruns
+               ));
+      $display("latest cross-connect start: %0.3f ns after the programmed delay",
+               worst_start_error);
       $display(
           "worst probe latency error: %0.3f ns against the modeled delay, %0.3f ns against the on_wire",
           worst_error, worst_wire_error);
@@ -745,6 +858,16 @@ module tb_top_probe;
       run_for(20000.0);
       xc.bit_rate[1] = 0.0;
       run_for(10000.0);
+      for (int i = 0; i < 8; i++) begin
+        bit_error_item item = new();
+        int            source = i % 2;
+        item.full_words = (links[source].length - 36) / 8;
+        if (!item.randomize()) fail("bit error item did not randomize");
+        xc.plan_errors(source, int'(item.ahead),
+                       '{gsb_xconnect::payload_bit(int'(item.word), int'(item.position))});
+        run_for(2000.0);
+      end
+      run_for(4000.0);
       check_all();
       if (lane_model[1].lock_losses == 0 || lane_model[0].lock_losses == 0)
         fail("the error bursts did not break lock in the model");
@@ -768,6 +891,16 @@ module tb_top_probe;
         run_for(2500.0);
         xc.drop_next[1] = 2;
         run_for(2500.0);
+      end
+      for (int i = 0; i < 8; i++) begin
+        line_fault_item item = new();
+        if (!item.randomize()) fail("line fault item did not randomize");
+        xc.drop_next[0] = int'(item.drops);
+        xc.drop_next[1] = int'(item.drops_back);
+        xc.dup_next[0]  = int'(item.duplicate);
+        xc.swap_next[0] = int'(item.swap);
+        xc.swap_next[1] = int'(item.swap_back);
+        run_for(real'(item.spacing_ns));
       end
       run_for(5000.0);
       check_all();
@@ -850,8 +983,9 @@ module tb_top_probe;
 
     // Reset of the transmit port, then of the receive port, in mid-probe
     task automatic scenario_port_reset();
-      logic [31:0] value = '0;
-      logic [ 1:0] resp = '0;
+      logic    [31:0] value = '0;
+      logic    [ 1:0] resp = '0;
+      realtime        reset_time;
       bring_up();
       link(0, 0, 1, 31, 1500, 1200, 150.0);
       start_lanes();
@@ -861,15 +995,18 @@ module tb_top_probe;
       do @(posedge clk_port[0]); while (xgmii_txc[0] == 8'hFF);
       repeat (5) @(posedge clk_port[0]);
       rst_port_n[0] = 1'b0;
+      reset_time = $realtime;
       abandoned_model[0]++;
       repeat (30) @(posedge clk_port[0]);
       rst_port_n[0] = 1'b1;
+      wait_relock(0, reset_time);
       run_for(10000.0);
 
       // Receive port inside a frame, and a register read as it leaves reset
       do @(posedge clk_port[1]); while (xgmii_rxc[1] == 8'hFF);
       repeat (20) @(posedge clk_port[1]);
       rst_port_n[1] = 1'b0;
+      reset_time = $realtime;
       unsure.push_back('{1, $realtime - 1300.0, $realtime + 600.0});
       repeat (30) @(posedge clk_port[1]);
       fork
@@ -879,6 +1016,7 @@ module tb_top_probe;
       if (resp != RESP_OKAY)
         fail($sformatf("port 1 STATUS right after its reset: response %0d", resp));
       rx_resets.push_back('{1, $realtime - 30 * 2.56, $realtime});
+      wait_relock(1, reset_time);
       run_for(15000.0);
       check_all();
     endtask
