@@ -12,7 +12,9 @@ Dump lines (fields separated by blanks):
   C interval hist count min max sum sumsq_hex
   B interval hist bin count               bin read from the frozen bank
   Q interval hist k valid bin             quantile result read back
-Exit status 0 when every value read back equals the recomputation.
+The lines may come in any order, because records are dumped as the host
+reads them and the maps only at the end. Exit status 0 when every value read
+back equals the recomputation.
 """
 
 import sys
@@ -42,7 +44,7 @@ def main(path):
     maps = {}
     hist_of = {}
     fractions = {}
-    records = defaultdict(list)
+    raw_records = []
     stats = {}
     bins = defaultdict(dict)
     quantiles = defaultdict(dict)
@@ -59,9 +61,7 @@ def main(path):
             elif kind == "F":
                 fractions[int(v[0])] = int(v[1])
             elif kind == "R":
-                source, gen, interval, latency = int(v[2]), int(v[3]), int(v[4]), int(v[5])
-                if source in hist_of:
-                    records[(interval, hist_of[source])].append((gen, latency))
+                raw_records.append(tuple(int(x) for x in v[2:6]))
             elif kind == "C":
                 stats[(int(v[0]), int(v[1]))] = tuple(int(x) for x in v[2:6]) + (int(v[6], 16),)
             elif kind == "B":
@@ -71,12 +71,26 @@ def main(path):
 
     errors = 0
     checked = 0
+
+    # Records by frozen interval and histogram
+    records = defaultdict(list)
+    for source, gen, interval, latency in raw_records:
+        if source in hist_of:
+            records[(interval, hist_of[source])].append((gen, latency))
+    for key in sorted(set(records) - set(bins)):
+        print(f"hist_records: interval {key[0]} hist {key[1]}: {len(records[key])} records, bank not dumped")
+        errors += 1
+
     for key, read in sorted(bins.items()):
         hist = key[1]
         entries = records.get(key, [])
         values = np.array([lat for _, lat in entries], dtype=np.int64)
         counts = np.zeros(BINS, dtype=np.int64)
         for gen in sorted({g for g, _ in entries}):
+            if (gen, hist) not in maps:
+                print(f"hist_records: interval {key[0]} hist {hist}: no map for gen {gen}")
+                errors += 1
+                continue
             linear, shift, offset = maps[(gen, hist)]
             chosen = np.array([lat for g, lat in entries if g == gen], dtype=np.int64)
             counts += np.bincount(bin_of(chosen, linear, shift, offset), minlength=BINS)
@@ -84,6 +98,10 @@ def main(path):
             if read.get(b, -1) != counts[b]:
                 print(f"hist_records: interval {key[0]} hist {hist} bin {b}: read {read.get(b)}, records give {counts[b]}")
                 errors += 1
+        if key not in stats or len(quantiles.get(key, {})) != 4:
+            print(f"hist_records: interval {key[0]} hist {hist}: statistics or quantiles not dumped")
+            errors += 1
+            continue
         count, vmin, vmax, vsum, vsumsq = stats[key]
         if count != values.size:
             print(f"hist_records: interval {key[0]} hist {hist}: count {count}, {values.size} records")

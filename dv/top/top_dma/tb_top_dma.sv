@@ -22,6 +22,8 @@ module tb_top_dma;
   localparam logic [19:0] R_SAMPLES = 20'h010;
   localparam logic [19:0] R_DMA_SAMPLES = 20'h018;
   localparam logic [19:0] R_BELOW = 20'h01C;
+  localparam logic [19:0] R_SWAPS = 20'h024;
+  localparam logic [19:0] R_SWAP_CONFLICTS = 20'h028;
   localparam logic [19:0] R_MAP = 20'h8000;
   localparam logic [19:0] R_THRESHOLD = 20'h8080;
 
@@ -181,6 +183,7 @@ module tb_top_dma;
     int       start_gen;
     bit       written;
     bit       skipped;
+    real      skipped_by;  // order SOF of the record that skipped this one
     int       record_gen;
   endclass
 
@@ -217,6 +220,7 @@ module tb_top_dma;
   longint       next_number         [RINGS];
   bit           host_run            [RINGS];
   bit           host_hold           [RINGS];
+  int           host_active;
   int           host_poll = 40;
   int           host_batch = 1;
 
@@ -227,8 +231,13 @@ module tb_top_dma;
   int           tag_scanned         [   NP];
   bit           tag_free            [   NP];
   int           frame_index         [int];
-  int           interval_now;
   bit           check_interval = 1;
+
+  // Histogram intervals as the commits and swaps predict them
+  bit           map_dirty;
+  int           interval_model;
+  int           interval_of_gen     [  256];
+  int           swaps_model;
   int           next_message = 1000;
 
   // Time calibration from the first record
@@ -237,6 +246,7 @@ module tb_top_dma;
   real          worst_latency_error;
   real          worst_wall_error;
   real          latency_tol = 1.0;
+  real          reorder_ns = 2000.0;
   real          wall_tol = 2.0;
   longint       checked_records;
 
@@ -325,14 +335,27 @@ module tb_top_dma;
       bus.wr(base + 8, mask[63:32]);
     endtask
 
+    // Every OKAY write to a router or histogram shadow register makes the
+    // next commit a map swap, whether or not the value changed.
+    task automatic map_wr(logic [19:0] addr, logic [31:0] data);
+      logic [1:0] resp = '0;
+      bus.write(addr, data, resp);
+      if (resp != RESP_OKAY) begin
+        fail($sformatf("shadow write 0x%05h: response %0d", addr, resp));
+        return;
+      end
+      if (addr[15] && (addr[19:16] == A_ROUTER[19:16] || addr[19:16] == A_HIST[19:16]))
+        map_dirty = 1;
+    endtask
+
     // Source g maps to histogram g-1 and ring g-1
     task automatic set_map(int source, int hist, bit hist_en, int ring, bit ring_en);
-      bus.wr(A_ROUTER + R_MAP + 20'(4 * source), {
+      map_wr(A_ROUTER + R_MAP + 20'(4 * source), {
              7'd0, ring_en, 6'd0, 2'(ring), 7'd0, hist_en, 3'd0, 5'(hist)});
     endtask
 
     task automatic set_threshold(int r, int value);
-      bus.wr(A_ROUTER + R_THRESHOLD + 20'(4 * r), 32'(value));
+      map_wr(A_ROUTER + R_THRESHOLD + 20'(4 * r), 32'(value));
       shadow_threshold[r] = value;
     endtask
 
@@ -347,13 +370,39 @@ module tb_top_dma;
       generation = (generation + 1) & 255;
       foreach (shadow_threshold[r]) threshold[generation][r] = shadow_threshold[r];
       commits.push_back('{bus.last_write_done, generation});
+
+      // Map swap at the generation boundary
+      if (map_dirty) begin
+        interval_model++;
+        swaps_model++;
+      end
+      interval_of_gen[generation] = interval_model & 16'hFFFF;
+      map_dirty = 0;
+    endtask
+
+    // Interval of the active bank against the model, once no swap is settling
+    task automatic check_active_interval(string where);
+      logic [31:0] value = '0;
+      bus.rd(A_ROUTER + R_STATUS, value);
+      if (value[31:16] != 16'(interval_model))
+        fail($sformatf("%s: router interval %0d, model %0d", where, value[31:16], interval_model));
+    endtask
+
+    task automatic reset_model_intervals();
+      map_dirty      = 0;
+      interval_model = 0;
+      swaps_model    = 0;
+      foreach (interval_of_gen[g]) interval_of_gen[g] = 0;
     endtask
 
     task automatic wait_barrier();
       logic [31:0] status = '0;
       for (int i = 0; i < 2000; i++) begin
         bus.rd(A_COMMIT_STATUS, status);
-        if (!status[0] && !status[3]) return;
+        if (!status[0] && !status[3]) begin
+          check_active_interval($sformatf("commit of gen %0d", generation));
+          return;
+        end
         repeat (20) @(posedge clk_core);
       end
       fail("commit barrier did not complete");
@@ -390,14 +439,14 @@ module tb_top_dma;
       for (int g = 1; g <= 4; g++)
         bus.wr(A_CORR + 20'h8000 + 20'(4 * g), {14'd0, 1'b0, 1'(g == 2), 1'b0, 15'd156});
       for (int g = 1; g <= 4; g++) set_map(g, g - 1, 1'b1, g - 1, 1'b1);
-      bus.wr(A_HIST + 20'h8000, {19'd0, 5'd6, 7'd0, 1'b0});
-      bus.wr(A_HIST + 20'h8004, 32'd0);
-      bus.wr(A_HIST + 20'h8008, {19'd0, 5'd8, 7'd0, 1'b1});
-      bus.wr(A_HIST + 20'h800C, 32'd8000);
-      bus.wr(A_HIST + 20'h8010, {19'd0, 5'd4, 7'd0, 1'b0});
-      bus.wr(A_HIST + 20'h8014, 32'd0);
-      bus.wr(A_HIST + 20'h8018, {19'd0, 5'd9, 7'd0, 1'b1});
-      bus.wr(A_HIST + 20'h801C, -32'sd16000);
+      map_wr(A_HIST + 20'h8000, {19'd0, 5'd6, 7'd0, 1'b0});
+      map_wr(A_HIST + 20'h8004, 32'd0);
+      map_wr(A_HIST + 20'h8008, {19'd0, 5'd8, 7'd0, 1'b1});
+      map_wr(A_HIST + 20'h800C, 32'd8000);
+      map_wr(A_HIST + 20'h8010, {19'd0, 5'd4, 7'd0, 1'b0});
+      map_wr(A_HIST + 20'h8014, 32'd0);
+      map_wr(A_HIST + 20'h8018, {19'd0, 5'd9, 7'd0, 1'b1});
+      map_wr(A_HIST + 20'h801C, -32'sd16000);
       for (int r = 0; r < RINGS; r++) set_threshold(r, -32'sh8000_0000);
       commit();
       wait_barrier();
@@ -415,8 +464,6 @@ module tb_top_dma;
       wait_ready();
       configure();
       wait_locked();
-      bus.rd(A_ROUTER + R_STATUS, value);
-      interval_now = value[31:16];
     endtask
 
     // --------------------------------------------------------------------------
@@ -478,10 +525,20 @@ module tb_top_dma;
     endtask
 
     task automatic host_loop(int r);
+      host_active++;
       while (host_run[r]) begin
         if (!host_hold[r] && ring_on[r]) host_pass(r);
         repeat (host_poll) @(posedge clk_core);
       end
+      host_active--;
+    endtask
+
+    // The AXI4-Lite master is reset with the core, so no host access may be
+    // in flight when the core reset is asserted.
+    task automatic host_quiesce();
+      for (int r = 0; r < RINGS; r++) host_run[r] = 0;
+      for (int i = 0; i < 200000 && host_active != 0; i++) @(posedge clk_core);
+      if (host_active != 0) fail("host loops did not stop");
     endtask
 
     task automatic host_start();
@@ -692,12 +749,34 @@ module tb_top_dma;
         if (skip > 512) break;
       end
       if (e == null) begin
-        fail($sformatf("ring %0d: record matches no expected sample: %s", r, rec.image()));
+        string why = "";
+        foreach (expected[r][port][i]) begin
+          exp_sample c = expected[r][port][i];
+          if (c.skipped && tag(c.order) == rec.end_tag() && tag(c.tick) == rec.start_tag()) begin
+            why = $sformatf(
+                " (taken as dropped when a record %0.1f ns later was checked)",
+                c.skipped_by - lane_time(
+                    c.order, c.order.port
+                )
+            );
+            break;
+          end
+        end
+        fail($sformatf("ring %0d: record matches no expected sample%s: %s", r, why, rec.image()));
         return;
       end
+
+      // Samples of one port may leave the correlator out of order, because
+      // its order commits go to four bank queues. An earlier sample still
+      // missing is taken as dropped only once it is reorder_ns behind.
       foreach (expected[r][port][i]) begin
-        if (expected[r][port][i] == e) break;
-        if (!expected[r][port][i].written) expected[r][port][i].skipped = 1;
+        exp_sample c = expected[r][port][i];
+        real       behind = lane_time(e.order, e.order.port) - lane_time(c.order, c.order.port);
+        if (c == e) break;
+        if (!c.written && !c.skipped && behind > reorder_ns) begin
+          c.skipped    = 1;
+          c.skipped_by = lane_time(e.order, e.order.port);
+        end
       end
       e.written = 1;
       e.record_gen = rec.gen();
@@ -729,8 +808,14 @@ module tb_top_dma;
              e.tick.port,
              e.order.port
              ));
-      if (check_interval && rec.interval() != interval_now)
-        fail($sformatf("interval %0d, model %0d: %s", rec.interval(), interval_now, rec.image()));
+      if (check_interval && rec.interval() != interval_of_gen[rec.gen()])
+        fail($sformatf(
+             "interval %0d, model %0d for gen %0d: %s",
+             rec.interval(),
+             interval_of_gen[rec.gen()],
+             rec.gen(),
+             rec.image()
+             ));
 
       latency = (lane_time(e.order, e.order.port) - lane_time(e.tick, e.tick.port)) * U_RATE;
       if (absolute(real'(rec.latency()) / 16.0 - latency) > worst_latency_error)
@@ -825,6 +910,10 @@ module tb_top_dma;
         fail($sformatf("router DMA_SAMPLES %0d, model %0d", dma_samples, dma_samples_model));
       bus.rd(A_DMA + D_STRAY, value);
       if (value != 0) fail($sformatf("%0d stray write responses", value));
+      bus.rd(A_ROUTER + R_SWAPS, value);
+      if (value != swaps_model) fail($sformatf("router SWAPS %0d, model %0d", value, swaps_model));
+      bus.rd(A_ROUTER + R_SWAP_CONFLICTS, value);
+      if (value != 0) fail($sformatf("router SWAP_CONFLICTS %0d", value));
     endtask
 
     task automatic finish();
@@ -858,6 +947,9 @@ module tb_top_dma;
       logic [31:0] hi = '0;
       logic [31:0] word = '0;
       bus.wr(A_ROUTER, 32'h2);
+      interval_model++;
+      swaps_model++;
+      interval_of_gen[generation] = interval_model & 16'hFFFF;
       for (int i = 0; i < 4000; i++) begin
         repeat (50) @(posedge clk_core);
         bus.rd(A_HIST, status);
@@ -868,6 +960,8 @@ module tb_top_dma;
         return;
       end
       bus.rd(A_HIST + 20'hC, interval);
+      if (interval[15:0] != 16'(interval_model - 1))
+        fail($sformatf("FROZEN_INTERVAL %0d, model %0d", interval[15:0], interval_model - 1));
       for (int k = 0; k < 4; k++) begin
         bus.rd(A_HIST + 20'h8400 + 20'(4 * k), word);
         $fdisplay(dump_fd, "F %0d %0d", k, word[15:0]);
@@ -1074,11 +1168,14 @@ module tb_top_dma;
       check_accounts();
     endtask
 
-    // An error response stops ring 1; the host restarts it
+    // An error response stops ring 1 and the host restarts it, once with
+    // SLVERR and once with DECERR
     task automatic scenario_errors();
-      logic [31:0] status = '0;
-      logic [31:0] value = '0;
-      ring_counts_t c;
+      logic         [31:0] status = '0;
+      logic         [31:0] value = '0;
+      logic         [ 1:0] codes       [2] = '{2'b10, 2'b11};
+      string               names       [2] = '{"SLVERR", "DECERR"};
+      ring_counts_t        c;
       bring_up();
       mem.latency_min = 5;
       mem.latency_max = 40;
@@ -1087,37 +1184,79 @@ module tb_top_dma;
       mixed(40, 200.0, 0, 4'b0010);
       wait_sent();
       repeat (3000) @(posedge clk_core);
-      host_hold[1] = 1;
-      repeat (host_poll + 200) @(posedge clk_core);
-      host_pass(1);
-      mem.error_next = 1;
-      mem.error_resp = 2'b10;
-      mixed(40, 200.0, 0, 4'b0010);
-      wait_sent();
-      repeat (3000) @(posedge clk_core);
-      bus.rd(A_DMA + D_STATUS, status);
-      if (!status[5]) fail("ring 1 not stopped after SLVERR");
-      bus.rd(A_DMA + D_IRQ, value);
-      if (!value[5]) fail("ring 1 IRQ_STATUS.ERROR clear after SLVERR");
-      read_counts(1, c);
-      if (c.errors != 1) fail($sformatf("ring 1 ERRORS %0d, one error response", c.errors));
-      if (c.stopped == 0) fail("no record counted as stopped after the error");
-      host_pass(1);
-      bus.wr(A_DMA + D_IRQ, 32'hF0);
-      ring_disable(1);
-      for (int p = 0; p < NP; p++)
+
+      foreach (codes[k]) begin
+        longint stopped_before;
+        read_counts(1, c);
+        stopped_before = c.stopped;
+        host_hold[1]   = 1;
+        repeat (host_poll + 200) @(posedge clk_core);
+        host_pass(1);
+
+        // Failed burst
+        mem.error_next = 1;
+        mem.error_resp = codes[k];
+        mixed(40, 200.0, 0, 4'b0010);
+        wait_sent();
+        repeat (3000) @(posedge clk_core);
+        bus.rd(A_DMA + D_STATUS, status);
+        if (!status[5]) fail($sformatf("ring 1 not stopped after %s", names[k]));
+        bus.rd(A_DMA + D_IRQ, value);
+        if (!value[5]) fail($sformatf("ring 1 IRQ_STATUS.ERROR clear after %s", names[k]));
+        read_counts(1, c);
+        if (c.errors != k + 1)
+          fail($sformatf("ring 1 ERRORS %0d after %0d error responses", c.errors, k + 1));
+        if (c.stopped == stopped_before)
+          fail($sformatf("no record counted as stopped after %s", names[k]));
+
+        // Restart
+        host_pass(1);
+        bus.wr(A_DMA + D_IRQ, 32'hF0);
+        ring_disable(1);
+        for (int p = 0; p < NP; p++)
         foreach (expected[1][p][i]) if (!expected[1][p][i].written) expected[1][p][i].skipped = 1;
-      ring_enable(1);
-      host_hold[1] = 0;
-      mixed(40, 200.0, 0, 4'b0010);
-      wait_sent();
-      repeat (3000) @(posedge clk_core);
+        ring_enable(1);
+        host_hold[1] = 0;
+        mixed(40, 200.0, 0, 4'b0010);
+        wait_sent();
+        repeat (3000) @(posedge clk_core);
+      end
+
       host_stop();
       read_counts(1, c);
       $display("errors: ring 1 written %0d, stopped drops %0d, error responses %0d", c.written,
                c.stopped, c.errors);
-      if (mem.error_bursts != 1)
-        fail($sformatf("%0d error responses sent, 1 planned", mem.error_bursts));
+      if (mem.error_bursts != 2)
+        fail($sformatf("%0d error responses sent, 2 planned", mem.error_bursts));
+    endtask
+
+    // Ring registers at their reset values
+    task automatic check_reset_values();
+      logic [19:0] offsets[11] = '{
+          D_ENABLE,
+          D_SIZE,
+          D_BASE_LO,
+          D_BASE_HI,
+          D_WRITE_INDEX,
+          D_READ_INDEX,
+          D_RECORD_NUMBER,
+          D_WRITTEN_LO,
+          D_DROP_FULL,
+          D_DROP_STAGING,
+          D_DROP_STOPPED
+      };
+      logic [31:0] value = '0;
+      for (int r = 0; r < RINGS; r++)
+        foreach (offsets[i]) begin
+          bus.rd(ring_reg(r, offsets[i]), value);
+          if (value != ((offsets[i] == D_SIZE) ? 32'd3 : 32'd0))
+            fail($sformatf(
+                 "ring %0d offset 0x%02h reads 0x%08h after the core reset", r, offsets[i], value));
+        end
+      bus.rd(A_DMA + D_IRQ, value);
+      if (value != 0) fail($sformatf("DMA IRQ_STATUS 0x%08h after the core reset", value));
+      bus.rd(A_DMA + D_STRAY, value);
+      if (value != 0) fail($sformatf("STRAY_RESPONSES %0d after the core reset", value));
     endtask
 
     // Core reset while a burst is on the write channel
@@ -1131,13 +1270,14 @@ module tb_top_dma;
       for (int r = 0; r < RINGS; r++) ring_setup(r, 6, 60);
       host_start();
       mixed(200, 60.0);
+      repeat (1500) @(posedge clk_core);
+      host_quiesce();
       for (int i = 0; i < 20000; i++) begin
         @(posedge clk_core);
         if (axi.wvalid === 1'b1 && mem.open_bursts.size() != 0 && mem.open_bursts[0].data.size() > 0)
           break;
       end
       if (mem.open_bursts.size() == 0) fail("no burst in flight to reset");
-      for (int r = 0; r < RINGS; r++) host_run[r] = 0;
       rst_core_n = 1'b0;
       repeat (30) @(posedge clk_core);
       fork
@@ -1148,6 +1288,7 @@ module tb_top_dma;
         fail($sformatf("RING_SIZE right after the core reset: %0d response %0d", value, resp));
       bus.rd(A_DMA + D_STATUS, value);
       if (value != 0) fail($sformatf("DMA STATUS 0x%08h after the core reset", value));
+      check_reset_values();
       $display("core_reset: %0d bursts abandoned by the reset", mem.abandoned);
       wait_sent();
       repeat (2000) @(posedge clk_core);
@@ -1159,13 +1300,14 @@ module tb_top_dma;
       for (int r = 0; r < RINGS; r++) threshold[0][r] = 0;
       commits.push_back('{0, 0});
       for (int p = 0; p < NP; p++) tag_free[p] = 1;
+      for (int r = 0; r < RINGS; r++) shadow_threshold[r] = 0;
+      reset_model_intervals();
       wall_calibrated = 0;
       mem.w_ready_pct = 90;
       wait_ready();
+      check_active_interval("core reset");
       configure();
       wait_locked();
-      bus.rd(A_ROUTER + R_STATUS, value);
-      interval_now = value[31:16];
       for (int r = 0; r < RINGS; r++) ring_setup(r, 6, 60);
       host_start();
       mixed(200, 150.0);
