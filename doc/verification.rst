@@ -367,6 +367,10 @@ top_dma/core_reset         core reset with a burst on the write channel and
                            the host stopped first, a register read in the
                            first cycle after it, every ring register read
                            back at its reset value
+top_dma/moderation         IRQ_COUNT 16 on ring 0 and IRQ_TIMEOUT 3,000 on
+                           ring 1 (IRQ_COUNT 64), each event seen on ``irq``
+                           and both IRQ_STATUS registers and cleared by
+                           writing 1, no event without records
 =========================  ==================================================
 
 Cover points
@@ -393,21 +397,35 @@ cg_stream.cp_lost           LOST counted                                  top_pr
 cg_stream.cp_duplicate      DUPLICATE counted                             top_probe/seq_faults
 cg_stream.cp_reorder        REORDERED counted                             top_probe/seq_faults
 cg_stream.cp_late           LATE counted                                  top_probe/seq_faults
-cg_ring.cp_written          records written                               every DMA run
-cg_ring.cp_drop_full        DROP_FULL counted                             top_dma/full_commit,
-                                                                          top_dma/overload
+cg_ring.cp_written          records written                               every DMA run but
+                                                                          top_dma/errors
+cg_ring.cp_drop_full        DROP_FULL counted                             top_dma/full_commit
 cg_ring.cp_drop_staging     DROP_STAGING counted                          top_dma/overload
 cg_response.cp_resp         OKAY, SLVERR, DECERR                          top_dma/errors
 cg_burst.cp_end             a burst up to the 256-byte boundary, and a    top_dma/basic
                             burst that stops short of it, which only the
                             flush timer issues
-cg_irq.cp_cause             moderation event by IRQ_COUNT and by          no run
+cg_irq.cp_cause             moderation event by IRQ_COUNT and by          top_dma/moderation
                             IRQ_TIMEOUT
 cg_commit.cp_ring_full      a commit while a ring is full                 top_dma/full_commit
 ==========================  ============================================  =====================
 
 The probe testbench constructs ``gsb_probe_coverage`` and samples it after
-its counter checks. The DMA testbench does not construct
-``gsb_dma_coverage`` yet, so none of the DMA bins is counted as hit. No DMA
-run programs IRQ_COUNT or IRQ_TIMEOUT, so both interrupt bins have no run
-yet.
+its counter checks. The DMA testbench samples ``cg_ring`` for each ring once
+its WRITTEN count equals the records the host checked and its drops equal
+the samples without a record, ``cg_commit`` once DROP_FULL and the commit
+latency of the full ring are checked, and ``cg_irq`` once a moderation event
+is seen on ``irq`` at the predicted cycle. ``cg_burst`` and ``cg_response``
+are sampled on every address and response handshake of ``m_axi_*``, which
+the memory model checks as it takes them. The errors run does not sample
+``cg_ring``, because it compares only the counters of ring 1 after each
+error. The overload run drops records only at the staging, because its ring of
+4,096 records never fills, so DROP_FULL is hit by the full_commit run alone.
+All 11 DMA bins are hit by the eight top_dma runs.
+
+The moderation model counts the records of each OKAY response, taken from
+the ``awlen`` of the oldest burst of that ID, and places an event at the
+response that brings the count to IRQ_COUNT, or IRQ_TIMEOUT cycles after
+the response that took the count from zero. The specification gives no
+delay from that event to ``irq``, so the testbench accepts a rise from 1 to
+12 core cycles after it (4 cycles were seen in both phases).

@@ -49,6 +49,9 @@ module tb_top_dma;
   localparam logic [19:0] D_DROP_STOPPED = 20'h40;
   localparam logic [19:0] D_ERRORS = 20'h44;
 
+  localparam logic [19:0] C_IRQ_ENABLE = 20'h030;
+  localparam logic [31:0] C_IRQ_DMA_RING = 32'h100;
+
   // --------------------------------------------------------------------------
   // Clocks and resets
   // --------------------------------------------------------------------------
@@ -167,6 +170,74 @@ module tb_top_dma;
   always @(posedge clk_core) begin
     core_cycles <= core_cycles + 1;
     if (core_cycles > watchdog_limit) $fatal(1, "watchdog: %0d core cycles", core_cycles);
+  end
+
+  // --------------------------------------------------------------------------
+  // Write channel monitor and moderation model
+  // --------------------------------------------------------------------------
+
+  // The DMA and control pipelines sit between the write response and irq,
+  // and the delay through them is not specified. The bound is the
+  // testbench's own.
+  localparam int IRQ_LATENCY_MAX = 12;
+
+  typedef struct {
+    int     ring;
+    longint cycle;
+    bit     by_count;
+  } moderation_t;
+
+  gsb_dma_coverage dma_cov = new();
+
+  int              burst_records   [RINGS] [$];
+  longint          moderation_count[RINGS];
+  longint          moderation_start[RINGS];
+  int              irq_count_set   [RINGS];
+  int              irq_timeout_set [RINGS];
+  moderation_t     moderation_model[    $];
+  longint          irq_rises       [    $];
+  logic            irq_previous;
+
+  function automatic void moderation_event(int r, bit by_count);
+    moderation_model.push_back('{r, core_cycles, by_count});
+    moderation_count[r] = 0;
+  endfunction
+
+  always @(posedge clk_core) begin
+    if (rst_core_n !== 1'b1) begin
+      foreach (burst_records[r]) burst_records[r].delete();
+      foreach (moderation_count[r]) moderation_count[r] = 0;
+      irq_previous = 1'b0;
+    end else begin
+      if (axi.awvalid === 1'b1 && axi.awready === 1'b1) begin
+        dma_cov.sample_burst(longint'(axi.awaddr), int'(axi.awlen) + 1);
+        if (int'(axi.awid) < RINGS) burst_records[axi.awid].push_back((int'(axi.awlen) + 1) / 2);
+      end
+
+      // Responses of one ID return in order, so each pairs with its oldest burst
+      if (axi.bvalid === 1'b1 && axi.bready === 1'b1) begin
+        int r;
+        int records;
+        r = int'(axi.bid);
+        records = 0;
+        dma_cov.sample_response(int'(axi.bresp));
+        if (r < RINGS && burst_records[r].size() != 0) records = burst_records[r].pop_front();
+        if (r < RINGS && axi.bresp[1] == 1'b0 && ring_on[r]) begin
+          if (moderation_count[r] == 0) moderation_start[r] = core_cycles;
+          moderation_count[r] += records;
+          if (irq_count_set[r] != 0 && moderation_count[r] >= irq_count_set[r])
+            moderation_event(r, 1'b1);
+        end
+      end
+
+      for (int r = 0; r < RINGS; r++)
+      if (irq_timeout_set[r] != 0 && moderation_count[r] != 0 &&
+          core_cycles - moderation_start[r] >= irq_timeout_set[r])
+        moderation_event(r, 1'b0);
+
+      if (irq === 1'b1 && irq_previous !== 1'b1) irq_rises.push_back(core_cycles);
+      irq_previous = irq;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -483,6 +554,7 @@ module tb_top_dma;
     task automatic ring_enable(int r);
       bus.wr(ring_reg(r, D_ENABLE), 32'h1);
       ring_on[r] = 1;
+      moderation_count[r] = 0;
       read_index[r] = 0;
       next_number[r] = 0;
     endtask
@@ -902,6 +974,8 @@ module tb_top_dma;
                "ring %0d: %0d samples without a record, %0d drops counted", r, missing, drops));
         if (exact_full[r] >= 0 && c.full != exact_full[r])
           fail($sformatf("ring %0d: DROP_FULL %0d, model %0d", r, c.full, exact_full[r]));
+        else if (c.written == written && missing == drops)
+          dma_cov.sample_ring(c.written, c.full, c.staging);
         dma_samples_model += samples;
       end
       bus.rd(A_ROUTER + R_DMA_SAMPLES, value);
@@ -1102,6 +1176,7 @@ module tb_top_dma;
     task automatic scenario_full_commit();
       logic         [31:0] latency = '0;
       longint              held_full;
+      bit                  held = 0;
       longint              exact        [RINGS] = '{-1, -1, -1, -1};
       ring_counts_t        c;
       bring_up();
@@ -1115,6 +1190,7 @@ module tb_top_dma;
       repeat (4000) @(posedge clk_core);
       read_counts(0, c);
       held_full = c.full;
+      held = c.written == 16 && c.full == 120 - 16;
       if (c.written != 16) fail($sformatf("full ring holds %0d records, size 16", c.written));
       if (c.full != 120 - 16)
         fail($sformatf("DROP_FULL %0d with the host stopped, model %0d", c.full, 120 - 16));
@@ -1133,6 +1209,7 @@ module tb_top_dma;
       read_counts(0, c);
       if (c.full != held_full + 80)
         fail($sformatf("DROP_FULL %0d after the commit, model %0d", c.full, held_full + 80));
+      else if (held && latency <= 64) dma_cov.sample_commit_ring_full(1);
 
       // Drain the full ring, then fill it partly again
       host_hold[0] = 0;
@@ -1228,6 +1305,103 @@ module tb_top_dma;
                c.stopped, c.errors);
       if (mem.error_bursts != 2)
         fail($sformatf("%0d error responses sent, 2 planned", mem.error_bursts));
+    endtask
+
+    // Moderation events of one phase against the model, then cleared by the host
+    task automatic check_moderation(string phase, int r, bit by_count, longint since);
+      logic        [31:0] value = '0;
+      moderation_t        events     [$];
+      longint             rises      [$];
+      foreach (moderation_model[i]) events.push_back(moderation_model[i]);
+      foreach (irq_rises[i]) if (irq_rises[i] > since) rises.push_back(irq_rises[i]);
+      moderation_model.delete();
+      if (events.size() != 1 || events[0].ring != r || events[0].by_count != by_count) begin
+        fail($sformatf(
+             "%s: the stimulus gave %0d moderation events, 1 on ring %0d planned",
+             phase,
+             events.size(),
+             r
+             ));
+        return;
+      end
+      if (rises.size() != 1)
+        fail($sformatf("%s: irq rose %0d times for one moderation event", phase, rises.size()));
+      else if (rises[0] <= events[0].cycle || rises[0] > events[0].cycle + IRQ_LATENCY_MAX)
+        fail($sformatf(
+             "%s: irq rose at cycle %0d, moderation event due at cycle %0d",
+             phase,
+             rises[0],
+             events[0].cycle
+             ));
+      else begin
+        $display("%s: ring %0d event at cycle %0d, irq %0d cycles later", phase, r,
+                 events[0].cycle, rises[0] - events[0].cycle);
+        dma_cov.sample_irq(by_count);
+      end
+
+      bus.rd(A_DMA + D_IRQ, value);
+      if (value != (32'h1 << r))
+        fail($sformatf("%s: DMA IRQ_STATUS 0x%08h, model 0x%08h", phase, value, 32'h1 << r));
+      bus.rd(A_IRQ_STATUS, value);
+      if (value[8] != 1'b1) fail($sformatf("%s: IRQ_STATUS.DMA_RING clear", phase));
+      if (irq !== 1'b1) fail($sformatf("%s: irq low before the host cleared the event", phase));
+
+      // Write 1 to clear
+      bus.wr(A_DMA + D_IRQ, 32'h1 << r);
+      bus.wr(A_IRQ_STATUS, C_IRQ_DMA_RING);
+      bus.rd(A_DMA + D_IRQ, value);
+      if (value != 0) fail($sformatf("%s: DMA IRQ_STATUS 0x%08h after the clear", phase, value));
+      bus.rd(A_IRQ_STATUS, value);
+      if (value[8] != 1'b0) fail($sformatf("%s: IRQ_STATUS.DMA_RING set after the clear", phase));
+      repeat (4) @(posedge clk_core);
+      if (irq !== 1'b0) fail($sformatf("%s: irq high after the clear", phase));
+    endtask
+
+    // Ring 0 moderates by count and ring 1 by timer, one phase each
+    task automatic scenario_moderation();
+      localparam int COUNT = 16;
+      localparam int TIMEOUT = 3000;
+      longint since;
+      bring_up();
+      mem.latency_min = 30;
+      mem.latency_max = 200;
+      ring_setup(0, 6, 0);
+      ring_setup(1, 6, 100);
+      bus.wr(ring_reg(0, D_IRQ_COUNT), 32'(COUNT));
+      irq_count_set[0] = COUNT;
+      bus.wr(ring_reg(1, D_IRQ_COUNT), 64);
+      irq_count_set[1] = 64;
+      bus.wr(ring_reg(1, D_IRQ_TIMEOUT), 32'(TIMEOUT));
+      irq_timeout_set[1] = TIMEOUT;
+      bus.wr(A_IRQ_STATUS, 32'h1FF);
+      bus.wr(C_IRQ_ENABLE, C_IRQ_DMA_RING);
+      if (irq !== 1'b0) fail("irq high before any moderation event");
+      host_start();
+
+      // Three whole bursts with the flush timer off, so the count passes 16
+      // on the second response and stays at 8 after the third
+      since = core_cycles;
+      mixed(3 * COUNT / 2, 200.0, 0, 4'b0001);
+      wait_sent();
+      repeat (3000) @(posedge clk_core);
+      check_moderation("moderation by count", 0, 1, since);
+
+      // Five records, far fewer than the count of 64
+      bus.wr(ring_reg(0, D_FLUSH), 100);
+      since = core_cycles;
+      mixed(5, 150.0, 0, 4'b0010);
+      wait_sent();
+      repeat (TIMEOUT + 2000) @(posedge clk_core);
+      check_moderation("moderation by timer", 1, 0, since);
+
+      // No record, so no further event
+      since = core_cycles;
+      repeat (2 * TIMEOUT) @(posedge clk_core);
+      foreach (irq_rises[i]) if (irq_rises[i] > since) fail("irq rose without records written");
+      if (moderation_model.size() != 0) fail("moderation event predicted without records");
+      if (irq !== 1'b0) fail("irq high without records written");
+      host_stop();
+      check_accounts();
     endtask
 
     // Ring registers at their reset values
@@ -1362,6 +1536,7 @@ module tb_top_dma;
       "threshold":   test.scenario_threshold();
       "errors":      test.scenario_errors();
       "core_reset":  test.scenario_core_reset();
+      "moderation":  test.scenario_moderation();
       default:       $fatal(1, "unknown test %s", test_name);
     endcase
     test.finish();
