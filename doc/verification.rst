@@ -265,9 +265,13 @@ cp_shape ``untagged[4]``,  IPv4 with options and neither UDP nor TCP. The
                            ``shapes`` run sends no options.
 cg_pps ``old_epoch``       The ``pps`` run makes one capture in the apply cycle
                            of a step, and it took the new epoch.
-cg_sweep ``late[2]``       The ``sweep_race`` run aims its orders at the sweep
-                           cycle, and with its seed none was taken two cycles
-                           after it.
+cg_sweep ``early[0]`` or   The ``sweep_race`` run aims its orders at the sweep
+``late[2]``                cycle. Over the ``top_sys`` runs alone ``late[2]``
+                           was missed, and over all of ``make test``
+                           ``early[0]`` was missed. The cause was not traced.
+cg_prbs_lane misrouted     No probe run binds a stream to a port other than
+                           the one its frames arrive on.
+cg_stream late             No probe run delays a frame past the late limit.
 =========================  ====================================================
 
 Probe and record DMA runs

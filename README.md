@@ -90,62 +90,81 @@ is `doc/verification.rst`.
 ## Running
 
 The test command is `make test`. CI runs `.ci/run`, which installs what it
-needs, runs `make lint`, `make test`, `make elab` and `make mutants`, and
-prints the time of each phase. These targets run outside CI:
+needs, runs `make lint`, `make test` (with `make elab` and `make formal`
+beside it), `make coverage` and `make mutants`, and prints the time of each
+phase. Every test is built with line and cover-point coverage, and
+`make coverage` reports the last `make test` per unit against the 90% target.
+These targets run outside CI:
 
 | Target | What it does |
 |---|---|
 | `make seeds N=<count>` | further seeds of the top-level random run, pass or fail per seed |
-| `make full_long` | full-size worst case over more than one 100 us age limit |
+| `make full_long` | full-size worst case over more than one 100 us age limit, four distinct tick feeds |
 | `make model` | Murphi models of the correlator protocol and bank pipeline (needs the `rumur` package) |
-| `make formal` | SymbiYosys proofs: commit atomicity, no lost histogram increment, no duplicate table entry |
-| `make synth UNIT=<module>` | Yosys and OpenSTA timing estimate of one unit on the ASAP7 slow corner (needs the OpenROAD flow platform files) |
+| `make synth UNIT=<module>` | Yosys and OpenSTA timing of one unit, or of `gsb_top` with its unit hierarchy kept, on the ASAP7 slow corner (needs the OpenROAD flow platform files) |
 
-The full-size `gsb_top` is elaborated by `make elab` but not synthesized. The
-layout flow (`make pnr`) does not exist yet.
+The layout flow (`make pnr`) does not exist yet.
 
 ## Measured results
 
 Each figure below names the test (run by `make test`) or target that
 measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
-256 buckets per half, 16 rules, 4 histograms) unless they are in `top_full`.
+256 buckets per half, 4 stash entries per bank, 16 rules, 4 histograms)
+unless they are in `top_full`.
 
 | Quantity | Target | Measured | Where |
 |---|---|---|---|
 | Replica timestamp error after lock, +/-100 ppm | within 1 ns | 139.8 ps worst | `make test`, `time_replica` runs `pos100`, `neg100`, `mixed` |
 | SOF error against the testbench's own time | within 1 ns | 0.138 ns worst, latency 0.208 ns | `make test`, `top_sys` (all runs) |
-| One-way probe latency against the on-wire delay, ports at +100 and -100 ppm | within 1 ns | 0.165 ns worst (lanes at 150 ns and 1,000 ns) | `make test`, `top_probe` run `latency` (the run fails, see known issues) |
-| Commit write to generation boundary, full load | 64 core cycles | 35 cycles (register), 32.3 to 35.8 (frames) | `make test`, `top_sys` runs `commit`, `commit_busy` |
+| One-way probe latency through a fixed delay, ports at +100 and -100 ppm | within 1 ns | 0.438 ns worst against the programmed delay (receive start quantized to a 320 ps lane), 0.391 ns against the time on the wire | `make test`, `top_probe` (all runs) |
+| PRBS bit errors against injected errors in locked words | exact | exact on every lane, lock lost and regained after bursts | `make test`, `probe_chk` run `first_word`, `top_probe` runs `bit_errors`, `first_word` |
+| Probe loss, duplicate and reorder | as the cross-connect model injects | exact on every stream | `make test`, `top_probe` run `seq_faults` |
+| Commit write to generation boundary, full load | 64 core cycles | 35 cycles (register), 32.3 to 35.8 (frames); 36 with a DMA ring full | `make test`, `top_sys` runs `commit`, `commit_busy`, `top_dma` run `full_commit` |
 | Eight ports of 64-byte frames at line rate | nothing lost | 0 table full, 0 ingress overruns, stash peak 0, bank use 0.31 to 0.33 | `make test`, `top_sys` run `worst` (14 us, 10 us age limit) |
 | Longest reachable assembler waits at line rate, 64-byte and 9,216-byte frames | nothing lost | 0 overruns, 0 cut frames, record FIFO peak 29 of 128 | `make test`, `top_sys` runs `ingress_64`, `ingress_jumbo` |
 | Full-size table at full rate, 100 us age limit | nothing lost | 0 table full, stash peak 0, 0.28 to 0.30 operations per cycle per bank | `make test`, `corr_full` run `stream` |
-| Full-size top level, eight ports of 64-byte frames, 100 us age limit | nothing lost | 35,712 frames in 120 us, 0 table full, bank use 0.28 to 0.32 | `make full_long` |
-| DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings) | `make test`, `dma` runs `peak`, `peak4` |
-| PRBS bit errors against injected errors in locked words | exact | exact on every lane | `make test`, `probe_chk` run `first_word`, `top_probe` run `bit_errors` |
-| Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period) | port +719 (port clock +1277), time base +583, classifier +527, correlator +354, probe generator +453, probe checker +447, DMA +604 | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
+| Full-size top level, eight ports of 64-byte frames, four distinct tick feeds, 100 us age limit | nothing lost | 35,712 frames in 120 us, 14,884 distinct ticks within one age limit, 0 table full, stash peak 0, bank use 0.319 to 0.325 | `make full_long` |
+| DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 32 bursts outstanding at peak | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
+| Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
+| RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.4% (every unit at least 97.0% and 93.2%) | `make coverage` |
+| Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 
-Control (+824 ps), router (+476 ps) and histogram (+621 ps) were last
-synthesized before the changes of this release and were not run again.
+The synthesis figures of each unit at full size are listed below. Area is
+standard-cell area only, because the macro libraries carry none. A port is
+counted once in its row and eight times in the sum.
+
+| Unit | Cells | Area (um2) | Flops | RAM macros | Worst setup slack (ps) |
+|---|---|---|---|---|---|
+| gsb_port (one of eight) | 84,876 | 13,030 | 17,840 | 2 fakeregfile_128x64 | core +719, port clock +1,277 |
+| gsb_time_base | 37,946 | 5,876 | 8,389 | none | +583 |
+| gsb_classifier | 832,049 | 130,250 | 200,646 | 10 fakeregfile_128x64 | +501 |
+| gsb_correlator | 440,815 | 69,205 | 100,673 | 64 fakeram7_256x256, 40 fakeregfile_128x64 | +531 |
+| gsb_control | 2,459 | 352 | 380 | none | +762 |
+| gsb_sample_router | 42,000 | 6,440 | 9,067 | none | +476 |
+| gsb_hist | 84,124 | 11,595 | 11,977 | 266 fakeregfile_128x64 | +654 |
+| gsb_probe_gen | 53,300 | 7,790 | 8,913 | none | +453 |
+| gsb_probe_chk | 120,062 | 17,837 | 22,590 | none | +447 |
+| gsb_dma | 25,076 | 3,922 | 5,473 | 8 fakeregfile_128x64 | +604 |
+| Sum over the units | 2,316,839 | 357,509 | 510,828 | 64 fakeram7_256x256, 340 fakeregfile_128x64 | +447 |
+
+Every array over 4,096 bits is in macros except the classifier's rule
+tables and their shadow copies (163,840 flops), which the architecture
+places in flops. The largest other flop arrays are the correlator's bank
+queues (3,280 bits each) and the port's record clock-crossing FIFO (3,184
+bits).
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Probe top-level runs `latency`, `bit_errors`, `commit_lane`, `first_word` and `port_reset` fail | The testbench's cross-connect model delays frames by more than its programmed delay on some lanes (484 ns against 37.5 ns). The design's latencies match the on-wire time within 0.165 ns, and ERROR_BITS equal the model on every lane. The model must be fixed. |
-| Probe top-level runs `mixed` and `seq_faults` fail | Received, lost, duplicate and reorder counts differ from the model by a few frames. Not yet traced to the design or the model. |
-| DMA top-level runs `full_commit` and `threshold` fail | The testbench model keeps the histogram interval across a commit that wrote a router shadow register. The specification turns such a commit into a bank swap, so the model is wrong. |
-| DMA top-level runs `overload` and `peak` fail | A few records match no sample the model expects when orders arrive within a few ns of each other. Not yet traced. |
-| DMA top-level run `basic` fails | The NumPy recomputation matches none of the dumped records to a histogram, a mismatch between the dump and the script. All 400 records match the model (latency within 0.210 ns, wall time within 0.162 ns). |
-| DMA top-level run `core_reset` fails | An AXI4-Lite read of a DMA register after the core reset gets no response. Not yet traced to the design or the testbench. |
-| Correlator setup slack +354 ps | Below the 420 ps margin for wires and skew after one attempt. The worst path runs from the ring's retry-slot ages through the retirement arbiter into a bank queue. |
-| No full-size synthesis, no layout | `gsb_top` is not synthesized whole, and `make pnr` does not exist. The classifier alone is about 860,000 cells. |
-| Classifier descriptor queues in flops | 16 entries of 298 bits, 4,768 bits, over the 4,096-bit limit for flop arrays. |
-| Full-size worst case holds about 7,400 live ticks | `make full_long` feeds two tick ports with A and B copies, not the four feeds of 14,900 ticks in the requirements. |
+| No whole-design synthesis, no layout | `make synth UNIT=gsb_top` (about 2.3 million cells) did not complete on a 23 GB machine shared with other builds: two attempts were stopped by the out-of-memory killer, and a third was stopped after 68 minutes, with generic synthesis done and mapping not started, to leave memory for CI. The design is therefore synthesized unit by unit, the sum above is not a whole-design timing run, and paths between units are not timed. `make pnr` does not exist. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
-| Correlator no-duplicate proof | Bounded at depth 33 after the bank pipeline grew by one stage. The run reached step 32 without a failure and was not completed. |
-| Coverage target not built | Line and branch coverage is not measured. Cover points: 85 of 109 bins hit over the `top_sys` runs (stash use, table full and impossible header-shape crosses not hit). |
-| CI time | `make test` took 2,041 s in `.ci/run` on 8 cores (phase times printed by `.ci/run`), over the 30-minute aim before the mutants phase. The five whole-design builds dominate, each with one large class file compiled as a unit. |
+| Correlator no-duplicate proof | Bounded at 32 cycles. The first duplicate resolution needs 33, which neither abc bmc3 nor bitwuzla finished, and PDR timed out. Its cover run (`corr_no_duplicate_cover`) does not finish in its 900 s limit and is a known failure. |
+| Control register decode not in a proof | The commit atomicity proof covers `gsb_commit` only. |
+| Cover points not hit | `make coverage` over all of `make test` hit 109 of 116 bins before the DMA bins were sampled; the 11 DMA bins were then all hit over the `top_dma` runs. Not hit: IPv4 with options and neither UDP nor TCP (3 bins, never sent), a PPS capture in the apply cycle of a step that took the old epoch, a sweep-race order in the cycle before the sweep (`early[0]`), a misrouted probe and a late probe (no run sends one). |
+| CI time | `.ci/run` took 2,295 s on 8 cores with two other simulations and a build running beside it (setup 3 s, lint 93 s, test 1,586 s, coverage 6 s, mutants 606 s, with elab at 1,015 s and formal at 905 s beside the tests), over the 30-minute aim. The five whole-design builds dominate. The system, probe and DMA testbenches each build the reduced design, and one build could serve all three. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
+| Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
 | Mutant M020 waiver | The waiver's reason was written for the receive path before its split and was not examined again. |
