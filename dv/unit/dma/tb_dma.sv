@@ -1094,26 +1094,7 @@ module tb_dma;
     $display("reset: %0d responses from before the reset ignored", stale_before);
 
     // The host programs the rings again
-    memory.delete();
-    for (int r = 0; r < RINGS; r++) begin
-      sent[r] = 0;
-      consumed_ids[r].delete();
-      written_total[r] = 0;
-    end
-    aw_ready_pct = 100;
-    w_ready_pct  = 100;
-    latency_min  = 100;
-    host_stop    = 1'b0;
-    program_all(10, 10, 32);
-    fork
-      host_loop();
-      begin
-        send(500, 4'hF, 2);
-        host_stop = 1'b1;
-      end
-    join
-    drain();
-    check_accounting(1'b1);
+    restart_traffic(500);
   endtask
 
   // A register read is presented as the reset falls and held through it. The
@@ -1188,6 +1169,11 @@ module tb_dma;
     $display("reset_access: %0d cycles in reset, answer %0d cycles after, %0d stray responses",
              hold, waited, stale_before);
 
+    restart_traffic(300);
+  endtask
+
+  // Fresh rings and full-speed memory after a reset, then checked traffic
+  task automatic restart_traffic(int records);
     memory.delete();
     for (int r = 0; r < RINGS; r++) begin
       sent[r] = 0;
@@ -1202,7 +1188,7 @@ module tb_dma;
     fork
       host_loop();
       begin
-        send(300, 4'hF, 2);
+        send(records, 4'hF, 2);
         host_stop = 1'b1;
       end
     join
