@@ -161,8 +161,8 @@ bits).
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof | Bounded at 32 cycles. The first duplicate resolution needs 33, which neither abc bmc3 nor bitwuzla finished, and PDR timed out. Its cover run (`corr_no_duplicate_cover`) does not finish in its 900 s limit and is a known failure. |
 | Control register decode not in a proof | The commit atomicity proof covers `gsb_commit` only. |
-| Cover points not hit | `make coverage` over all of `make test` hit 109 of 116 bins before the DMA bins were sampled; the 11 DMA bins were then all hit over the `top_dma` runs. Not hit: IPv4 with options and neither UDP nor TCP (3 bins, never sent), a PPS capture in the apply cycle of a step that took the old epoch, a sweep-race order in the cycle before the sweep (`early[0]`), a misrouted probe and a late probe (no run sends one). |
-| CI time | `.ci/run` took 2,295 s on 8 cores with two other simulations and a build running beside it (setup 3 s, lint 93 s, test 1,586 s, coverage 6 s, mutants 606 s, with elab at 1,015 s and formal at 905 s beside the tests), over the 30-minute aim. The five whole-design builds dominate. The system, probe and DMA testbenches each build the reduced design, and one build could serve all three. |
+| Cover points not hit | `make coverage` over all of `make test` hits 120 of 127 bins. Not hit: IPv4 with options and neither UDP nor TCP (3 bins, never sent), a PPS capture in the apply cycle of a step that took the old epoch, a sweep-race order in the cycle before the sweep (`early[0]`), a misrouted probe and a late probe (no run sends one). |
+| CI time | `.ci/run` on a clean clone with an otherwise idle 8-core machine and a cold compiler cache took 2,007 s (setup 4 s, lint 92 s, test 1,337 s, coverage 5 s, mutants 569 s, with elab at 840 s and formal at 903 s beside the tests), over the 30-minute aim. The five whole-design builds take about 10 minutes each. The system, probe and DMA testbenches each build the reduced design, and one build could serve all three. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
