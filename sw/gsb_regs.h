@@ -11,19 +11,19 @@
  * Register blocks
  * ---------------------------------------------------------------------------- */
 
-#define GSB_BLK_CONTROL        0x00000u
-#define GSB_BLK_TIME           0x10000u
-#define GSB_BLK_PORT           0x20000u
-#define GSB_BLK_CLASSIFY       0x30000u
-#define GSB_BLK_CORR           0x40000u
-#define GSB_BLK_ROUTER         0x50000u
-#define GSB_BLK_HIST           0x60000u
-#define GSB_BLK_HIST_BINS      0x80000u
-#define GSB_SHADOW             0x08000u
+#define GSB_BLK_CONTROL               0x00000u
+#define GSB_BLK_TIME                  0x10000u
+#define GSB_BLK_PORT                  0x20000u
+#define GSB_BLK_CLASSIFY              0x30000u
+#define GSB_BLK_CORR                  0x40000u
+#define GSB_BLK_ROUTER                0x50000u
+#define GSB_BLK_HIST                  0x60000u
 #define GSB_BLK_PROBE_GEN             0x70000u
+#define GSB_BLK_HIST_BINS             0x80000u
 #define GSB_BLK_HIST_BIN2             0x90000u
 #define GSB_BLK_PROBE_CHK             0xA0000u
 #define GSB_BLK_DMA                   0xB0000u
+#define GSB_SHADOW                    0x08000u
 
 /* ----------------------------------------------------------------------------
  * Control
@@ -146,6 +146,7 @@
 #define GSB_PORT_STATUS_IN_RESET      (1u << 1)
 #define GSB_PORT_STATUS_SYNCED        (1u << 2)
 #define GSB_PORT_MAX_LENGTH           0x008u
+#define GSB_PORT_MAX_LENGTH_MASK      0x3FFFu
 #define GSB_PORT_PROBE_ETHERTYPE      0x00Cu
 #define GSB_PORT_FRAMES_LO            0x040u
 #define GSB_PORT_FRAMES_HI            0x044u
@@ -294,12 +295,6 @@
 #define GSB_HIST_STATUS_RESULT_VALID  (1u << 5)
 #define GSB_HIST_QUANTILE_BIN(v)      ((v) & 0x1FFu)
 #define GSB_HIST_INTERVAL_VALUE(v)    ((v) & 0xFFFFu)
-
-/* ----------------------------------------------------------------------------
- * Port
- * ---------------------------------------------------------------------------- */
-
-#define GSB_PORT_MAX_LENGTH_MASK      0x3FFFu
 
 /* ----------------------------------------------------------------------------
  * Probe generator

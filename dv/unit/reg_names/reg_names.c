@@ -391,6 +391,9 @@ int gsb_header_value(const char *name, int a, int b, int c, long long *value) {
   return 0;
 }
 
+/* Start a new round of checks */
+void gsb_names_forget(void) { queried_count = 0; }
+
 /* Names in a source file that no check asked for, printed and counted */
 int gsb_names_unchecked(const char *path, const char *pattern) {
   FILE      *file = fopen(path, "r");

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_reg_names.sv : register package against the C header
+// tb_reg_names.sv : register tables, C header and register package
 // ============================================================================
 
 module tb_reg_names;
@@ -17,6 +17,7 @@ module tb_reg_names;
     input string path,
     input string pattern
   );
+  import "DPI-C" function void gsb_names_forget();
 
   int errors;
   int checked;
@@ -43,7 +44,43 @@ module tb_reg_names;
            ));
   endfunction
 
-  // Values typed from the register tables
+  // One header value against the register tables
+  function automatic void spec(string name, int a, int b, int c, logic [31:0] expected);
+    longint header_value;
+    checked++;
+    if (gsb_header_value(name, a, b, c, header_value) == 0)
+      fail($sformatf("%s is in the register tables but not in the header", name));
+    else if (32'(header_value) !== expected)
+      fail($sformatf(
+           "%s(%0d, %0d, %0d): header 0x%08h, register tables 0x%08h",
+           name,
+           a,
+           b,
+           c,
+           32'(header_value),
+           expected
+           ));
+  endfunction
+
+  // Field read macro: returns bits [lsb + width - 1 : lsb] of a register value
+  function automatic void spec_read(string name, int lsb, int width);
+    logic [31:0] ones;
+    ones = (width >= 32) ? '1 : (32'd1 << width) - 1;
+    spec(name, int'(ones << lsb), 0, 0, ones);
+    spec(name, int'(~(ones << lsb)), 0, 0, 32'd0);
+  endfunction
+
+  // Field write macro: places its argument at bits [lsb + width - 1 : lsb]
+  function automatic void spec_write(string name, int lsb, int width, logic [31:0] fixed);
+    logic [31:0] ones;
+    ones = (width >= 32) ? '1 : (32'd1 << width) - 1;
+    spec(name, -1, 0, 0, (ones << lsb) | fixed);
+    spec(name, 1, 0, 0, (32'd1 << lsb) | fixed);
+  endfunction
+
+  `include "reg_tables.svh"
+
+  // Absolute addresses typed from the register tables
   function automatic void check_spec();
     if (GSB_CTRL_ID_VALUE != 32'h4753_4258) fail("ID value");
     if (GSB_BLK_TIME + GSB_TIME_STEP_ARM != 32'h1_0074) fail("STEP_ARM");
@@ -70,7 +107,17 @@ module tb_reg_names;
   initial begin
     int header_missing;
     int package_missing;
+    int table_missing;
+
+    // --------------------------------------------------------------------------
+    // Every header name against the register tables
+    // --------------------------------------------------------------------------
+
+    check_tables();
     check_spec();
+    table_missing = gsb_names_unchecked("sw/gsb_regs.h", "^#define[ \t]+(GSB_[A-Za-z0-9_]+)");
+    if (table_missing != 0) fail($sformatf("%0d header names not in the register tables", table_missing));
+    gsb_names_forget();
 
     // --------------------------------------------------------------------------
     // Every package name against the header
