@@ -143,7 +143,7 @@ Error responses
 A write response of SLVERR or DECERR counts in the ring's ERRORS counter. If
 the ring was enabled and not stopped, the ring stops: the write index stays
 at the first record of the failed burst, STATUS.STOPPED and the ring's
-IRQ_STATUS.ERROR bit are set, and ``irq_src.dma_ring`` pulses. A stopped ring
+IRQ_STATUS.ERROR bit are set, and the ``dma_ring`` interrupt source is raised. A stopped ring
 accepts no record and chooses no further burst. Bursts already chosen are
 still written, and their responses are consumed without moving the write
 index. The host reads the records below the write index, then clears
@@ -157,9 +157,8 @@ Each ring counts the records written (by OKAY responses) since its last
 moderation event. An event occurs when that count reaches IRQ_COUNT (if
 IRQ_COUNT is not zero), or when IRQ_TIMEOUT core cycles have passed since the
 count left zero (if IRQ_TIMEOUT is not zero). The event clears the count,
-sets the ring's IRQ_STATUS.MODERATION bit and pulses ``irq_src.dma_ring``
-for one cycle. IRQ_STATUS bits are cleared by writing 1. Other fields of
-``irq_src`` from the DMA are always zero.
+sets the ring's IRQ_STATUS.MODERATION bit and raises the ``dma_ring``
+interrupt source. The DMA raises no other interrupt source.
 
 Reset
 -----

@@ -76,8 +76,18 @@ pps_in                 1      in      PPS input, asynchronous
 pps_out                1      out     PPS output, core clock
 =====================  =====  ======  =====================================
 
-The AXI4-Lite slave ignores ``wstrb`` and ``*prot``. Every access is a full
-32-bit word. One read and one write can be outstanding at a time.
+The AXI4-Lite slave has the five channels with their handshakes and
+``awaddr``, ``wdata``, ``wstrb``, ``bresp``, ``araddr``, ``rdata`` and
+``rresp``. It has no ``*prot`` signals and ignores ``wstrb``, so every access
+is a full 32-bit word. Address bits 1:0 must be zero. An access with either
+bit set is answered as the access to the aligned word in some blocks and with
+SLVERR in others. One read and one write can be outstanding at a time.
+
+The AXI4 master has the write address, write data and write response channels
+only, with ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+``wdata``, ``wstrb``, ``wlast``, ``bid`` and ``bresp`` and their handshakes.
+It has no read channels and no ``awlock``, ``awcache``, ``awprot`` or
+``awqos`` signals, so the interconnect must tie them off.
 
 Resets
 ------
@@ -91,19 +101,19 @@ reset. The reset is synchronized into both sides, and neither side accepts a
 transfer until both sides have left reset. Entries written before a reset of
 either side are never delivered after it.
 
-A port reset alone has the following effects:
+A port reset alone has the following effects.
 
-* the port's frame-record, time/control and probe transmit FIFOs are emptied;
-* a frame in progress ends. If its header window was already delivered, the
+* The port's frame-record, time/control and probe transmit FIFOs are emptied.
+* A frame in progress ends. If its header window was already delivered, the
   frame is retracted by the flush token below. Otherwise it is dropped
-  without a record;
-* a flush token is placed on the verdict lane behind the port's last
+  without a record.
+* A flush token is placed on the verdict lane behind the port's last
   delivered verdict. It retracts, in order, every frame of the port whose
   window was delivered and whose verdict was not, so no table or ring entry
-  is left waiting for a verdict;
-* the port's replica becomes unlocked, and the port counts as arrived for any
-  pending classifier barrier (section 5);
-* after the reset ends, the port accepts no SOF until the core has sent it a
+  is left waiting for a verdict.
+* The port's replica becomes unlocked, and the port counts as arrived for any
+  pending classifier barrier (section 5).
+* After the reset ends, the port accepts no SOF until the core has sent it a
   SYNC message (current generation, step epoch and time), no barrier is
   pending, and 20 port cycles have passed since the SYNC so that the replica
   holds the core's time. Frames that start before then are ignored and not
@@ -361,8 +371,9 @@ soon as the replica U reaches its T_c. A fifth announcement waits in the
 time/control FIFO until the oldest pending T_c has been reached. The classifier classifies windows of older generations
 with its active rule set until every port's marker has arrived (a port in
 reset counts as arrived), then copies its shadow rules and profiles to the
-active set in one cycle. Up to four barriers can be pending, and they complete in
-generation order. AXI4-Lite writes to any shadow register are held, without a
+active set in one cycle. At most three barriers are pending at a time, because a
+commit to G+1 is accepted only after the barrier of G-2 has completed, and
+they complete in generation order. AXI4-Lite writes to any shadow register are held, without a
 response, from the COMMIT write until the classifier has copied its rule set
 for every accepted commit, so every unit takes exactly the settings that were
 committed.
@@ -528,27 +539,28 @@ execution in issue order. The operations are listed below.
 =============  ===========================  ===================================
 Operation      Issued when                  Effect
 =============  ===========================  ===================================
-insert         tick descriptor arrives      allocate a PENDING entry, or
-                                            remember for the commit that the
-                                            table was full
-lookup         order descriptor arrives     find the earliest candidate; if it
-                                            is PENDING, record that tick
-                                            (port, tag) for the order to wait
-                                            for; no write
-tick commit    good tick verdict            mark VALID and resolve a duplicate
-                                            partner; count table full if the
-                                            insert failed
-retract        bad tick verdict or flush    free the entry
-order commit   good order verdict, after    find the earliest candidate; if
-               any tick it waits for        PENDING, wait for that tick to
-               retired                      retire and issue again; if VALID,
-                                            emit a sample and set matched,
+insert         tick descriptor arrives      Allocates a PENDING entry, or
+                                            notes for the commit that the
+                                            table was full.
+lookup         order descriptor arrives     Finds the earliest candidate. If
+                                            it is PENDING, that tick (port,
+                                            tag) is recorded for the order to
+                                            wait for. Nothing is written.
+tick commit    good tick verdict            Marks the entry VALID and resolves
+                                            a duplicate partner. Counts table
+                                            full if the insert failed.
+retract        bad tick verdict or flush    Frees the entry.
+order commit   good order verdict, after    Finds the earliest candidate. A
+               any tick it waits for has    PENDING candidate makes the order
+               retired                      wait for that tick to retire and
+                                            issue again. A VALID candidate
+                                            emits a sample and sets matched,
                                             except under first-match when
-                                            matched is already set (count a
-                                            repeat); with no candidate count
-                                            unmatched
-sweep          every 64 core cycles per     free reclaimable ways, count
-               bank                         expired ticks
+                                            matched is already set (counted as
+                                            a repeat). Without a candidate
+                                            the order counts as unmatched.
+sweep          every 64 core cycles per     Frees reclaimable ways and counts
+               bank                         expired ticks.
 =============  ===========================  ===================================
 
 A bad order verdict touches nothing. Under all-match every order commit with a
@@ -614,7 +626,7 @@ of later orders of the port. A correlator sample carries the fields below.
 ============  =====  =====================================================
 Field         Width  Meaning
 ============  =====  =====================================================
-source        5      group (0 to 15); probe streams are 16 to 23
+source        5      group (0 to 15), or 16 + stream for probes
 latency       32     order t16 minus tick t16, signed, 1/16 ns
 gen           8      generation of the order
 start_gen     8      generation of the tick
@@ -722,19 +734,23 @@ commit_done     the classifier copied a committed rule set
 hist_swap       a histogram bank froze
 quantile_ready  the scan of a frozen bank finished
 lock_change     a replica gained or lost lock
-time_event      PPS captured, or a step or rate change applied
-table_full      an insert found no free way
+time_event      PPS captured, a step or rate change applied, or a PPS
+                output pulse started
+table_full      a tick commit counted TABLE_FULL (its insert found no way)
 error           an error counter moved (stale PENDING, ingress overrun,
-                ingress cut)
+                ingress cut, stale marker), or ERROR_STATUS gained a bit
 ==============  ============================================================
 
 Register map
 ============
 
-The register blocks are listed below. An access to an unmapped block returns
-DECERR. An access to an unmapped offset inside a block, or a write to a
-read-only register, returns SLVERR. Reads of write-only fields return 0.
-Offsets 0x8000 to 0xFFFF of a block are shadow registers.
+Every register is 32 bits wide, and unused bits read as zero. Shadow
+registers are placed at offsets 0x8000 to 0xFFFF of their block. An access to
+an unmapped block returns DECERR. An access to an offset that the block's
+register table does not list, or a write to a read-only register, returns
+SLVERR and changes nothing. A read of a write-only register or field returns
+zero. The register offsets in the following sections are relative to the
+base of their block, and the blocks are listed below.
 
 ============  =====================  ======================================
 Base          Block                  Contents

@@ -167,14 +167,15 @@ checked frame since reset or since a port reset, or when the previous checked
 frame was of another stream or order, did not have sequence number q - 1, was
 cut by a port reset, or ended with a frame error other than a bad FCS (code
 error, runt, oversize, start in frame or bad preamble). Such a frame may have
-lost payload words on the line, as a probe cut at the transmitting port does. If the lane is locked, the first payload word
-of a new chain loses lock. A word matches when its valid bits equal the PRBS
-continuation of the previous word of the chain. After a full word the
-continuation is generated from its last n received bits, where n is the
-PRBS order (7, 15, 23 or 31). After a partial word it is the continuation of
-the word before, advanced by 64 bits. The
-first word of a chain never matches, and neither does a word whose chain so
-far holds only a partial word.
+lost payload words on the line, as a probe cut at the transmitting port does.
+If the lane is locked, the first payload word of a new chain loses lock.
+
+A word matches when its valid bits equal the PRBS continuation of the previous
+word of the chain. After a full word the continuation is generated from its
+last n received bits, where n is the PRBS order (7, 15, 23 or 31). After a
+partial word it is the continuation of the word before, advanced by 64 bits.
+The first word of a chain never matches, and neither does a word whose chain
+so far holds only a partial word.
 
 A port reset ends the lane's frame in progress and the next checked frame
 starts a new chain. The payload words of the cut frame that reached the lane

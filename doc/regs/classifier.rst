@@ -10,10 +10,9 @@ active set used for classification and as a shadow set written by software. The
 shadow set is copied to the active set in one cycle when the commit barrier
 completes.
 
-The block base is 0x30000 and every register is 32 bits wide. A read of an
-offset not listed, or a write to a read-only register, returns an error. Unused
-bits read as zero. Rule registers are write-only and read as zero. Counters are
-32 bits, saturate at 0xFFFFFFFF and are cleared together by ``CLEAR``.
+The classifier owns block ``BLK_CLASSIFY`` (byte base 0x30000). Rule registers
+are write-only. Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared
+together by ``CLEAR``.
 
 Register map
 ------------
@@ -40,7 +39,7 @@ w the word, p the profile (0 to NUM_PROFILES - 1) and f the field (0 to 3).
      - RO
      - 0
      - [0] BARRIER_PENDING, at least one commit barrier has started and not
-       completed. [6:4] BARRIERS, number of pending barriers (0 to 4).
+       completed. [6:4] BARRIERS, number of pending barriers (0 to 3).
        [15:8] ARRIVED, one bit per port that has arrived at the oldest
        pending barrier. [23:16] BARRIER_GEN, generation of the oldest pending
        barrier, or of the last completed one when none is pending.
@@ -275,16 +274,16 @@ holds no older window, the shadow rules and profiles are copied to the active
 set in one cycle, ACTIVE_GEN becomes G, ``barrier_done`` pulses and the
 commit-done interrupt source is raised.
 
-Up to four barriers can be pending, in generation order, because the control
-unit accepts a commit to G + 1 while the barriers of G - 1 and G still wait.
-Only the oldest pending barrier takes markers. It completes as above, with one
+The control unit accepts a commit to G + 1 while the barriers of G - 1 and G
+still wait, so up to three barriers can be pending, in generation order. The
+barrier queue has four entries, and the fourth is spare. Only the oldest
+pending barrier takes markers. It completes as above, with one
 ``barrier_done`` pulse, and the next barrier starts in the following cycle with
 only the ports that were in reset while it was pending counted as arrived. A
 port that has arrived at the oldest barrier keeps its next entry, which may be
 its marker for the next barrier, until that barrier becomes the oldest. The
 control unit holds shadow writes until every pending barrier has completed,
-so all of them copy the same shadow set. The control unit allows at most
-three pending barriers, so the fourth entry is spare.
+so all of them copy the same shadow set.
 
 A marker, like every window, is taken at the earliest in the cycle after the
 one in which it is first offered. A marker whose

@@ -2,10 +2,8 @@ Control registers
 =================
 
 The control unit terminates the AXI4-Lite slave and owns block ``BLK_CONTROL``
-(byte base 0x00000). Every register is 32 bits wide and unused bits read as
-zero. Byte strobes are ignored, so every write is a full-word write. A read of
-an offset not listed, a write to a read-only register, or any access with
-address bit 15 set returns SLVERR. A read of a write-only register returns zero.
+(byte base 0x00000). The block has no shadow registers, and an access with
+address bit 15 set returns SLVERR.
 
 Accesses to other blocks are forwarded on the internal register bus. The
 responses seen on AXI4-Lite are listed below.

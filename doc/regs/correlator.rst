@@ -1,10 +1,7 @@
 Correlator registers
 ====================
 
-The correlator owns block ``BLK_CORR`` (byte base 0x40000). Offsets below are
-relative to that base. Every register is 32 bits wide and unused bits read as
-zero. A read of an offset not listed, or a write to a read-only register,
-returns an error.
+The correlator owns block ``BLK_CORR`` (byte base 0x40000).
 
 Each correlation group has one shadow settings register (offset 0x8000 and
 above) with its match policy, its age limit and a RESTART bit. A commit copies

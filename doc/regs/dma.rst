@@ -1,13 +1,10 @@
 Record DMA registers
 ====================
 
-The record DMA owns block ``BLK_DMA`` (byte base 0xB0000). Offsets below are
-relative to that base. Every register is 32 bits wide and unused bits read as
-zero. The DMA has no shadow registers, because the ring thresholds are router
-settings. An access with address bit 15 set, a read of an offset not listed,
-or a write to a read-only register returns an error. A read of a write-only
-register returns zero. A write that the table marks as refused in some state
-returns an error and changes nothing.
+The record DMA owns block ``BLK_DMA`` (byte base 0xB0000). The DMA has no
+shadow registers, because the ring thresholds are router settings, and an
+access with address bit 15 set returns SLVERR. A write that the table marks as
+refused in some state returns SLVERR and changes nothing.
 
 Counters are 32 bits and saturate, except WRITTEN, which is 64 bits and
 wraps. A read of WRITTEN_LO captures bits [63:32] of the same count, and a
@@ -39,7 +36,7 @@ The global registers are listed below.
        [21:16] OUTSTANDING, bursts outstanding in all (0 to 32).
    * - 0x008
      - IRQ_STATUS
-     - RW1C
+     - W1C
      - 0
      - [3:0] MODERATION, a moderation event of ring r. [7:4] ERROR, ring r
        stopped by an error response. Write 1 to clear.

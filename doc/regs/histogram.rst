@@ -4,9 +4,7 @@ Histogram engine registers
 The histogram engine answers in two address ranges. Control, status, statistics
 and quantile results sit in block ``BLK_HIST`` (byte base 0x60000). The bin counts
 of the frozen bank are read through ``BLK_HIST_BINS`` (byte base 0x80000, running
-on into ``BLK_HIST_BIN2``). Offsets below are relative to these bases. Every
-register is 32 bits wide. A read of an offset not listed, or a write to a read-only
-register, returns an error. Unused bits read as zero.
+on into ``BLK_HIST_BIN2``). Offsets below are relative to these bases.
 
 Map settings and quantile fractions are shadow registers (offset 0x8000 and
 above). A write changes only the shadow copy, and a commit copies every shadow

@@ -5,11 +5,9 @@ Register map
 ------------
 
 Each port front end owns 1 KiB of block ``BLK_PORT`` (byte base 0x20000).
-Port p starts at 0x20000 + p * 0x400, and the offsets below are relative to
-that start. Every register is 32 bits wide and unused bits read as zero. A
-read of an offset not listed, or a write to a read-only register, returns an
-error. The block has no shadow registers, because the port settings are
-static: the maximum length and the probe EtherType may only be changed while
+Port p starts at 0x20000 + p x 0x400, and the offsets below are relative to
+that start. The block has no shadow registers, because the port settings are
+static. The maximum length and the probe EtherType may only be changed while
 ``RX_ENABLE`` is clear.
 
 The registers of one port are listed in the following table.
@@ -50,7 +48,7 @@ Offset Name               Access Reset      Fields
 0x06C  GAP_ERRORS         RO     0          [31:0] words with an error between frames.
 0x070  INGRESS_OVERRUNS   RO     0          [31:0] frames dropped whole at start of frame
                                             for lack of room in the frame-record FIFOs
-                                            (section 2).
+                                            (section 3.3).
 0x074  INGRESS_TRUNCATED  RO     0          [31:0] frames cut because the record FIFO
                                             was full. Each also counts in FRAMES.
 0x078  RECORD_PEAK        RO     0          [8:0] highest number of entries held in
@@ -100,7 +98,7 @@ fewer than 22 free entries. The assembler drops it when its START entry
 reaches the head of the record FIFO while both window buffers are still
 waiting for the classifier and 8 or fewer entries are free. A frame is cut,
 and counted in INGRESS_TRUNCATED, only when the assembler waits at a marker
-or on the verdict lane for longer than the record FIFO covers (section 2).
+or on the verdict lane for longer than the record FIFO covers (section 3.3).
 None of these happens at line rate within the waits of the budget.
 
 Timestamps

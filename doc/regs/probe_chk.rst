@@ -5,10 +5,7 @@
 Probe checker registers
 =======================
 
-The probe checker owns block ``BLK_PROBE_CHK`` (byte base 0xA0000). Offsets
-below are relative to that base. Every register is 32 bits wide and unused
-bits read as zero. A read of an offset not listed, or a write to a read-only
-register, returns an error. A read of a write-only register returns zero.
+The probe checker owns block ``BLK_PROBE_CHK`` (byte base 0xA0000).
 
 Each stream has one shadow settings register (offset 0x8000 and above) with
 its enable, its bound receive port and its PRBS order. A commit copies every

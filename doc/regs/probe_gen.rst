@@ -4,11 +4,7 @@ Probe generator registers
 Operation
 ---------
 
-The probe generator owns block ``BLK_PROBE_GEN`` (byte base 0x70000). Offsets
-below are relative to that base. Every register is 32 bits wide and unused
-bits read as zero. A read of an offset not listed, or a write to a read-only
-register, returns an error and changes nothing. A read of a write-only
-register returns zero.
+The probe generator owns block ``BLK_PROBE_GEN`` (byte base 0x70000).
 
 The generator has one lane per port, and lane i writes the words of its probe
 frames into the probe transmit FIFO of port i. Each lane sends one stream.
@@ -17,14 +13,14 @@ MAC addresses) are shadow registers at offset 0x8000 and above. A commit
 copies them into the settings slot of the new generation, and the active
 slots can be read back at 0x1000 and above.
 
-A lane starts a frame in a core cycle in which all of the following hold:
+A lane starts a frame in a core cycle in which all of the following hold.
 
-* the lane is enabled in the settings of the generation that was current in
-  the previous core cycle;
-* every word of its previous frame has been written into the transmit FIFO;
-* at least ``INTERVAL`` core cycles have passed since the start of its
-  previous frame;
-* the port is not in reset.
+* The lane is enabled in the settings of the generation that was current in
+  the previous core cycle.
+* Every word of its previous frame has been written into the transmit FIFO.
+* At least ``INTERVAL`` core cycles have passed since the start of its
+  previous frame.
+* The port is not in reset.
 
 At the start the lane latches every setting of that generation and uses them
 for the whole frame, so a commit takes effect at the next frame start. A lane

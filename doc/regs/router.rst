@@ -1,10 +1,7 @@
 Sample router registers
 =======================
 
-The sample router owns block ``BLK_ROUTER`` (byte base 0x50000). Offsets below
-are relative to that base. Every register is 32 bits wide and unused bits read
-as zero. A read of an offset not listed, or a write to a read-only register,
-returns an error. A read of a write-only register returns zero.
+The sample router owns block ``BLK_ROUTER`` (byte base 0x50000).
 
 Each source has a map that sends its samples to at most one histogram and at
 most one DMA ring. Sources 0 to 15 are the correlation groups and sources 16 to

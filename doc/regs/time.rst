@@ -1,11 +1,9 @@
 Time base registers
 ===================
 
-The time base owns block ``BLK_TIME`` (byte base 0x10000). Offsets below are
-relative to that base. Every register is 32 bits wide and unused bits read as
-zero. A read of an offset not listed, or a write to a read-only register,
-returns an error. A read of a write-only register returns zero. The block has
-no shadow registers, because time settings do not follow generations.
+The time base owns block ``BLK_TIME`` (byte base 0x10000). The block has no
+shadow registers, because time settings do not follow generations, and an
+access with address bit 15 set returns SLVERR.
 
 Time format
 -----------
