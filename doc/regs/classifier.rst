@@ -1,5 +1,9 @@
+.. ============================================================================
+.. classifier.rst : classifier registers
+.. ============================================================================
+
 Classifier registers
-====================
+--------------------
 
 The classifier takes one header window per core cycle from the ports, parses it,
 builds a 160-bit rule key and matches it against the ternary rules. The first
@@ -15,7 +19,7 @@ are write-only. Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared
 together by ``CLEAR``.
 
 Register map
-------------
+~~~~~~~~~~~~
 
 The registers are listed below. In offsets, r is the rule (0 to NUM_RULES - 1),
 w the word, p the profile (0 to NUM_PROFILES - 1) and f the field (0 to 3).
@@ -131,7 +135,7 @@ every rule invalid and every profile field unused, so every frame is ignored
 until the first commit.
 
 Parser
-------
+~~~~~~
 
 The parser reads the window bytes b[0] to b[127], where b[0] is the first byte
 of the destination MAC address. A byte at or after the window's valid byte
@@ -163,7 +167,7 @@ count reads as zero. Multi-byte fields are big-endian. The steps are:
    0, protocol, addresses and ports 0, and payload offset L3.
 
 Rule key
---------
+~~~~~~~~
 
 The rule key has 160 bits, laid out as the rule value and mask words. Bits not
 listed are zero in the key.
@@ -191,7 +195,7 @@ matching rule with the lowest index gives the result. When no rule matches the
 frame is ignored and MISS_COUNT increments.
 
 Key profiles
-------------
+~~~~~~~~~~~~
 
 A profile has four fields. Field f with SIZE s (1 to 8 after the limit) starts
 at byte P + OFFSET, where P is the payload offset from the parser. Its value
@@ -229,7 +233,7 @@ with the other fields 0 gives the key 0xECC9B65CF5DAEB5D, and v0 =
 the correlator bank, and bits [11:2] and [21:12] its two candidate buckets.
 
 Descriptors
------------
+~~~~~~~~~~~
 
 Tick and order frames give a descriptor to the correlator and probe frames to
 the probe checker. The pipeline takes one window per core cycle and never
@@ -250,7 +254,7 @@ bits [2:1] and the lock flag b[15] bit [0]. Transmit time bits [79:64] are
 zero, and the probe checker extends them from the receive time.
 
 Verdicts
---------
+~~~~~~~~
 
 Verdicts of all ports are merged, one per core cycle, and sent to the
 correlator (tick and order) or the probe checker (probe). Verdicts of ignored
@@ -263,7 +267,7 @@ the classifier takes no window from that port, so no frame of the port after
 the reset can be retracted by the token.
 
 Commit barrier
---------------
+~~~~~~~~~~~~~~
 
 A commit starts the barrier for its generation G. Windows of older generations
 are still classified with the active set. A port has arrived when its

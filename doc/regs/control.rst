@@ -1,5 +1,9 @@
+.. ============================================================================
+.. control.rst : control registers
+.. ============================================================================
+
 Control registers
-=================
+-----------------
 
 The control unit terminates the AXI4-Lite slave and owns block ``BLK_CONTROL``
 (byte base 0x00000). The block has no shadow registers, and an access with

@@ -1,5 +1,9 @@
+.. ============================================================================
+.. correlator.rst : correlator registers
+.. ============================================================================
+
 Correlator registers
-====================
+--------------------
 
 The correlator owns block ``BLK_CORR`` (byte base 0x40000).
 

@@ -1,5 +1,9 @@
+.. ============================================================================
+.. dma.rst : record DMA registers
+.. ============================================================================
+
 Record DMA registers
-====================
+--------------------
 
 The record DMA owns block ``BLK_DMA`` (byte base 0xB0000). The DMA has no
 shadow registers, because the ring thresholds are router settings, and an

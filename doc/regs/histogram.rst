@@ -1,5 +1,9 @@
+.. ============================================================================
+.. histogram.rst : histogram engine registers
+.. ============================================================================
+
 Histogram engine registers
-==========================
+--------------------------
 
 The histogram engine answers in two address ranges. Control, status, statistics
 and quantile results sit in block ``BLK_HIST`` (byte base 0x60000). The bin counts

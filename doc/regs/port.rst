@@ -1,8 +1,12 @@
+.. ============================================================================
+.. port.rst : port registers
+.. ============================================================================
+
 Port registers
-==============
+--------------
 
 Register map
-------------
+~~~~~~~~~~~~
 
 Each port front end owns 1 KiB of block ``BLK_PORT`` (byte base 0x20000).
 Port p starts at 0x20000 + p x 0x400, and the offsets below are relative to
@@ -62,7 +66,7 @@ overrun are counted only in INGRESS_OVERRUNS. Every increment of
 INGRESS_OVERRUNS or INGRESS_TRUNCATED raises the ``error`` interrupt source.
 
 Frame rules
------------
+~~~~~~~~~~~
 
 A frame starts at a start character (0xFB) in any byte lane while the port is
 between frames, ``RX_ENABLE`` is set and the replica holds the core time. The
@@ -102,7 +106,7 @@ or on the verdict lane for longer than the record FIFO covers (section 3.3).
 None of these happens at line rate within the waits of the budget.
 
 Timestamps
-----------
+~~~~~~~~~~
 
 The receive timestamp of a frame is the replica U of the port cycle in which
 its start character is present on ``xgmii_rxd``, plus 320 ps for each byte
@@ -124,7 +128,7 @@ the FIFO runs empty inside a frame, the frame is ended with an error
 character and a terminate, and the rest of it is dropped.
 
 Resets
-------
+~~~~~~
 
 A port reset (``rst_port_n``) empties the three FIFOs of the port and drops
 the frame in progress. Windows that were complete before the reset are still

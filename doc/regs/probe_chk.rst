@@ -3,7 +3,7 @@
 .. ============================================================================
 
 Probe checker registers
-=======================
+-----------------------
 
 The probe checker owns block ``BLK_PROBE_CHK`` (byte base 0xA0000).
 

@@ -1,8 +1,12 @@
+.. ============================================================================
+.. probe_gen.rst : probe generator registers
+.. ============================================================================
+
 Probe generator registers
-=========================
+-------------------------
 
 Operation
----------
+~~~~~~~~~
 
 The probe generator owns block ``BLK_PROBE_GEN`` (byte base 0x70000).
 
@@ -49,7 +53,7 @@ port and the probe checker's setting. It may be changed only while every lane
 is disabled and no frame is being written.
 
 Counters and resets
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 ``FRAMES`` counts the frames of a lane whose last word was written into the
 transmit FIFO. It is 64 bits wide and wraps. A read of ``FRAMES_LO`` captures
@@ -66,7 +70,7 @@ core reset returns every register, slot, sequence number and counter to its
 reset value.
 
 Register map
-------------
+~~~~~~~~~~~~
 
 The global registers and the per-lane counters are listed in the table
 below. In offsets, i is the lane (0 to 7).

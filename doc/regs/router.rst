@@ -1,5 +1,9 @@
+.. ============================================================================
+.. router.rst : sample router registers
+.. ============================================================================
+
 Sample router registers
-=======================
+-----------------------
 
 The sample router owns block ``BLK_ROUTER`` (byte base 0x50000).
 

@@ -1,12 +1,16 @@
+.. ============================================================================
+.. time.rst : time base registers
+.. ============================================================================
+
 Time base registers
-===================
+-------------------
 
 The time base owns block ``BLK_TIME`` (byte base 0x10000). The block has no
 shadow registers, because time settings do not follow generations, and an
 access with address bit 15 set returns SLVERR.
 
 Time format
------------
+~~~~~~~~~~~
 
 U and W are 80-bit values: a 64-bit count of nanoseconds and 16 fraction bits.
 The time base adds the increment to U once per core cycle with 40 fraction
@@ -23,7 +27,7 @@ STEP_DELTA`` when it is armed and moves the epoch to e + 1 when it is applied,
 so the four offsets read the values used for the last four epochs.
 
 Rate changes and steps
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 A write of 1 to ``RATE_ARM.ARM`` or ``STEP_ARM.ARM`` converts the programmed
 wall time (whole nanoseconds, fraction zero) to U_apply = TIME - OFFSET[e]
@@ -44,7 +48,7 @@ A commit pulse sets the commit time T_c = ``now.u`` + (INCR >> 19), the
 truncated to 16 fraction bits.
 
 PPS
----
+~~~
 
 ``pps_out`` rises 5 core cycles after the first cycle whose W (``now.u`` plus
 the offset of ``now.epoch``) is at or past a whole second, a multiple of 10^9
@@ -61,7 +65,7 @@ The captured W is that U plus the offset of the epoch in force. The
 capture registers hold their values until the next edge.
 
 Time and control messages
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each port has its own time/control channel. The messages are listed below.
 Control messages are never dropped. They wait in the time base until the
@@ -97,7 +101,7 @@ port FIFO accepts them, and are discarded only while the port is in reset.
      - ``incr`` = the new core increment, ``u`` = U_apply. Sent at arming.
 
 Resets
-------
+~~~~~~
 
 A core reset returns U, the offsets, the epoch, the increment and every
 register to their reset values, and drops any armed change and waiting
@@ -109,7 +113,7 @@ reset only through the TC_SYNC that follows, which clears its lock and sets
 its time again.
 
 Port replica
-------------
+~~~~~~~~~~~~
 
 Each port replica counts U in its own clock with a 2.40 increment. The
 nominal port increment is 0x28F_5C28_F5C3 (2.56 ns). A rate change is fed
@@ -176,7 +180,7 @@ The replica output ``lock_error`` holds the magnitude of the last sample
 error in units of 1/16 ns, saturating at 0xFFFF.
 
 Register map
-------------
+~~~~~~~~~~~~
 
 The registers are listed in the table below. Values wider than 32 bits are
 split into words. A read of ``U_NS_LO`` takes a snapshot of U, W and the epoch
