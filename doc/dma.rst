@@ -141,12 +141,12 @@ Error responses
 ---------------
 
 A write response of SLVERR or DECERR counts in the ring's ERRORS counter. If
-the ring was enabled and not stopped, the ring stops: the write index stays
-at the first record of the failed burst, STATUS.STOPPED and the ring's
-IRQ_STATUS.ERROR bit are set, and the ``dma_ring`` interrupt source is raised. A stopped ring
-accepts no record and chooses no further burst. Bursts already chosen are
-still written, and their responses are consumed without moving the write
-index. The host reads the records below the write index, then clears
+the ring was enabled and not stopped, the ring stops. The write index stays at
+the first record of the failed burst, STATUS.STOPPED and the ring's
+IRQ_STATUS.ERROR bit are set, and the ``dma_ring`` interrupt source is raised.
+A stopped ring accepts no record and chooses no further burst. Bursts already
+chosen are still written, and their responses are consumed without moving the
+write index. The host reads the records below the write index, then clears
 ENABLE, waits for BUSY to clear, and sets ENABLE again. Other response codes
 count as OKAY.
 

@@ -120,15 +120,15 @@ A port reset alone has the following effects.
   counted.
 
 A core reset alone returns all core state, settings and counters to their
-reset values. It also resets the port-side halves of the asynchronous FIFOs
-and each port's generation and step state, so every port again waits for a
-SYNC message before it accepts a SOF. A port reset does not change any core
-setting.
+reset values. It also resets every port domain, including the replica, the
+frame tag and the generation and step state, so every port again waits for a
+SYNC message before it accepts a SOF. No flush token follows a core reset. A
+port reset does not change any core setting.
 
-The first access after a reset ends is answered normally: an AXI4-Lite
-access in the first core cycle after ``rst_core_n`` rises is accepted once
-the slave leaves reset, and a SOF in the first port cycle after
-``rst_port_n`` rises is ignored as above.
+The first access after a reset ends is answered normally. An AXI4-Lite access
+in the first core cycle after ``rst_core_n`` rises is accepted once the slave
+leaves reset, and a SOF in the first port cycle after ``rst_port_n`` rises is
+ignored as above.
 
 An AXI4-Lite access whose address was accepted before a core reset, and that
 has not been answered, is abandoned without a response, because the slave
@@ -234,7 +234,7 @@ end fields, any          admitted
 START, 22 or more        admitted with its frame
 START, fewer than 22     frame dropped whole, counted as an ingress overrun
 DATA, more than 5        admitted
-DATA, 5 or fewer         frame cut: an END entry with the truncated flag and
+DATA, 5 or fewer         frame cut. An END entry with the truncated flag and
                          the length so far takes its place, and the rest of
                          the frame is discarded
 =======================  ==================================================
@@ -346,14 +346,14 @@ to 0xFFFF of each register block. Static settings (port enables and maximum
 lengths, the probe EtherType, ring base addresses and sizes) are changed only
 while their function is disabled.
 
-A commit is requested by writing 1 to the COMMIT register. The generation G
-is an 8-bit count, 0 after reset. Every unit except the classifier keeps its
+A commit is requested by writing 1 to the COMMIT register. The generation G is
+an 8-bit count, 0 after reset. Every unit except the classifier keeps its
 settings in four slots indexed by the generation's two low bits. A commit to
-generation G+1 is accepted when its slot is free, meaning generation G-3 has
-drained: its classifier barrier has completed and no frame, descriptor, ring
-entry or sample of it is in flight. Table entries and DMA staging hold no
-settings and never delay a drain. While the slot is not free the commit is
-held and a status bit shows it.
+generation G+1 is accepted when its slot is free, which means that generation
+G-3 has drained. A generation has drained when its classifier barrier has
+completed and no frame, descriptor, ring entry or sample of it is in flight.
+Table entries and DMA staging hold no settings and never delay a drain. While
+the slot is not free the commit is held and a status bit shows it.
 
 On acceptance, in one core cycle, every unit copies its shadow settings into
 slot (G+1)[1:0], the generation becomes G+1, and the commit time T_c is set to
@@ -368,15 +368,16 @@ before its SOF U, so with commits a few cycles apart one frame can pass
 several generations. The port then pushes a marker for every generation it
 passes, in order, ahead of the frame. Between frames, a marker is pushed as
 soon as the replica U reaches its T_c. A fifth announcement waits in the
-time/control FIFO until the oldest pending T_c has been reached. The classifier classifies windows of older generations
-with its active rule set until every port's marker has arrived (a port in
-reset counts as arrived), then copies its shadow rules and profiles to the
-active set in one cycle. At most three barriers are pending at a time, because a
-commit to G+1 is accepted only after the barrier of G-2 has completed, and
-they complete in generation order. AXI4-Lite writes to any shadow register are held, without a
-response, from the COMMIT write until the classifier has copied its rule set
-for every accepted commit, so every unit takes exactly the settings that were
-committed.
+time/control FIFO until the oldest pending T_c has been reached.
+
+The classifier classifies windows of older generations with its active rule
+set until every port's marker has arrived (a port in reset counts as arrived),
+then copies its shadow rules and profiles to the active set in one cycle. At
+most three barriers are pending at a time, because a commit to G+1 is accepted
+only after the barrier of G-2 has completed, and they complete in generation
+order. AXI4-Lite writes to any shadow register are held, without a response,
+from the COMMIT write until the classifier has copied its rule set for every
+accepted commit, so every unit takes exactly the settings that were committed.
 
 Every frame, descriptor, table entry, sample and record carries the
 generation of the frame it came from. Every unit selects the settings of an
@@ -385,11 +386,11 @@ most 64 core cycles whenever the slot is free. It is measured by the COMMIT
 latency registers.
 
 A commit that changes a router map or a histogram map also swaps histogram
-banks (section 9.2). Such a commit is held while the scanner is still
-reading the previous frozen bank, which takes at most one scan time
-(CFG.num_hists x (CFG.num_bins + 19) core cycles plus 64, about 17,000
-cycles at full size). This is the one case
-where a commit with a free slot can wait longer than 64 core cycles.
+banks (section 9.2). Such a commit is held while the scanner is still reading
+the previous frozen bank, which takes at most one scan time (CFG.num_hists x
+(CFG.num_bins + 19) core cycles plus 64, about 17,000 cycles at full size).
+This is the one case where a commit with a free slot can wait longer than 64
+core cycles.
 
 Classification
 ==============
@@ -478,9 +479,8 @@ Times, deadlines and guard
 Let t16(X) be a SOF time U in 1/16 ns modulo 2^32, and d64(X) = t16(X) >> 10
 modulo 2^16 (64 ns units). Stored tick times keep t16 modulo 2^31, and a
 latency is the difference of the two times modulo 2^31, taken as a signed
-number. All time comparisons below are serial-number
-comparisons on these widths: A is not after B when (B - A) modulo 2^n is
-below 2^(n-1).
+number. All time comparisons below are serial-number comparisons on these
+widths, so A is not after B when (B - A) modulo 2^n is below 2^(n-1).
 
 * The deadline of a tick is d64(tick) + A + 1 modulo 2^16, where A is the age
   limit of the tick's group in its generation, in 64 ns units (15 bits, up to
@@ -521,7 +521,7 @@ commits may occur within one age limit.
   most two ways. A copy never extends the life of a tick, and an expired entry
   is never a copy and stays until it is reclaimed.
 * In a chain of three copies where the first and the third are not copies of
-  each other, the outcome for an order is free: it may give a sample or count
+  each other, the outcome for an order is free. It may give a sample or count
   unmatched.
 
 When a tick commits after a later copy, the later copy's first-valid
@@ -573,22 +573,21 @@ Rings, waiting and flush tokens
 
 Each port has an in-order ring of 128 entries holding its tick and order
 frames from descriptor to retirement. Inserts and lookups are issued at
-descriptor time and never wait for the ring. Retirement (tick commit,
-retract, order commit) is in descriptor order per port. An order whose
-lookup recorded a PENDING tick holds its ring until that tick's port has
-retired the tick. An order whose order commit finds a PENDING earliest
-candidate is set aside in one of four retry slots of its port, and later
-frames of the port go on retiring. When the tick's port has retired the tick,
-the order commit is issued again. When several retry slots of a port are
-ready, they are issued again in the order in which they were taken, and ahead
-of the ring head. When all four retry slots are taken, the
-ring waits. This cannot deadlock: a waited-for
-tick has a SOF not after the order's, and each port retires in SOF order, so
-a cycle of waits would need a SOF earlier than itself. A flush token retracts
-the port's frames that have a descriptor but no verdict, in order. An order
-of the reset port that already has a good verdict and waits for a PENDING
-tick of another port is not retracted and keeps waiting. An order of any
-port waiting on a retracted tick then searches again.
+descriptor time and never wait for the ring. Retirement (tick commit, retract,
+order commit) is in descriptor order per port. An order whose lookup recorded
+a PENDING tick holds its ring until that tick's port has retired the tick. An
+order whose order commit finds a PENDING earliest candidate is set aside in
+one of four retry slots of its port, and later frames of the port go on
+retiring. When the tick's port has retired the tick, the order commit is
+issued again. When several retry slots of a port are ready, they are issued
+again in the order in which they were taken, and ahead of the ring head. When
+all four retry slots are taken, the ring waits. This cannot deadlock, because
+a waited-for tick has a SOF not after the order's, and each port retires in
+SOF order, so a cycle of waits would need a SOF earlier than itself. A flush
+token retracts the port's frames that have a descriptor but no verdict, in
+order. An order of the reset port that already has a good verdict and waits
+for a PENDING tick of another port is not retracted and keeps waiting. An
+order of any port waiting on a retracted tick then searches again.
 
 Verdicts and flush tokens are taken from the verdict lane into a queue of
 eight per port and applied to the ring in order. A verdict waits there until
@@ -648,7 +647,8 @@ An operation and a reclaim that meet on one way in one cycle are applied in
 issue order. A reclaimed way cannot be a candidate for any order still in
 flight, because the guard is longer than the delay from an order's SOF to its
 last table operation. Two operations on one bucket never overlap in the
-pipeline with a stale view: the later one sees the earlier one's write-back.
+pipeline with a stale view, because the later one sees the earlier one's
+write-back.
 
 .. include:: probes.rst
 
@@ -677,7 +677,7 @@ command swap is held while the scanner is still busy with the previous
 frozen bank.
 
 A commit that changes a router map or a histogram map swaps at the
-generation boundary instead: samples of the new and later generations go to
+generation boundary instead. Samples of the new and later generations go to
 the new bank, samples of older generations to the old bank until every older
 generation has drained, and only then is the old bank frozen and scanned. A
 bank therefore never mixes two maps, and no sample is counted twice or lost.
@@ -744,8 +744,7 @@ error           an error counter moved (stale PENDING, ingress overrun,
 Register map
 ============
 
-Every register is 32 bits wide, and unused bits read as zero. Shadow
-registers are placed at offsets 0x8000 to 0xFFFF of their block. An access to
+Every register is 32 bits wide, and unused bits read as zero. An access to
 an unmapped block returns DECERR. An access to an offset that the block's
 register table does not list, or a write to a read-only register, returns
 SLVERR and changes nothing. A read of a write-only register or field returns

@@ -5,6 +5,15 @@
 Probes
 ======
 
+The probe generator has eight lanes, and lane i writes the probe frames of one
+stream into the probe transmit FIFO of port i. The port stamps each frame with
+its transmit SOF time and appends the FCS. After the cross-connect, the
+classifier sends the descriptor and verdict of every received probe frame to
+the sequence part of the probe checker, which counts loss, duplicates and
+reordering per stream and emits one one-way latency sample for every good
+frame of a tracked stream. One PRBS lane per receive port checks the payload
+words and counts bit errors.
+
 Probe frames
 ------------
 

@@ -63,7 +63,7 @@ sets every counter of every lane to zero.
 
 While port i is in reset (its ``STATUS.IN_RESET`` bit is set), lane i offers
 no word and starts no frame. A frame that the lane was writing when the port
-entered reset is abandoned: its remaining words are never written,
+entered reset is abandoned. Its remaining words are never written,
 ``ABANDONED`` counts it, and its sequence number is not used again. The next
 frame of the lane starts with its first word once the port has left reset. A
 core reset returns every register, slot, sequence number and counter to its

@@ -37,7 +37,7 @@ U_apply). Arming while a change of the same kind is armed replaces it. The
 write is answered once U_apply is known, within 8 cycles.
 
 The core applies a step in the first cycle whose ``now.u`` is at or after
-U_apply: from that cycle ``now.epoch`` is e + 1. It applies a rate change in
+U_apply, and from that cycle ``now.epoch`` is e + 1. It applies a rate change in
 the same way. If cycle k is the first with ``now.u`` at or after U_apply,
 ``now.u`` of cycles k + 1 to k + 7 still advances by the old increment, and
 every later cycle advances by the new one. An armed time in the past applies
@@ -108,9 +108,9 @@ register to their reset values, and drops any armed change and waiting
 message. When it ends, TC_SYNC is sent to every port. While a port is in
 reset (``port_in_reset`` high) its waiting messages are discarded, and TC_SYNC
 follows once ``port_in_reset`` is low and no barrier is pending, then any
-armed rate change and step. A replica is reset with its port. It sees a core
-reset only through the TC_SYNC that follows, which clears its lock and sets
-its time again.
+armed rate change and step. A replica is reset with its port domain, which a
+core reset also resets, and takes its time, epoch and increment from the
+TC_SYNC that follows.
 
 Port replica
 ~~~~~~~~~~~~
