@@ -98,7 +98,7 @@ The registers are listed in the table below.
      - 0
      - [0] PENDING, a commit is queued. [1] HELD_SLOT, queued and the slot of
        G + 1 is not free. [2] HELD_SCAN, queued with MAP_DIRTY set and held by
-       the scanner or a previous map swap. [3] BARRIER_PENDING, a commit was
+       the scanner or a previous map swap. [3] BARRIER, a commit was
        accepted and the classifier has not yet copied its rule set.
        [4] MAP_DIRTY. [6:5] BARRIERS, number of accepted commits whose
        classifier copy is outstanding.
@@ -106,7 +106,7 @@ The registers are listed in the table below.
      - GENERATION
      - RO
      - 0
-     - [7:0] GENERATION, current generation G. [15:8] LIVE_FLOOR, every older
+     - [7:0] CURRENT, current generation G. [15:8] LIVE_FLOOR, every older
        generation has drained.
    * - 0x01C
      - COMMIT_LATENCY

@@ -135,6 +135,6 @@ The registers are listed in the table below. In offsets, b is the bank (0 to
      - GROUP
      - RW
      - 0
-     - [14:0] AGE_LIMIT, in 64 ns units. [16] POLICY, 0 first-match, 1
+     - [14:0] AGE_LIMIT, in 64 ns units. [16] ALL_MATCH, 0 first-match, 1
        all-match. [17] RESTART, the next commit sets the group's first-valid
        generation to the new generation. RESTART clears at that commit.

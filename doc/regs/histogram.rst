@@ -124,8 +124,8 @@ quantile (0 to 3) and b the bin (0 to 511).
      - MAP_CONFIG
      - RW
      - 0
-     - [0] MODE, 0 log-linear, 1 linear. [12:8] SHIFT, right shift applied
-       after the offset.
+     - [0] LINEAR, 0 log-linear map, 1 linear map. [12:8] SHIFT, right
+       shift applied after the offset.
    * - 0x8004 + h * 8
      - MAP_OFFSET
      - RW
@@ -138,12 +138,12 @@ quantile (0 to 3) and b the bin (0 to 511).
      - [15:0] Q, quantile k is Q/65536. Reset values are 32768, 58982, 64881
        and 65470 (50, 90, 99 and 99.9 percent).
    * - BINS + (512h + b) * 8
-     - BIN_COUNT_LO
+     - BIN_LO
      - RO
      - 0
      - [31:0] count of bin b bits [31:0] in the frozen bank
    * - BINS + (512h + b) * 8 + 4
-     - BIN_COUNT_HI
+     - BIN_HI
      - RO
      - 0
      - [15:0] count of bin b bits [47:32] in the frozen bank
