@@ -204,9 +204,13 @@ module gsb_port_regs
   logic                read_hit;
   logic                write_hit;
   logic                latch_en    [W_COUNT];
+  logic                in_window;
 
-  assign offset = reg_req.addr[OFFSET_W-1:0];
-  assign access = reg_req.valid && !rsp_ready_q;
+  // Address bits above the eight port windows must be zero, so that no
+  // offset of the block aliases onto a port register
+  assign offset    = reg_req.addr[OFFSET_W-1:0];
+  assign in_window = reg_req.addr[BLK_LSB-1:PORT_REG_LSB+PORT_W] == '0;
+  assign access    = reg_req.valid && !rsp_ready_q;
 
   always_comb begin
     read_data = '0;
@@ -280,9 +284,9 @@ module gsb_port_regs
       clear_q     <= 1'b0;
       if (access) begin
         if (reg_req.write) begin
-          rsp_error_q <= !write_hit;
+          rsp_error_q <= !(write_hit && in_window);
           rsp_rdata_q <= '0;
-          if (write_hit) begin
+          if (write_hit && in_window) begin
             unique case (offset)
               REG_CONTROL: begin
                 rx_enable <= reg_req.wdata[RX_ENABLE_BIT];
@@ -301,10 +305,10 @@ module gsb_port_regs
             endcase
           end
         end else begin
-          rsp_error_q <= !read_hit;
-          rsp_rdata_q <= read_data;
+          rsp_error_q <= !(read_hit && in_window);
+          rsp_rdata_q <= in_window ? read_data : '0;
           for (int c = 0; c < W_COUNT; c++) begin
-            if (latch_en[c]) begin
+            if (latch_en[c] && in_window) begin
               latch_q[c] <= high_q[c] + CNT_W'(carry_q[c]);
             end
           end

@@ -817,6 +817,9 @@
     expect_error(1, R_STATUS);
     expect_error(0, 'h3FC);
     expect_error(1, 'h010);
+    expect_error(0, 'h2000);
+    expect_error(1, 'h8000);
+    expect_error(0, 'hE008);
     reg_write(R_CONTROL, 32'h0);
     reg_write(R_MAX_LENGTH, 32'd20000);
     expect_reg(R_MAX_LENGTH, 32'd9216);
