@@ -14,7 +14,7 @@ import sys
 import zlib
 from pathlib import Path
 
-from scapy.layers.inet import IP, TCP, UDP
+from scapy.layers.inet import ICMP, IP, TCP, UDP, IPOption_Router_Alert, IPOption_RR
 from scapy.layers.inet6 import IPv6
 from scapy.layers.l2 import ARP, Dot1AD, Dot1Q, Ether
 from scapy.packet import Raw
@@ -71,6 +71,19 @@ def tick(name, version, tags, dport, length):
     return name, "tick", len(bytes(head)) + 4, fill(pkt, length)
 
 
+# IPv4 with options and no UDP or TCP header. The parser's payload then
+# starts at the ICMP header, and the message number is placed in the echo
+# identifier and sequence (payload bytes 4 to 7), where the UDP tick profile
+# reads it.
+def icmp_tick(name, tags, options, length):
+    ip = IP(src="10.1.0.1", dst="239.1.1.2", ttl=8, options=options)
+    head = l2(VENUE_MAC, "01:00:5e:01:01:02", tags) / ip
+    echo = ICMP(type=8, id=0, seq=0)
+    payload_len = length - 4 - len(bytes(head / echo))
+    pkt = head / echo / Raw(tick_payload(payload_len))
+    return name, "tick", len(bytes(head)) + 4, fill(pkt, length)
+
+
 def order(name, version, tags, dport, length, options=b""):
     tcp = TCP(sport=50000, dport=dport, flags="PA", seq=1000, ack=2000, options=[])
     if options:
@@ -97,6 +110,10 @@ def templates():
     yield tick("tick_v6_long", 6, 1, FEED_PORT_FIRST, 1024)
     yield tick("tick_all_v4", 4, 0, FEED_PORT_ALL, 64)
     yield tick("tick_all_v6", 6, 0, FEED_PORT_ALL, 100)
+    yield icmp_tick("tick_icmp_opts", 0, [IPOption_Router_Alert()], 72)
+    yield icmp_tick("tick_icmp_opts_vlan", 1, [IPOption_RR(routers=["10.1.0.254", "10.1.0.253"])], 96)
+    yield icmp_tick("tick_icmp_opts_qinq", 2,
+                    [IPOption_RR(routers=[f"10.1.0.{i}" for i in range(1, 9)])], 128)
     yield order("order_v4", 4, 0, ORDER_PORT_FIRST, 64)
     yield order("order_v4_vlan", 4, 1, ORDER_PORT_FIRST, 90)
     yield order("order_v4_opts", 4, 0, ORDER_PORT_FIRST, 100, options=b"ts")
