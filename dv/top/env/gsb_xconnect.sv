@@ -160,6 +160,7 @@ class gsb_xconnect;
   int drop_next[NUM_PORTS];
   int dup_next[NUM_PORTS];
   int swap_next[NUM_PORTS];  // hold a frame and send it after the next
+  int hold_frames[NUM_PORTS];  // frames that pass a held frame, 0 acts as 1
   int planned[NUM_PORTS][int][$];  // frame index to bit positions
 
   // --------------------------------------------------------------------------
@@ -176,6 +177,7 @@ class gsb_xconnect;
   int swapped[NUM_PORTS];
 
   protected gsb_wire_frame held[NUM_PORTS];
+  protected int held_left[NUM_PORTS];
   protected real next_error[NUM_PORTS];
 
   function new();
@@ -337,10 +339,11 @@ class gsb_xconnect;
       swapped[s]++;
       w.reordered = 1;
       held[s] = w;
+      held_left[s] = (hold_frames[s] > 1) ? hold_frames[s] : 1;
       return w;
     end
     deliver(w, 0);
-    if (held[s] != null) begin
+    if (held[s] != null && --held_left[s] == 0) begin
       held[s].send_time = w.sof_time;
       deliver(held[s], 0);
       held[s] = null;

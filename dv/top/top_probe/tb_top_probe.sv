@@ -1020,6 +1020,47 @@ module tb_top_probe;
       run_for(15000.0);
       check_all();
     endtask
+
+    // A frame of stream 0 held back while 63, 64 and 80 later frames pass
+    // (the last reordered distance and two late ones), and stream 2 sent for
+    // a while to port 4, which it is not bound to
+    task automatic scenario_stray();
+      int holds[3] = '{63, 64, 80};
+      bring_up();
+      link(0, 0, 1, 7, 64, 100, 150.0);
+      link(2, 2, 3, 15, 128, 300, 150.0);
+      lane_model[4] = new(15);
+      start_lanes();
+      run_for(6000.0);
+
+      foreach (holds[i]) begin
+        xc.hold_frames[0] = holds[i];
+        xc.swap_next[0]   = 1;
+        run_for(real'(holds[i] + 10) * 100.0 * CORE_PERIOD);
+      end
+
+      xc.connect(2, 4, 150.0);
+      run_for(5000.0);
+      xc.connect(2, 3, 150.0);
+      run_for(8000.0);
+      check_all();
+
+      // The premise, from the models
+      if (seq_model[0].late != 2 || seq_model[0].reordered != 1)
+        fail($sformatf(
+             "stream 0: model has %0d late and %0d reordered frames, expected 2 and 1",
+             seq_model[0].late,
+             seq_model[0].reordered
+             ));
+      if (lane_model[4].misrouted == 0 || lane_model[4].frames != 0)
+        fail($sformatf(
+             "lane 4: model has %0d misrouted and %0d checked frames",
+             lane_model[4].misrouted,
+             lane_model[4].frames
+             ));
+      $display("held frames: %0d late, %0d reordered; %0d frames of stream 2 on port 4",
+               seq_model[0].late, seq_model[0].reordered, lane_model[4].misrouted);
+    endtask
   endclass
 
   // --------------------------------------------------------------------------
@@ -1076,6 +1117,7 @@ module tb_top_probe;
       "mixed":       test.scenario_mixed();
       "commit_lane": test.scenario_commit_lane();
       "port_reset":  test.scenario_port_reset();
+      "stray":       test.scenario_stray();
       default:       $fatal(1, "unknown test %s", test_name);
     endcase
     test.finish();
