@@ -1034,6 +1034,76 @@ class gsb_top_test;
     env.cov.sample_pps_step(cap_epoch == 2);
   endtask
 
+  // pps_in detected from one cycle before a step's apply cycle to two cycles
+  // after it, over forward and backward steps. A capture detected before the
+  // apply cycle must take the old epoch, and one whose captured U is at or
+  // after U_apply the new epoch. For the two cycles in between, the interface
+  // and time base sections can be read either way, so there the epoch is
+  // reported and only CAP_W against U plus that epoch's offset is checked.
+  task automatic scenario_pps_epoch();
+    real            u_now;
+    real            w_now;
+    real            w_step;
+    real            offset = 0.0;
+    real            cap_u;
+    real            cap_w;
+    realtime        t_apply;
+    realtime        target;
+    realtime        edge_time;
+    longint         delta;
+    logic    [31:0] value;
+    int             cap_epoch;
+    int             epoch = 0;
+    int             trials = 8;
+    env.bring_up();
+
+    for (int trial = 0; trial < trials; trial++) begin
+      int  detect = trial % 4 - 1;
+      int  new_epoch = (epoch + 1) % 4;
+      int  status_epoch;
+      real old_offset = offset;
+      real u_edge;
+      real w_expected;
+      delta = (trial < 4) ? 64'sd120000 : -64'sd70000;
+
+      // Step 3 us ahead, pps_in detected in the apply cycle plus detect
+      env.snapshot_time(u_now, w_now);
+      w_step = $floor(w_now) + 3000.0;
+      arm_step(w_step, delta);
+      t_apply = next_core_edge(env.time_of_u(w_step - offset));
+      target  = t_apply + real'(detect - 2) * CORE_PERIOD;
+      while ($realtime < target - 1.5 * CORE_PERIOD) @(posedge env.ctl.clk_core);
+      env.pps_pulse(edge_time);
+      offset += real'(delta);
+      if (edge_time - target > 0.1 || target - edge_time > 0.1)
+        env.fail($sformatf("trial %0d: pps_in edge %.3f ns off", trial, edge_time - target));
+
+      // Capture against the testbench's own time and offsets
+      env.check_capture(cap_u, cap_w, cap_epoch);
+      $display("pps_epoch %0d: detected at apply cycle %0d, epoch %0d to %0d, CAP_EPOCH %0d",
+               trial, detect, epoch, new_epoch, cap_epoch);
+      u_edge = env.u_at(edge_time);
+      if (cap_u - u_edge > 0.01 || u_edge - cap_u > 0.01)
+        env.fail($sformatf("trial %0d: CAP_U %.4f, U before pps_in %.4f", trial, cap_u, u_edge));
+      if (cap_epoch != epoch && cap_epoch != new_epoch)
+        env.fail($sformatf(
+                 "trial %0d: CAP_EPOCH %0d, step %0d to %0d", trial, cap_epoch, epoch, new_epoch));
+      if (detect < 0 && cap_epoch != epoch)
+        env.fail($sformatf("trial %0d: CAP_EPOCH %0d before the apply cycle", trial, cap_epoch));
+      if (detect >= 2 && cap_epoch != new_epoch)
+        env.fail($sformatf("trial %0d: CAP_EPOCH %0d after U_apply", trial, cap_epoch));
+      w_expected = cap_u + ((cap_epoch == new_epoch) ? offset : old_offset);
+      if (cap_w - w_expected > 1.0e-4 || w_expected - cap_w > 1.0e-4)
+        env.fail($sformatf("trial %0d: CAP_W %.4f, expected %.4f", trial, cap_w, w_expected));
+      env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_STATUS), value);
+      status_epoch = int'(GSB_TIME_STATUS_EPOCH(value));
+      if (status_epoch != new_epoch)
+        env.fail($sformatf("trial %0d: epoch %0d after the step", trial, status_epoch));
+      if (detect == 0) env.cov.sample_pps_step(cap_epoch == new_epoch);
+      epoch = new_epoch;
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Sweep race and commits under load
   // --------------------------------------------------------------------------
@@ -1201,6 +1271,7 @@ class gsb_top_test;
       "pps":          scenario_pps();
       "sweep_race":   scenario_sweep_race();
       "commit_busy":  scenario_commit_busy();
+      "pps_epoch":    scenario_pps_epoch();
       default:        $fatal(1, "unknown test %s", name);
     endcase
   endtask
