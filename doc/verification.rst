@@ -114,6 +114,15 @@ table_full     40 ticks on one bucket pair, exact TABLE_FULL, STASH_PEAK,
                EXPIRED after one sweep, and a refill after the sweep
 shapes         non-IP ticks and orders with 0 to 2 VLAN tags, ICMP ticks,
                demoted non-IP ticks, IPv4 fragments and other L4 protocols
+ip_options     ICMP ticks with IPv4 options (IHL 6, 8 and 14) and 0 to 2
+               VLAN tags in group 1, answered by TCP orders, so every sample
+               depends on the payload offset behind the options
+sweep_wide     the sweep race with the four orders of each trial aimed from
+               four cycles before the sweep cycle to three after it, 16
+               trials
+pps_epoch      ``pps_in`` detected from one cycle before a step's apply
+               cycle to two cycles after it, over four forward and four
+               backward steps, with CAP_U, CAP_W and CAP_EPOCH
 =============  =============================================================
 
 The ``table_full`` run uses the key hash being linear over GF(2). The
@@ -163,8 +172,8 @@ cg_frame.cp_l4             none, UDP, TCP                     basic, random_*
 cg_frame.cp_outcome        tick, order, ignored, demoted      basic, random_*
 cg_frame.cp_err            good, bad FCS, runt, code error,   basic, random_*
                            preamble error, truncated
-cg_frame.cp_shape          the 30 shapes an Ethernet parser   random_*, shapes
-                           can produce (``untagged``,
+cg_frame.cp_shape          the 30 shapes an Ethernet parser   random_*, shapes,
+                           can produce (``untagged``,         ip_options
                            ``one_tag``, ``two_tags``, ten
                            each)
 cg_frame.x_outcome         each L3 type crossed with each     basic, random_*,
@@ -178,13 +187,13 @@ cg_corr.cp_event           expired tick, duplicate,           expiry, basic,
                            order waiting on a PENDING tick
 cg_reset.cp_domain         reset of port 0 to 7 and of the    port_reset,
                            core under traffic                 core_reset
-cg_pps.cp_pps_step         ``pps_in`` captured in the apply   pps
+cg_pps.cp_pps_step         ``pps_in`` captured in the apply   pps, pps_epoch
                            cycle of a step, old or new epoch
 cg_step.cp_step_flag       a flagged sample after a step      step
 cg_swap.cp_split           command swap between two           swap
                            same-bin samples
-cg_sweep.cp_timer          order descriptor taken while the   sweep_race
-                           sweeper is on its bucket pair,
+cg_sweep.cp_timer          order descriptor taken while the   sweep_race,
+                           sweeper is on its bucket pair,     sweep_wide
                            timer 63 (``in_cycle``) and the
                            three cycles on either side
 cg_commit.cp_port          commit accepted while a port is    commit,
@@ -222,6 +231,25 @@ The sweep position is an internal probe (``sweep_bucket_q`` and
 when the descriptor is taken) follows the alignment of the sweep collision
 case in the correlator unit test.
 
+The ``sweep_wide`` run places 16 trials in the same way and spreads the four
+orders of each trial over the eight cycles from four before the sweep cycle
+to three after it, each offset twice in every four trials. The descriptor
+latency of each order port is measured once, and an order's descriptor moves
+by about one core cycle with the phase of its port clock, so each offset also
+reaches the timer values next to it.
+
+The ``pps_epoch`` run places a ``pps_in`` edge so that it is detected in the
+cycle before a step's apply cycle, in the apply cycle, or one or two cycles
+after it, twice each, over four forward and four backward steps. A capture
+detected before the apply cycle must hold the old epoch, and one whose
+captured U is at or after U_apply must hold the new epoch. An edge detected
+in the apply cycle or the cycle after it has a captured U before U_apply.
+For that edge the time base register section (the epoch in force at the
+capture) and the interface section (W of the edge) give different epochs, so
+the run accepts either, checks CAP_W against the captured U plus the offset
+of the epoch taken, and prints the epoch. The design takes the new epoch in
+both cycles.
+
 The busy flags of ``cg_commit`` are taken from the internal channels, so a
 unit counts as busy when traffic passed its output in the 16 core cycles
 before the commit was accepted (descriptors for the classifier, verdicts for
@@ -252,26 +280,21 @@ page is ``v_covergroup``. Points with a ``bin_type`` of ``ignore`` or
 count is not zero. The RTL's own cover properties are not cover points of
 this plan.
 
-The bins that no run hits are listed below with their reasons. Over the 23
-runs of ``dv/top/top_sys/runs`` with their fixed seeds, 98 of the 103 bins
-are hit (``make coverage TESTS=top_sys``).
+Over the 26 runs of ``dv/top/top_sys/runs`` with their fixed seeds, 102 of
+the 103 bins are hit (``make coverage TESTS=top_sys``), and with the eight
+runs of ``dv/top/top_probe/runs`` added, 115 of 116 (``make coverage
+TESTS="top_sys top_probe"``). The bin that no run hits is listed below with
+its reason.
 
 =========================  ====================================================
 Bin                        Reason
 =========================  ====================================================
-cp_shape ``untagged[4]``,  IPv4 with options and neither UDP nor TCP. The
-``one_tag[4]`` and         shape is reachable, but no run sends it. The random
-``two_tags[4]``            frames carry options only with UDP or TCP, and the
-                           ``shapes`` run sends no options.
-cg_pps ``old_epoch``       The ``pps`` run makes one capture in the apply cycle
-                           of a step, and it took the new epoch.
-cg_sweep ``early[0]`` or   The ``sweep_race`` run aims its orders at the sweep
-``late[2]``                cycle. Over the ``top_sys`` runs alone ``late[2]``
-                           was missed, and over all of ``make test``
-                           ``early[0]`` was missed. The cause was not traced.
-cg_prbs_lane misrouted     No probe run binds a stream to a port other than
-                           the one its frames arrive on.
-cg_stream late             No probe run delays a frame past the late limit.
+cg_pps ``old_epoch``       A capture detected in the apply cycle of a step
+                           takes the new epoch in the ``pps`` and
+                           ``pps_epoch`` runs. The old epoch follows only from
+                           the interface section's reading above, so the bin
+                           is reachable only if the specification settles on
+                           that reading.
 =========================  ====================================================
 
 Probe and record DMA runs
@@ -294,7 +317,8 @@ gsb_axi_mem          AXI4 write memory on ``m_axi_*``: random ready and
                      checks below, with the memory image
 gsb_xconnect         loops a port's ``xgmii_txd`` into another port's
                      receive PCS after a fixed delay, and drops, duplicates,
-                     reorders or flips chosen bits of whole frames
+                     holds back behind a chosen number of later frames or
+                     flips chosen bits of whole frames
 gsb_io_model         bit-serial PRBS, the probe frame check, the sequence
                      and PRBS lane models of the checker, and the record
                      fields
@@ -355,6 +379,11 @@ top_probe/commit_lane      a commit that changes a probe length and interval
 top_probe/port_reset       reset of the transmit port and then the receive
                            port in mid-probe, and a register read as the port
                            leaves reset
+top_probe/stray            a probe held back while 63, 64 and 80 later
+                           frames of its stream pass (one reordered, two
+                           late), and a stream delivered for 5 us to a port
+                           it is not bound to, with exact MISROUTED, LOST and
+                           RESEEDS
 top_dma/basic              four rings of 16 to 128 records, random ready and
                            latency, wraps and read index updates, NumPy
                            recomputation of every histogram
@@ -396,11 +425,11 @@ cg_prbs_lane.cp_loss        a lane lost lock                              top_pr
 cg_prbs_lane.cp_relock      a lane gained lock again after a loss         top_probe/bit_errors
 cg_prbs_lane.cp_bit_errors  ERROR_BITS counted                            top_probe/bit_errors,
                                                                           top_probe/first_word
-cg_prbs_lane.cp_misrouted   MISROUTED counted                             top_probe/seq_faults
+cg_prbs_lane.cp_misrouted   MISROUTED counted                             top_probe/stray
 cg_stream.cp_lost           LOST counted                                  top_probe/seq_faults
 cg_stream.cp_duplicate      DUPLICATE counted                             top_probe/seq_faults
 cg_stream.cp_reorder        REORDERED counted                             top_probe/seq_faults
-cg_stream.cp_late           LATE counted                                  top_probe/seq_faults
+cg_stream.cp_late           LATE counted                                  top_probe/stray
 cg_ring.cp_written          records written                               every DMA run but
                                                                           top_dma/errors
 cg_ring.cp_drop_full        DROP_FULL counted                             top_dma/full_commit
