@@ -283,8 +283,9 @@ this plan.
 Over the 26 runs of ``dv/top/top_sys/runs`` with their fixed seeds, 102 of
 the 103 bins are hit (``make coverage TESTS=top_sys``), and with the eight
 runs of ``dv/top/top_probe/runs`` added, 115 of 116 (``make coverage
-TESTS="top_sys top_probe"``). The bin that no run hits is listed below with
-its reason.
+TESTS="top_sys top_probe"``). Over every top-level test (``top_sys``,
+``top_probe``, ``top_dma``, ``top_full`` and ``top_env``) 126 of the 127 bins
+are hit. The bin that no run hits is listed below with its reason.
 
 =========================  ====================================================
 Bin                        Reason
