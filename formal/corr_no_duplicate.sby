@@ -3,24 +3,23 @@
 # ============================================================================
 # No two VALID live entries of one key, group and generation in the bucket
 # pair written by an operation and the stash of a bank, checked after every
-# write-back. One bank with four buckets a half and one stash entry, three
-# ticks in flight over four keys.
+# write-back. One bank with four buckets a half, one way and one stash entry,
+# three ticks in flight over four keys.
 #
-# Bounded at 32 cycles. Every key of the harness maps to right bucket 0, so
+# Bounded at 29 cycles. Every key of the harness maps to right bucket 0, so
 # the interlock serializes all operations, and each one holds the bucket
-# pair for seven cycles from its issue to the issue of the next. The first
-# operation issues in cycle 3 and is checked in cycle 10, where the second
-# one issues against the row it wrote. Clocked assertions and covers are
-# sampled one cycle late in this flow, so the bound sees the checks of three
-# operations on one bucket pair (cycles 10, 17 and 24 when back to back),
-# and corr_no_duplicate_cover reaches an order matched to a committed tick
-# in cycle 24 (step 25). The duplicate resolution of insert, commit, insert and commit of one key is
-# checked in cycle 31 and needs a bound of 33, which neither abc bmc3 nor
-# smtbmc with bitwuzla completed.
+# pair for six cycles from its issue to the issue of the next. The first
+# operation issues in cycle 3 and is checked in cycle 9, where the second one
+# issues against the row it wrote. Clocked assertions and covers are sampled
+# one cycle late in this flow. A duplicate resolution needs two inserts and
+# two tick commits of one key, so the first one is checked in cycle 27 (step
+# 28, reached by corr_no_duplicate_cover), inside the bound, and every
+# operation before it runs through the whole pipeline. The sweeper first
+# issues in cycle 64 and is outside the bound.
 [options]
 mode bmc
-depth 32
-timeout 2400
+depth 29
+timeout 900
 
 [engines]
 abc bmc3

@@ -5,7 +5,11 @@
 module gsb_corr_dup_fv
   import gsb_pkg::*;
   import gsb_corr_pkg::*;
-(
+#(
+    parameter int unsigned WAYS        = 1,
+    parameter int unsigned QUEUE_DEPTH = 2,
+    parameter int unsigned TAGS        = 3
+) (
     input logic       clk,
     input logic       op_valid,
     input logic [2:0] op_kind,
@@ -21,7 +25,8 @@ module gsb_corr_dup_fv
     input logic       restart
 );
 
-  // One bank: four buckets a half, so one row per sub-array, and one stash entry
+  // One bank: four buckets a half, so one row per sub-array, one way and
+  // one stash entry. Two inserts of one key then fill both halves.
   localparam gsb_cfg_t CFG = '{
       num_ports: GSB_CFG_SMALL.num_ports,
       num_rules: GSB_CFG_SMALL.num_rules,
@@ -29,7 +34,7 @@ module gsb_corr_dup_fv
       num_groups: GSB_CFG_SMALL.num_groups,
       table_banks: 1,
       buckets_per_half: 4,
-      ways: 4,
+      ways: WAYS,
       stash_depth: 1,
       ring_depth: GSB_CFG_SMALL.ring_depth,
       num_hists: GSB_CFG_SMALL.num_hists,
@@ -38,7 +43,7 @@ module gsb_corr_dup_fv
       rec_cdc_depth: GSB_CFG_SMALL.rec_cdc_depth,
       tc_fifo_depth: GSB_CFG_SMALL.tc_fifo_depth,
       ptx_fifo_depth: GSB_CFG_SMALL.ptx_fifo_depth,
-      bank_queue_depth: 2,
+      bank_queue_depth: QUEUE_DEPTH,
       sample_fifo_depth: GSB_CFG_SMALL.sample_fifo_depth,
       probe_lanes: GSB_CFG_SMALL.probe_lanes,
       dma_rings: GSB_CFG_SMALL.dma_rings,
@@ -46,7 +51,6 @@ module gsb_corr_dup_fv
       dma_stage_records: GSB_CFG_SMALL.dma_stage_records,
       probe_streams: GSB_CFG_SMALL.probe_streams
   };
-  localparam int unsigned TAGS = 3;
 
   // The solver starts in reset for one cycle, then runs free
   logic reset_done_q = 1'b0;
@@ -60,11 +64,26 @@ module gsb_corr_dup_fv
   // Time: monotonic, free steps
   // --------------------------------------------------------------------------
 
-  logic    [TICK_TIME_W-1:0] now16_q = TICK_TIME_W'(32'h0010_0000);
+  localparam int unsigned UNITS_W = 7;
+  localparam int unsigned LOW_W = UNITS_W + 10;
+  localparam logic [TICK_TIME_W-1:0] TIME_START = TICK_TIME_W'(32'h0010_1000);
+
+  logic    [    UNITS_W-1:0] units_q = TIME_START[LOW_W-1:10];
+  logic    [      UNITS_W:0] units_next;
+  logic    [TICK_TIME_W-1:0] now16_q;
   gsb_ts_t                   now;
 
-  // Time moves in whole 64 ns units so that deadlines pass within the bound
-  always_ff @(posedge clk) now16_q <= now16_q + (TICK_TIME_W'(now_step) << 10);
+  // Time moves in whole 64 ns units so that deadlines pass within the bound.
+  // Only the low bits count, and the upper bits stay constant, which keeps
+  // the solver away from full-width adders. A run of 29 cycles moves at most
+  // 87 units, so the count never saturates and the times equal a 32-bit count.
+  assign units_next = {1'b0, units_q} + (UNITS_W + 1)'(now_step);
+
+  always_ff @(posedge clk) begin
+    if (!units_next[UNITS_W]) units_q <= units_next[UNITS_W-1:0];
+  end
+
+  assign now16_q = {TIME_START[TICK_TIME_W-1:LOW_W], units_q, 10'b0};
 
   always_comb begin
     now                               = '0;
@@ -106,7 +125,8 @@ module gsb_corr_dup_fv
     req.op.key             = key_of(op_key);
     req.op.group           = GROUP_W'(op_group);
     req.op.gen             = GEN_W'(op_gen);
-    req.op.time16          = now16_q - (TICK_TIME_W'(sof_back) << 9);
+    // SOF up to 96 ns back, never below the start time
+    req.op.time16          = {now16_q[TICK_TIME_W-1:LOW_W], now16_q[LOW_W-1:0] - (LOW_W'(sof_back) << 9)};
     req.op.epoch           = '0;
     req.op.locked          = 1'b1;
     req.op.deadline        = time64(req.op.time16) + (op_short ? DEADLINE_W'(2) : DEADLINE_W'(40));
@@ -199,6 +219,11 @@ module gsb_corr_dup_fv
   // Reachability of an order matched to a committed tick
   always_ff @(posedge clk) begin
     if (rst_n) cover (out_valid && out_rsp.sample_valid);
+  end
+
+  // Reachability of a duplicate resolution at its check
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (events.duplicate);
   end
 
 endmodule
