@@ -480,4 +480,115 @@ module gsb_control
       bus_valid && bus_write && bus_addr[SHADOW_BIT] |-> !barrier_pending);
 `endif
 
+  // --------------------------------------------------------------------------
+  // Commit bookkeeping from the register bus
+  // --------------------------------------------------------------------------
+
+`ifdef FORMAL
+  `define GSB_CONTROL_CHECK
+`endif
+`ifndef SYNTHESIS
+  `define GSB_CONTROL_CHECK
+`endif
+
+`ifdef GSB_CONTROL_CHECK
+  // The address is decoded here again, apart from the register file
+  logic             check_commit_reg;
+  logic             check_map_block;
+  logic             check_answer;
+  logic             check_commit_answer;
+  logic             check_commit_okay;
+  logic             check_map_okay;
+  logic             check_shadow_write;
+  logic             check_commit_waiting;
+  logic [      1:0] check_owed_q;
+  logic [      2:0] check_barriers_q;
+  logic [GEN_W-1:0] check_pulses_q;
+  logic             check_dirty_q;
+
+  assign check_commit_reg = (bus_addr[BLK_LSB+:BLK_W] == BLK_W'(BLK_CONTROL)) &&
+      (bus_addr[BLK_LSB-1:2] == REG_COMMIT[BLK_LSB-1:2]);
+  assign check_map_block = (bus_addr[BLK_LSB+:BLK_W] == BLK_W'(BLK_ROUTER)) ||
+      (bus_addr[BLK_LSB+:BLK_W] == BLK_W'(BLK_HIST));
+  assign check_answer = bus_valid && bus_done && bus_write;
+  assign check_commit_answer = check_answer && check_commit_reg && bus_wdata[0];
+  assign check_commit_okay = check_commit_answer && (bus_resp == RESP_OKAY);
+  assign check_map_okay = check_answer && bus_addr[SHADOW_BIT] && check_map_block &&
+      (bus_resp == RESP_OKAY);
+  assign check_shadow_write = bus_valid && bus_write && bus_addr[SHADOW_BIT];
+  assign check_commit_waiting = (check_owed_q != 2'd0) && !commit.valid;
+
+  // Commits owed to OKAY COMMIT writes, accepted commits without their
+  // barrier, pulses, and a map write since the last commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_owed_q     <= '0;
+      check_barriers_q <= '0;
+      check_pulses_q   <= '0;
+      check_dirty_q    <= 1'b0;
+    end else begin
+      check_owed_q     <= check_owed_q + 2'(check_commit_okay) - 2'(commit.valid);
+      check_barriers_q <= check_barriers_q + 3'(commit.valid) - 3'(barrier_done);
+      check_pulses_q   <= check_pulses_q + GEN_W'(commit.valid);
+      check_dirty_q    <= check_map_okay || (check_dirty_q && !commit.valid);
+    end
+  end
+
+`ifdef FORMAL
+  a_shadow_held_formal :
+  assert property (@(posedge clk) !rst_n || !check_shadow_write ||
+                   ((check_owed_q == 2'd0) && (check_barriers_q == 3'd0)));
+
+  a_commit_owed_formal :
+  assert property (@(posedge clk) !rst_n || check_owed_q == 2'(queued) + 2'(commit.valid));
+
+  a_commit_overrun_formal :
+  assert property (@(posedge clk) !rst_n || !check_commit_answer ||
+                   (bus_resp == (check_commit_waiting ? RESP_SLVERR : RESP_OKAY)));
+
+  a_generation_counted_formal :
+  assert property (@(posedge clk) !rst_n || generation == check_pulses_q + GEN_W'(commit.valid));
+
+  a_map_swap_formal :
+  assert property (@(posedge clk) !rst_n || !commit.valid || commit.map_swap == check_dirty_q);
+
+  a_barriers_counted_formal :
+  assert property (@(posedge clk) !rst_n || 3'(barrier_count) == check_barriers_q + 3'(commit.valid));
+
+  a_map_dirty_counted_formal :
+  assert property (@(posedge clk) !rst_n || commit.valid || map_dirty == check_dirty_q);
+`else
+  a_shadow_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_shadow_write |-> (check_owed_q == 2'd0) && (check_barriers_q == 3'd0));
+
+  a_commit_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_owed_q == 2'(queued) + 2'(commit.valid));
+
+  a_commit_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_commit_answer |-> bus_resp == (check_commit_waiting ? RESP_SLVERR : RESP_OKAY));
+
+  a_generation_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      generation == check_pulses_q + GEN_W'(commit.valid));
+
+  a_map_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit.valid |-> commit.map_swap == check_dirty_q);
+
+  a_barriers_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      3'(barrier_count) == check_barriers_q + 3'(commit.valid));
+
+  a_map_dirty_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit.valid |-> map_dirty == check_dirty_q);
+
+  a_barrier_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) barrier_done |-> check_barriers_q != 3'd0);
+`endif
+`endif
+  `undef GSB_CONTROL_CHECK
+
 endmodule
