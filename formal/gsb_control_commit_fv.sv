@@ -18,13 +18,13 @@ module gsb_control_commit_fv
     input logic                   rready,
 
     // Units, free
-    input logic [REGP_COUNT-1:0] unit_ready,
-    input logic [REGP_COUNT-1:0] unit_error,
-    input logic [REG_DATA_W-1:0] unit_rdata,
-    input logic [ NUM_SLOTS-1:0] slot_busy,
-    input logic                  scan_busy,
-    input logic                  barrier_done,
-    input gsb_irq_src_t          irq_src
+    input logic         [REGP_COUNT-1:0] unit_ready,
+    input logic         [REGP_COUNT-1:0] unit_error,
+    input logic         [REG_DATA_W-1:0] unit_rdata,
+    input logic         [ NUM_SLOTS-1:0] slot_busy,
+    input logic                          scan_busy,
+    input logic                          barrier_done,
+    input gsb_irq_src_t                  irq_src
 );
 
   // The solver starts in reset for three cycles, then runs free
@@ -41,8 +41,8 @@ module gsb_control_commit_fv
   // Control unit
   // --------------------------------------------------------------------------
 
-  gsb_reg_req_t                  reg_req        [REGP_COUNT];
-  gsb_reg_rsp_t                  reg_rsp        [REGP_COUNT];
+  gsb_reg_req_t                  reg_req         [REGP_COUNT];
+  gsb_reg_rsp_t                  reg_rsp         [REGP_COUNT];
   logic                          awready;
   logic                          wready;
   logic                          bvalid;
@@ -109,8 +109,11 @@ module gsb_control_commit_fv
   // The classifier completes a barrier only for a commit accepted in an
   // earlier cycle, as counted by the checker in the control unit
   always_comb begin
-    if (rst_n) assume (!barrier_done || (u_ctrl.check_barriers_q != 3'd0));
-    else assume (!barrier_done);
+    if (rst_n) begin
+      assume (!barrier_done || (u_ctrl.check_barriers_q != 3'd0));
+    end else begin
+      assume (!barrier_done);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -142,10 +145,14 @@ module gsb_control_commit_fv
   assign commit_answer  = u_ctrl.check_commit_answer;
 
   // A shadow write whose issue was held by a commit
+  logic held_now;
+
+  assign held_now = u_ctrl.u_axil_slave.aw_full_q && u_ctrl.u_axil_slave.w_full_q &&
+      u_ctrl.u_axil_slave.aw_addr_q[SHADOW_BIT] && u_ctrl.hold_shadow;
+
   always_ff @(posedge clk) begin
     if (!rst_n) held_seen_q <= 1'b0;
-    else if (u_ctrl.u_axil_slave.aw_full_q && u_ctrl.u_axil_slave.w_full_q &&
-             u_ctrl.u_axil_slave.aw_addr_q[SHADOW_BIT] && u_ctrl.hold_shadow) held_seen_q <= 1'b1;
+    else if (held_now) held_seen_q <= 1'b1;
   end
 
   // Shadow write handshake in the cycle a commit is accepted

@@ -85,6 +85,11 @@ module gsb_corr_dup_fv
 
   assign now16_q = {TIME_START[TICK_TIME_W-1:LOW_W], units_q, 10'b0};
 
+  // SOF up to 96 ns back, never below the start time
+  logic [TICK_TIME_W-1:0] sof16;
+
+  assign sof16 = {now16_q[TICK_TIME_W-1:LOW_W], now16_q[LOW_W-1:0] - (LOW_W'(sof_back) << 9)};
+
   always_comb begin
     now                               = '0;
     now.u[TIME_FRAC_W-4+:TICK_TIME_W] = now16_q;
@@ -125,8 +130,7 @@ module gsb_corr_dup_fv
     req.op.key             = key_of(op_key);
     req.op.group           = GROUP_W'(op_group);
     req.op.gen             = GEN_W'(op_gen);
-    // SOF up to 96 ns back, never below the start time
-    req.op.time16          = {now16_q[TICK_TIME_W-1:LOW_W], now16_q[LOW_W-1:0] - (LOW_W'(sof_back) << 9)};
+    req.op.time16          = sof16;
     req.op.epoch           = '0;
     req.op.locked          = 1'b1;
     req.op.deadline        = time64(req.op.time16) + (op_short ? DEADLINE_W'(2) : DEADLINE_W'(40));
