@@ -3,8 +3,8 @@
 # ============================================================================
 # No two VALID live entries of one key, group and generation in the bucket
 # pair written by an operation and the stash of a bank, checked after every
-# write-back. One bank with four buckets a half, one way and one stash entry,
-# three ticks in flight over four keys.
+# write-back. One bank with four buckets a half, one way, one stash entry and
+# a one-entry queue, three ticks in flight over four keys.
 #
 # Bounded at 29 cycles. Every key of the harness maps to right bucket 0, so
 # the interlock serializes all operations, and each one holds the bucket

@@ -7,7 +7,7 @@ module gsb_corr_dup_fv
   import gsb_corr_pkg::*;
 #(
     parameter int unsigned WAYS        = 1,
-    parameter int unsigned QUEUE_DEPTH = 2,
+    parameter int unsigned QUEUE_DEPTH = 1,
     parameter int unsigned TAGS        = 3
 ) (
     input logic       clk,
@@ -26,7 +26,9 @@ module gsb_corr_dup_fv
 );
 
   // One bank: four buckets a half, so one row per sub-array, one way and
-  // one stash entry. Two inserts of one key then fill both halves.
+  // one stash entry. Two inserts of one key then fill both halves. A queue of
+  // one operation keeps the bank busy, because the interlock spaces the
+  // operations of the harness six cycles apart.
   localparam gsb_cfg_t CFG = '{
       num_ports: GSB_CFG_SMALL.num_ports,
       num_rules: GSB_CFG_SMALL.num_rules,
@@ -82,6 +84,10 @@ module gsb_corr_dup_fv
   always_ff @(posedge clk) begin
     if (!units_next[UNITS_W]) units_q <= units_next[UNITS_W-1:0];
   end
+
+  // Fails if a deeper bound lets the count saturate
+  a_time_unsaturated :
+  assert property (@(posedge clk) !units_next[UNITS_W]);
 
   assign now16_q = {TIME_START[TICK_TIME_W-1:LOW_W], units_q, 10'b0};
 
