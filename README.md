@@ -154,13 +154,13 @@ queues (3,280 bits each) and the port's record clock-crossing FIFO (3,184
 bits).
 
 The proofs run by `make formal` are listed below. Times are wall clock on the
-shared 8-core machine at a load average of about 23, with CPU time in
+shared 8-core machine at a load average of 19 to 24, with CPU time in
 parentheses, and each cover task reaches every cover point.
 
 | Proof | Property | Engine | Size | Depth | Proof time | Cover time |
 |---|---|---|---|---|---|---|
 | `commit_ctrl` | a commit never takes a settings slot with items in flight, drain floor | smtbmc yices, k-induction | `gsb_commit` | unbounded | 2 s (1 s) | 1 s (1 s) |
-| `control_commit` | one commit per COMMIT write answered OKAY, a second one while queued answered SLVERR and dropped, no shadow write on the register bus from the queueing of a commit to its barrier, map swap carried by the next commit | smtbmc yices, k-induction | `gsb_control` with its AXI4-Lite slave, commit queue and interrupts | unbounded | 2 s (1 s) | 3 s (2 s) |
+| `control_commit` | one commit per COMMIT write answered OKAY, a second one while queued answered SLVERR and dropped, no shadow write on the register bus from the queueing of a commit to its barrier, map swap carried by the next commit | smtbmc yices, k-induction | `gsb_control` with its AXI4-Lite slave, commit queue and interrupts | unbounded | 1 s (1 s) | 3 s (3 s) |
 | `commit_router` | a sample is binned and filtered with the maps of its own generation | smtbmc bitwuzla | reduced router, 2-entry sample FIFO, one probe lane | 16 | 249 s (118 s) | 24 s (11 s) |
 | `corr_no_duplicate` | no two VALID live entries of one key, group and generation after a write-back | abc bmc3 (cover by btormc) | one bank, 4 buckets a half, 1 way, 1 stash entry, 1-entry queue, 3 ticks in flight over 4 keys | 29 | 125 s (35 s) | 155 s (46 s) |
 | `hist_no_lost_increment` | no lost histogram increment through forwarding and a bank swap | abc pdr | 2 banks of 2 words, 2-bit counts | unbounded | 1,231 s (314 s) | 2 s (0 s) |
