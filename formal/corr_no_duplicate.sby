@@ -3,29 +3,39 @@
 # ============================================================================
 # No two VALID live entries of one key, group and generation in the bucket
 # pair written by an operation and the stash of a bank, checked after every
-# write-back. One bank with four buckets a half, one way, one stash entry and
-# a one-entry queue, three ticks in flight over four keys.
+# write-back. One bank with four buckets a half, one stash entry and a
+# one-entry queue, three ticks in flight over four keys. Task one_way has one
+# way a half, the smallest size at which two inserts of one key collide.
+# Task two_ways has two, which adds a second level to the selection tree and
+# a choice of free way.
 #
-# Bounded at 29 cycles. Every key of the harness maps to right bucket 0, so
-# the interlock serializes all operations, and each one holds the bucket
-# pair for six cycles from its issue to the issue of the next. The first
-# operation issues in cycle 3 and is checked in cycle 9, where the second one
+# Every key of the harness maps to right bucket 0, so the interlock
+# serializes all operations, and each one holds the bucket pair from its
+# issue to the issue of the next, six cycles with one way and seven with two.
+# The first operation issues in cycle 3 and is checked as the second one
 # issues against the row it wrote. Clocked assertions and covers are sampled
 # one cycle late in this flow. A duplicate resolution needs two inserts and
-# two tick commits of one key, so the first one is checked in cycle 27 (step
-# 28, reached by corr_no_duplicate_cover), inside the bound, and every
-# operation before it runs through the whole pipeline. The sweeper first
-# issues in cycle 64 and is outside the bound.
+# two tick commits of one key, so the first one is checked at step 28 with
+# one way and step 32 with two (both reached by corr_no_duplicate_cover), and
+# the bounds of 29 and 33 hold it and run every operation before it through
+# the whole pipeline. The sweeper first issues in cycle 64, outside both
+# bounds.
+[tasks]
+one_way
+two_ways
+
 [options]
 mode bmc
-depth 29
+one_way: depth 29
+two_ways: depth 33
 timeout 900
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv
+one_way: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv
+two_ways: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv -G WAYS=2
 prep -top gsb_corr_dup_fv
 
 [files]

@@ -1,21 +1,27 @@
 # ============================================================================
 # corr_no_duplicate_cover.sby : reachability of the correlator check
 # ============================================================================
-# An order matched to a committed tick is reached at step 22 and the first
-# duplicate resolution at step 28 of the bank harness, both inside the bound
-# of corr_no_duplicate. The one-level selection tree of this size leaves a
-# one-entry carry array, which the BTOR writer cannot take, so memories are
-# mapped to flops first.
+# An order matched to a committed tick and the first duplicate resolution
+# are reached at steps 22 and 28 with one way a half, and at steps 25 and 32
+# with two, inside the bounds of corr_no_duplicate. The one-level selection
+# tree of one way leaves a one-entry carry array, which the BTOR writer
+# cannot take, so memories are mapped to flops first.
+[tasks]
+one_way
+two_ways
+
 [options]
 mode cover
-depth 29
+one_way: depth 29
+two_ways: depth 33
 timeout 900
 
 [engines]
 btor btormc
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv
+one_way: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv
+two_ways: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv -G WAYS=2
 prep -top gsb_corr_dup_fv
 memory_map
 opt -fast

@@ -25,10 +25,10 @@ module gsb_corr_dup_fv
     input logic       restart
 );
 
-  // One bank: four buckets a half, so one row per sub-array, one way and
-  // one stash entry. Two inserts of one key then fill both halves. A queue of
+  // One bank: four buckets a half, so one row per sub-array, and one stash
+  // entry. With one way, two inserts of one key fill both halves. A queue of
   // one operation keeps the bank busy, because the interlock spaces the
-  // operations of the harness six cycles apart.
+  // operations of the harness six or more cycles apart.
   localparam gsb_cfg_t CFG = '{
       num_ports: GSB_CFG_SMALL.num_ports,
       num_rules: GSB_CFG_SMALL.num_rules,
@@ -77,8 +77,8 @@ module gsb_corr_dup_fv
 
   // Time moves in whole 64 ns units so that deadlines pass within the bound.
   // Only the low bits count, and the upper bits stay constant, which keeps
-  // the solver away from full-width adders. A run of 29 cycles moves at most
-  // 87 units, so the count never saturates and the times equal a 32-bit count.
+  // the solver away from full-width adders. A run of 33 cycles moves at most
+  // 99 units, so the count never saturates and the times equal a 32-bit count.
   assign units_next = {1'b0, units_q} + (UNITS_W + 1)'(now_step);
 
   always_ff @(posedge clk) begin

@@ -162,21 +162,25 @@ parentheses, and each cover task reaches every cover point.
 | `commit_ctrl` | a commit never takes a settings slot with items in flight, drain floor | smtbmc yices, k-induction | `gsb_commit` | unbounded | 2 s (1 s) | 1 s (1 s) |
 | `control_commit` | one commit per COMMIT write answered OKAY, a second one while queued answered SLVERR and dropped, no shadow write on the register bus from the queueing of a commit to its barrier, map swap carried by the next commit | smtbmc yices, k-induction | `gsb_control` with its AXI4-Lite slave, commit queue and interrupts | unbounded | 1 s (1 s) | 3 s (3 s) |
 | `commit_router` | a sample is binned and filtered with the maps of its own generation | smtbmc bitwuzla | reduced router, 2-entry sample FIFO, one probe lane | 16 | 249 s (118 s) | 24 s (11 s) |
-| `corr_no_duplicate` | no two VALID live entries of one key, group and generation after a write-back | abc bmc3 (cover by btormc) | one bank, 4 buckets a half, 1 way, 1 stash entry, 1-entry queue, 3 ticks in flight over 4 keys | 29 | 125 s (35 s) | 155 s (46 s) |
+| `corr_no_duplicate` | no two VALID live entries of one key, group and generation after a write-back | abc bmc3 (cover by btormc) | one bank, 4 buckets a half, 1 or 2 ways, 1 stash entry, 1-entry queue, 3 ticks in flight over 4 keys | 29 (1 way), 33 (2 ways) | 71 s (50 s), 166 s (128 s) | 62 s (44 s), 134 s (149 s) |
 | `hist_no_lost_increment` | no lost histogram increment through forwarding and a bank swap | abc pdr | 2 banks of 2 words, 2-bit counts | unbounded | 1,231 s (314 s) | 2 s (0 s) |
 
-The correlator bound of 29 cycles covers the first duplicate resolution and
-the whole pipeline. All keys of the harness share right bucket 0, so the
-interlock issues one operation every six cycles, from cycle 3. A duplicate
-resolution needs two inserts and two tick commits of one key, and the fourth
-operation is checked in cycle 27, which is step 28 because checks are sampled
-one cycle late. Its cover run reaches that check at step 28 and an order
-matched to a committed tick at step 22. With one way a half, two inserts of
-one key fill both halves and a third tick goes to the stash. A one-entry
-queue does not slow the issue of the harness operations, but an insert waits
-at most five cycles in it. The harness keeps only the low 7 bits of its time
-count, which cannot overflow within the bound (an assertion of the harness
-checks this), so the solver sees no full-width time adders.
+The correlator bounds cover the first duplicate resolution and the whole
+pipeline. All keys of the harness share right bucket 0, so the interlock
+issues one operation every six cycles with one way and every seven with two,
+from cycle 3. A duplicate resolution needs two inserts and two tick commits of
+one key. The check of the fourth operation is sampled at step 28 with one
+way and step 32 with two (a check is sampled one cycle after it occurs), so
+bounds of 29 and 33 steps include it, and the cover run reaches it at those
+steps. The cover run also reaches an order matched to a committed tick
+(steps 22 and 25). One way a half is the smallest
+size at which two inserts of one key collide, and a third tick then goes to
+the stash. Two ways add a second level to the selection tree and a choice of
+free way. A one-entry queue does not slow the issue of the harness
+operations, but an insert waits at most a few cycles in it. The harness keeps
+only the low 7 bits of its time count, which cannot overflow within the
+bounds (an assertion of the harness checks this), so the solver sees no
+full-width time adders.
 
 The properties of `corr_no_duplicate` and `control_commit` are also
 concurrent assertions of their modules (`a_no_duplicate` of
@@ -189,7 +193,7 @@ concurrent assertions of their modules (`a_no_duplicate` of
 |---|---|
 | No whole-design synthesis, no layout | `make synth UNIT=gsb_top` (about 2.3 million cells) did not complete on a 23 GB machine shared with other builds: two attempts were stopped by the out-of-memory killer, and a third was stopped after 68 minutes, with generic synthesis done and mapping not started, to leave memory for CI. The design is therefore synthesized unit by unit, the sum above is not a whole-design timing run, and paths between units are not timed. `make pnr` does not exist. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
-| Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
+| Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | Back-to-back commit pulses | A queued commit accepted in the cycle the next COMMIT write issues gives commit pulses in two consecutive cycles (`control_commit` cover `c_commit_back_to_back`, step 11). The assertion `a_commit_one_cycle` of `gsb_commit` forbids this, so either it or the acceptance is wrong. No simulation test reaches the case. |
 | Cover points not hit | `make coverage` over all of `make test` hits 120 of 127 bins. Not hit: IPv4 with options and neither UDP nor TCP (3 bins, never sent), a PPS capture in the apply cycle of a step that took the old epoch, a sweep-race order in the cycle before the sweep (`early[0]`), a misrouted probe and a late probe (no run sends one). |
 | CI time | `.ci/run` on a clean clone with an otherwise idle 8-core machine and a cold compiler cache took 2,007 s (setup 4 s, lint 92 s, test 1,337 s, coverage 5 s, mutants 569 s, with elab at 840 s and formal at 903 s beside the tests), over the 30-minute aim. The five whole-design builds take about 10 minutes each. The system, probe and DMA testbenches each build the reduced design, and one build could serve all three. |
