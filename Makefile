@@ -60,7 +60,7 @@ SYNTH_FILES_gsb_probe_gen := $(SYNTH_COMMON) rtl/probe/probe_gen.f
 SYNTH_FILES_gsb_probe_chk := $(SYNTH_COMMON) rtl/probe/probe_chk.f
 SYNTH_FILES_gsb_dma := $(SYNTH_COMMON) rtl/time/time.f rtl/dma/dma.f
 
-.PHONY: all test coverage lint elab model formal mutants synth seeds full_long clean
+.PHONY: all test coverage lint elab model formal mutants synth seeds full_long netlist_test clean
 
 all: lint test elab
 
@@ -150,6 +150,11 @@ full_long:
 	  $(BUILD)/test/top_full/obj_dir/sim +verilator+rand+reset+2 $(FULL_LONG_ARGS) \
 	    +verilator+coverage+file+$(BUILD)/test/top_full/long.dat | tee $$log; \
 	  grep -q "TEST PASSED" $$log && ! grep -q -E "TEST FAILED|%Error|%Fatal" $$log
+
+# Gate-level netlist of the reduced top level: system test basic in Verilator
+# and reset release from X in Icarus, outside CI. NETLIST_MEM_GB caps each tool.
+netlist_test:
+	dv/gate/run.sh
 
 synth:
 	@[[ -n "$(SYNTH_FILES_$(UNIT))" ]] || { echo "synth: no file list for UNIT=$(UNIT)"; exit 1; }

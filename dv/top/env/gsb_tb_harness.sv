@@ -90,9 +90,14 @@ module gsb_tb_harness
   logic [    AXI_ID_W-1:0] m_axi_bid;
   logic [             1:0] m_axi_bresp;
 
+  // A gate-level netlist has no parameters
+`ifdef GSB_NETLIST
+  gsb_top dut (
+`else
   gsb_top #(
       .CFG(CFG)
   ) dut (
+`endif
       .clk_core      (clk_core),
       .rst_core_n    (ctl.rst_core_n),
       .clk_port      (clk_port),
@@ -193,21 +198,29 @@ module gsb_tb_harness
   assign chan.sample          = dut.csmp;
   assign chan.hist_valid      = dut.hist_valid;
   assign chan.hist_req        = dut.hist_req;
-  assign chan.commit_valid    = dut.commit.valid;
-  assign chan.commit_gen      = dut.commit.gen;
-  assign chan.commit_map_swap = dut.commit.map_swap;
+  gsb_commit_t commit_probe;
+  assign commit_probe         = dut.commit;
+  assign chan.commit_valid    = commit_probe.valid;
+  assign chan.commit_gen      = commit_probe.gen;
+  assign chan.commit_map_swap = commit_probe.map_swap;
 
   // --------------------------------------------------------------------------
   // Cover probes
   // --------------------------------------------------------------------------
 
   // Sweep position of each bank. The testbench uses it only to place frames
-  // and to sample cover points, never to decide a check.
+  // and to sample cover points, never to decide a check. A gate-level netlist
+  // keeps no unit internals, so there the position reads as zero.
   int sweep_bucket[4];
   int sweep_timer [4];
   for (genvar b = 0; b < 4; b++) begin : g_sweep_probe
+`ifdef GSB_NETLIST
+    assign sweep_bucket[b] = 0;
+    assign sweep_timer[b]  = 0;
+`else
     assign sweep_bucket[b] = int'(dut.u_correlator.g_bank[b].u_bank.sweep_bucket_q);
     assign sweep_timer[b]  = int'(dut.u_correlator.g_bank[b].u_bank.sweep_timer_q);
+`endif
   end
 
   int sweep_bank;
