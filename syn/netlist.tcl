@@ -128,6 +128,7 @@ yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t
 # Vectors are not split, so the channels between units keep their names.
 if {$part eq "top"} {
   foreach module [unit_modules $out_dir] {
+    yosys rename $module [unit_name $module]
     yosys chtype -map $module [unit_name $module] $top
   }
   set name gsb_top
