@@ -6,9 +6,9 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
-out=build/netlist/${NETLIST_CFG:-GSB_CFG_SMALL}
-jobs=${NETLIST_JOBS:-2}
 cfg=${NETLIST_CFG:-GSB_CFG_SMALL}
+out=build/netlist/$cfg
+jobs=${NETLIST_JOBS:-2}
 delay=${NETLIST_DELAY:-1458}
 mem_gb=${NETLIST_MEM_GB:-}
 timeout_s=${NETLIST_TIMEOUT:-14400}
@@ -23,7 +23,7 @@ fail() {
 # ----------------------------------------------------------------------------
 # Tools and models
 # ----------------------------------------------------------------------------
-for tool in yosys verilator iverilog vvp; do
+for tool in yosys verilator iverilog vvp /usr/bin/time; do
   command -v "$tool" >/dev/null || { echo "FAIL $tool not found"; exit 1; }
 done
 if [[ -z ${FLOW_HOME:-} || ! -d $FLOW_HOME/platforms/asap7/verilog/stdcell ]]; then
@@ -132,22 +132,31 @@ fi
 # ----------------------------------------------------------------------------
 # Reset release from X (Icarus)
 # ----------------------------------------------------------------------------
-if step iverilog iverilog -g2012 -o "$out/reset_sim" -s tb_gate_reset dv/gate/tb_gate_reset.sv \
-  "$netlist" "${cell_models[@]}" "$cells/empty.v" rtl/prim/sim/fakeram7_256x256.sv \
-  rtl/prim/sim/fakeregfile_128x64.sv; then
-  for order in together staggered; do
-    step "reset_$order" vvp -n "$out/reset_sim" +order=$order
-    grep -E "^(PASS|FAIL) " "$out/reset_$order.log"
-    if grep -q "X-START $order PASSED" "$out/reset_$order.log" &&
-      ! grep -q "^FAIL " "$out/reset_$order.log"; then
-      echo "PASS netlist reset release $order"
-    else
-      fail "netlist reset release $order, see $out/reset_$order.log"
-    fi
-  done
-else
-  fail "Icarus build of the netlist, see $out/iverilog.log"
-fi
+# The whole netlist, then the units that drive the watched outputs on their own
+reset_check() {
+  local scope=$1 order
+  shift
+  if step "iverilog_$scope" iverilog -g2012 "$@" -o "$out/reset_$scope" -s tb_gate_reset \
+    dv/gate/tb_gate_reset.sv "${cell_models[@]}" "$cells/empty.v" \
+    rtl/prim/sim/fakeram7_256x256.sv rtl/prim/sim/fakeregfile_128x64.sv; then
+    for order in together staggered; do
+      step "reset_${scope}_$order" vvp -n "$out/reset_$scope" +order=$order
+      grep -E "^(PASS|FAIL|INFO) " "$out/reset_${scope}_$order.log"
+      if grep -q "X-START $scope $order PASSED" "$out/reset_${scope}_$order.log" &&
+        ! grep -q "^FAIL " "$out/reset_${scope}_$order.log"; then
+        echo "PASS netlist reset release, $scope, $order"
+      else
+        fail "netlist reset release, $scope, $order, see $out/reset_${scope}_$order.log"
+      fi
+    done
+  else
+    fail "Icarus build for the $scope reset check, see $out/iverilog_$scope.log"
+  fi
+}
+
+reset_check top "$netlist"
+reset_check units -DGSB_GATE_UNITS "$out/gsb_control.v" "$out/gsb_dma.v" \
+  "$out/gsb_time_base.v" "$out/gsb_port_0.v"
 
 [[ $failed -eq 0 ]] && echo "netlist_test passed"
 exit $failed

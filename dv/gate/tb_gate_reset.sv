@@ -6,7 +6,13 @@
 
 module tb_gate_reset;
 
+`ifdef GSB_GATE_UNITS
+  localparam integer NP          = 1;
+  localparam [8*5-1:0] SCOPE     = "units";
+`else
   localparam integer NP          = 8;
+  localparam [8*5-1:0] SCOPE     = "top";
+`endif
   localparam real    CORE_HALF   = 1.0417;
   localparam real    PORT_HALF   = 1.28;
   localparam integer HOLD_CYCLES = 16;
@@ -73,6 +79,126 @@ module tb_gate_reset;
   wire             irq;
   wire             pps_out;
 
+`ifdef GSB_GATE_UNITS
+  // Units that drive the watched outputs, each on its own with every input
+  // from another unit held at zero
+  wire [63:0] port_txd;
+  wire [ 7:0] port_txc;
+
+  assign xgmii_txd = port_txd;
+  assign xgmii_txc = port_txc;
+
+  gsb_control u_control (
+      .clk            (clk_core),
+      .rst_n          (rst_core_n),
+      .s_axil_awvalid (1'b0),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (20'h0),
+      .s_axil_wvalid  (1'b0),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (32'h0),
+      .s_axil_wstrb   (4'h0),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (1'b1),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (1'b0),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (20'h0),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (1'b1),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .irq            (irq),
+      .reg_req        (),
+      .reg_rsp        (544'h0),
+      .commit         (),
+      .live_floor     (),
+      .barrier_done   (1'b0),
+      .barrier_pending(),
+      .generation     (),
+      .scan_busy      (1'b0),
+      .slot_busy      (4'h0),
+      .irq_src        (9'h0)
+  );
+
+  gsb_dma u_dma (
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(1'b1),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (1'b1),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (1'b0),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (2'b00),
+      .m_axi_bresp  (2'b00),
+      .reg_req      (54'h0),
+      .reg_rsp      (),
+      .wall_offset  (320'h0),
+      .dma_valid    (1'b0),
+      .dma_req      (211'h0),
+      .irq_src      ()
+  );
+
+  gsb_time_base u_time_base (
+      .clk            (clk_core),
+      .rst_n          (rst_core_n),
+      .pps_in         (1'b0),
+      .pps_out        (pps_out),
+      .reg_req        (54'h0),
+      .reg_rsp        (),
+      .commit         (10'h0),
+      .now            (),
+      .wall_offset    (),
+      .barrier_pending(1'b0),
+      .generation     (8'h0),
+      .tc_valid       (),
+      .tc_msg         (),
+      .tc_ready       (8'hFF),
+      .port_in_reset  (8'h00),
+      .irq_src        ()
+  );
+
+  gsb_port_0 u_port (
+      .clk_core     (clk_core),
+      .rst_core_n   (rst_core_n),
+      .clk_port     (clk_port[0]),
+      .rst_port_n   (rst_port_n[0]),
+      .xgmii_rxd    ({8{8'h07}}),
+      .xgmii_rxc    (8'hFF),
+      .xgmii_txd    (port_txd),
+      .xgmii_txc    (port_txc),
+      .reg_req      (54'h0),
+      .reg_rsp      (),
+      .tc_valid     (1'b0),
+      .tc_msg       (136'h0),
+      .tc_ready     (),
+      .win_valid    (),
+      .win          (),
+      .win_ready    (1'b1),
+      .vrd_valid    (),
+      .vrd          (),
+      .vrd_ready    (1'b1),
+      .pword_valid  (),
+      .pword        (),
+      .ptx_valid    (1'b0),
+      .ptx_word     (70'h0),
+      .ptx_ready    (),
+      .port_in_reset(),
+      .locked       (),
+      .lock_change  (),
+      .error_event  (),
+      .busy_slot    ()
+  );
+`else
   gsb_top dut (
       .clk_core      (clk_core),
       .rst_core_n    (rst_core_n),
@@ -119,6 +245,7 @@ module tb_gate_reset;
       .pps_in        (1'b0),
       .pps_out       (pps_out)
   );
+`endif
 
   // --------------------------------------------------------------------------
   // Watched outputs
@@ -150,6 +277,16 @@ module tb_gate_reset;
       1:       core_name = "irq";
       default: core_name = "pps_out";
     endcase
+  endfunction
+
+  function integer unknown_bits(input [511:0] value);
+    integer b;
+    begin
+      unknown_bits = 0;
+      for (b = 0; b < 512; b = b + 1) begin
+        if (value[b] === 1'bx || value[b] === 1'bz) unknown_bits = unknown_bits + 1;
+      end
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -247,18 +384,18 @@ module tb_gate_reset;
     end
   endtask
 
-  // Staggered: ports 0 to 3 leave reset before the core, 4 to 7 after it,
-  // each in its own later cycle
+  // Staggered: the lower half of the ports leaves reset before the core, the
+  // upper half after it, each in its own later cycle
   task sequence_staggered;
     integer k;
     begin
       #(2.0 * CORE_HALF * HOLD_CYCLES);
-      for (k = 0; k < 4; k = k + 1) begin
+      for (k = 0; k < NP / 2; k = k + 1) begin
         release_port(k);
         #(2.0 * PORT_HALF * (7 + 3 * k));
       end
       release_core;
-      for (k = 4; k < NP; k = k + 1) begin
+      for (k = NP / 2; k < NP; k = k + 1) begin
         #(2.0 * CORE_HALF * (5 + 4 * k));
         release_port(k);
       end
@@ -282,7 +419,7 @@ module tb_gate_reset;
     if (order == "together") sequence_together;
     else if (order == "staggered") sequence_staggered;
     else begin
-      $display("FAIL unknown order %0s", order);
+      $display("FAIL %0s unknown order %0s", SCOPE, order);
       $finish;
     end
 
@@ -291,35 +428,41 @@ module tb_gate_reset;
 
     for (k = CORE_OUTPUTS - 1; k >= 0; k = k - 1) begin
       if (core_first_x[k] != 0) begin
-        $display("FAIL %0s %0s unknown at core cycle %0d after reset release", order,
-                 core_name(k), core_first_x[k]);
+        $display("FAIL %0s %0s %0s unknown at core cycle %0d after reset release", SCOPE,
+                 order, core_name(k), core_first_x[k]);
         failures = failures + 1;
       end else if (core_known[k] < MIN_KNOWN) begin
-        $display("FAIL %0s %0s sampled for only %0d core cycles", order, core_name(k),
-                 core_known[k]);
+        $display("FAIL %0s %0s %0s sampled for only %0d core cycles", SCOPE, order,
+                 core_name(k), core_known[k]);
         failures = failures + 1;
       end else begin
-        $display("PASS %0s %0s known for core cycles 1 to %0d", order, core_name(k),
-                 core_known[k]);
+        $display("PASS %0s %0s %0s known for core cycles 1 to %0d", SCOPE, order,
+                 core_name(k), core_known[k]);
       end
     end
     for (k = 0; k < NP; k = k + 1) begin
       if (port_first_x[k] != 0) begin
-        $display("FAIL %0s xgmii_txc[%0d] unknown at port cycle %0d after reset release", order,
-                 k, port_first_x[k]);
+        $display("FAIL %0s %0s xgmii_txc[%0d] unknown at port cycle %0d after reset release",
+                 SCOPE, order, k, port_first_x[k]);
         failures = failures + 1;
       end else if (port_known[k] < MIN_KNOWN) begin
-        $display("FAIL %0s xgmii_txc[%0d] sampled for only %0d port cycles", order, k,
-                 port_known[k]);
+        $display("FAIL %0s %0s xgmii_txc[%0d] sampled for only %0d port cycles", SCOPE, order,
+                 k, port_known[k]);
         failures = failures + 1;
       end else begin
-        $display("PASS %0s xgmii_txc[%0d] known for port cycles 1 to %0d", order, k,
-                 port_known[k]);
+        $display("PASS %0s %0s xgmii_txc[%0d] known for port cycles 1 to %0d", SCOPE, order,
+                 k, port_known[k]);
       end
     end
 
-    if (failures == 0) $display("X-START %0s PASSED", order);
-    else $display("X-START %0s FAILED (%0d checks)", order, failures);
+    // Data outputs may stay unknown while idle. Their unknown bits show the
+    // run started from X.
+    $display("INFO %0s %0s unknown data bits: m_axi_wdata %0d, s_axil_rdata %0d, xgmii_txd %0d",
+             SCOPE, order, unknown_bits(m_axi_wdata), unknown_bits(s_axil_rdata),
+             unknown_bits(xgmii_txd));
+
+    if (failures == 0) $display("X-START %0s %0s PASSED", SCOPE, order);
+    else $display("X-START %0s %0s FAILED (%0d checks)", SCOPE, order, failures);
     $finish;
   end
 
