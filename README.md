@@ -102,8 +102,16 @@ These targets run outside CI:
 | `make full_long` | full-size worst case over more than one 100 us age limit, four distinct tick feeds |
 | `make model` | Murphi models of the correlator protocol and bank pipeline (needs the `rumur` package) |
 | `make synth UNIT=<module>` | Yosys and OpenSTA timing of one unit, or of `gsb_top` with its unit hierarchy kept, on the ASAP7 slow corner (needs the OpenROAD flow platform files) |
+| `make netlist_test` | ASAP7 netlist of the reduced top level, synthesized one unit at a time, then the system test `basic` on it in Verilator and reset release from X in Icarus, on the whole netlist and on the units that drive the control outputs (needs the OpenROAD flow platform files, `NETLIST_MEM_GB=<n>` caps the memory of each tool) |
 
 The layout flow (`make pnr`) does not exist yet.
+
+The netlist keeps one module per unit, so the testbench still observes the
+descriptor, verdict, sample, histogram and commit channels at `gsb_top`, and
+every scoreboard check of `basic` applies. Built with `GSB_NETLIST`, the
+testbench drops the sweep-position probes inside the correlator, which only
+place frames and sample cover points. The RTL assertions are not in the
+netlist and do not run.
 
 ## Measured results
 
@@ -127,6 +135,9 @@ unless they are in `top_full`.
 | DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 32 bursts outstanding at peak | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.4% (every unit at least 97.0% and 93.2%) | `make coverage` |
+| System test `basic` on the reduced-top netlist (1,526,464 cells, 27 min to synthesize on 2 cores, at most 1.3 GB per unit) | passes as on RTL | not run: the Verilator build exceeded the 6 GB cap after 251 s | `make netlist_test` |
+| Control outputs after reset release from X, whole netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | not run: the Icarus build exceeded the 6 GB cap after 46 s | `make netlist_test` |
+| Control outputs after reset release from X, control, DMA, time base and port 0 netlists with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.8 GB, each run 45 s in 0.7 GB | `make netlist_test` |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 
 The synthesis figures of each unit at full size are listed below. Area is
@@ -167,4 +178,5 @@ bits).
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
+| Gate-level runs of the whole netlist | The reduced top (`GSB_CFG_SMALL`) synthesizes to 1,526,464 cells, 84,500 of them in each port. Neither simulator fits it in 6 GB. Run by hand on one port netlist, Verilator needed 2.4 GB to lint it and Icarus 1.0 GB to compile it, which points to about 44 GB and 19 GB for the whole netlist. A top level with fewer ports would not fit either, because the ports are less than half of the cells. `make netlist_test` therefore fails, the system test has not run on a netlist, and the reset check from X has run only on separate units. |
 | Mutant M020 waiver | The waiver's reason was written for the receive path before its split and was not examined again. |
