@@ -484,4 +484,157 @@ module gsb_top
     .irq_src       (dma_irq)
   );
 
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned BURST_TRACK = 2 ** ($clog2(CFG.dma_outstanding) + 1);
+  localparam int unsigned TRACK_W = $clog2(BURST_TRACK);
+  localparam int unsigned OUTSTANDING_W = $clog2(CFG.dma_outstanding + 1) + 1;
+  localparam int unsigned LITE_COUNT_W = 3;
+
+  logic                     aw_accept;
+  logic                     w_accept;
+  logic                     b_accept;
+  logic [              7:0] burst_length_q    [BURST_TRACK];
+  logic [        TRACK_W:0] burst_head_q;
+  logic [        TRACK_W:0] burst_tail_q;
+  logic [        TRACK_W:0] bursts_open;
+  logic                     beat_has_address;
+  logic [              7:0] beat_length;
+  logic [              7:0] beat_q;
+  logic [OUTSTANDING_W-1:0] outstanding_q;
+
+  logic                     lite_aw_accept;
+  logic                     lite_w_accept;
+  logic                     lite_b_accept;
+  logic                     lite_ar_accept;
+  logic                     lite_r_accept;
+  logic [ LITE_COUNT_W-1:0] write_addresses_q;
+  logic [ LITE_COUNT_W-1:0] write_data_q;
+  logic [ LITE_COUNT_W-1:0] read_addresses_q;
+
+  // Handshakes
+  assign aw_accept = m_axi_awvalid && m_axi_awready;
+  assign w_accept = m_axi_wvalid && m_axi_wready;
+  assign b_accept = m_axi_bvalid && m_axi_bready;
+  assign lite_aw_accept = s_axil_awvalid && s_axil_awready;
+  assign lite_w_accept = s_axil_wvalid && s_axil_wready;
+  assign lite_b_accept = s_axil_bvalid && s_axil_bready;
+  assign lite_ar_accept = s_axil_arvalid && s_axil_arready;
+  assign lite_r_accept = s_axil_rvalid && s_axil_rready;
+
+  // Burst lengths in address order
+  assign bursts_open = burst_tail_q - burst_head_q;
+  assign beat_has_address = bursts_open != '0 || aw_accept;
+  assign beat_length      = (bursts_open != '0) ? burst_length_q[burst_head_q[TRACK_W-1:0]] :
+      m_axi_awlen;
+
+  always_ff @(posedge clk_core) begin
+    if (aw_accept) begin
+      burst_length_q[burst_tail_q[TRACK_W-1:0]] <= m_axi_awlen;
+    end
+  end
+
+  // A write response that finds no burst outstanding is legal after a core
+  // reset, so the count does not go below zero.
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      burst_head_q  <= '0;
+      burst_tail_q  <= '0;
+      beat_q        <= '0;
+      outstanding_q <= '0;
+    end else begin
+      if (aw_accept) begin
+        burst_tail_q <= burst_tail_q + 1'b1;
+      end
+      if (w_accept && m_axi_wlast) begin
+        burst_head_q <= burst_head_q + 1'b1;
+        beat_q       <= '0;
+      end else if (w_accept) begin
+        beat_q <= beat_q + 1'b1;
+      end
+      if (aw_accept && !(b_accept && outstanding_q != '0)) begin
+        outstanding_q <= outstanding_q + 1'b1;
+      end else if (!aw_accept && b_accept && outstanding_q != '0) begin
+        outstanding_q <= outstanding_q - 1'b1;
+      end
+    end
+  end
+
+  // AXI4-Lite requests not yet answered
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      write_addresses_q <= '0;
+      write_data_q      <= '0;
+      read_addresses_q  <= '0;
+    end else begin
+      write_addresses_q <= write_addresses_q + LITE_COUNT_W'(lite_aw_accept) -
+          LITE_COUNT_W'(lite_b_accept);
+      write_data_q <= write_data_q + LITE_COUNT_W'(lite_w_accept) - LITE_COUNT_W'(lite_b_accept);
+      read_addresses_q  <= read_addresses_q + LITE_COUNT_W'(lite_ar_accept) -
+          LITE_COUNT_W'(lite_r_accept);
+    end
+  end
+
+  // AXI4 master
+  a_aw_held :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ) && $stable(
+      m_axi_awsize
+  ) && $stable(
+      m_axi_awburst
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  a_w_after_address :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) w_accept |-> beat_has_address);
+
+  a_wlast_on_last_beat :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      w_accept && beat_has_address |-> m_axi_wlast == (beat_q == beat_length));
+
+  a_bursts_outstanding :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      outstanding_q <= OUTSTANDING_W'(CFG.dma_outstanding));
+
+  // AXI4-Lite slave
+  a_lite_write_answered :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      s_axil_bvalid |-> write_addresses_q != '0 && write_data_q != '0);
+
+  a_lite_read_answered :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      s_axil_rvalid |-> read_addresses_q != '0);
+
+  // Quiet in reset. The first clock edge of a run is skipped, because until
+  // then simulated flops hold random values that the asynchronous clear
+  // would have removed in silicon.
+  a_master_quiet_in_reset :
+  assert property (@(posedge clk_core) 1'b1 ##1 !core_rst_n |->
+      !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+
+  a_lite_quiet_in_reset :
+  assert property (@(posedge clk_core) 1'b1 ##1 !core_rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+
+  a_irq_quiet_in_reset :
+  assert property (@(posedge clk_core) 1'b1 ##1 !core_rst_n |-> !irq);
+`endif
+
 endmodule
