@@ -94,9 +94,10 @@ The findings of the first review are listed below.
      - Deadlines are fixed at insert and DMA thresholds applied at entry, so
        neither holds settings. Four settings slots by generation.
      - Unit test ``ctrl_commit`` (three commits back to back, each within 64
-       cycles). Top-level ``top_sys`` run ``commit``. Run ``commit_b2b`` fails
-       and is a known issue (late generation tags at the ports). The case of a
-       full DMA ring is not yet covered: the record DMA is not present.
+       cycles). Top-level ``top_sys`` runs ``commit``, ``commit_busy`` and
+       ``commit_b2b`` (two and three commits back to back under full load),
+       and ``top_dma`` run ``full_commit`` (a commit while ring 0 is full,
+       with exact DROP_FULL counts).
    * - 8
      - A sweeper alone reclaims too slowly, so the table fills and ticks are
        rejected at the worst case.
@@ -211,8 +212,11 @@ The cases of the second reading are listed below.
 Code review
 ===========
 
-A review of the landed RTL and tests found the cases below. Each fix has a
-test that failed on the earlier design.
+Reviews of the landed RTL and tests found the cases below. C1 to C6 came
+from the first code review, C7 to C13 from later code reviews of the units
+and testbenches, and C14 to C16 from the closing review. Each fix of C1 to C6
+has a test that failed on the earlier design. For the later rows the test or
+run named covers the case in the present design.
 
 .. list-table::
    :header-rows: 1
@@ -271,4 +275,112 @@ test that failed on the earlier design.
      - minor
      - New directed cases.
      - Unit test ``corr_table`` (run ``directed_e``).
-
+   * - C7
+     - An order waiting for a PENDING tick, a full ring or a full bank queue
+       held the correlator's verdict input, so the verdict lane of every port
+       stopped behind one port and the assembler's wait for verdict room had
+       no bound.
+     - serious
+     - Verdicts and flush tokens go into a queue of eight per port and are
+       applied to the ring in order. The correlator holds the verdict lane
+       only during the flush walk after a port reset, for at most 129 core
+       cycles.
+     - Unit test ``corr_table`` (runs ``directed_d`` and ``directed_e``,
+       flush of a waiting order and wait record per port, and run
+       ``reset``). Top-level ``top_sys`` runs ``flush``, ``port_reset`` and
+       ``worst``.
+   * - C8
+     - ``rst_core_n`` drove the asynchronous resets of the core directly, so
+       its release was not synchronous to ``clk_core`` and flops could leave
+       reset in different cycles.
+     - serious
+     - The core reset is released through a two-stage reset synchronizer.
+       Its output is ANDed with the raw reset, so assertion is still
+       immediate.
+     - Top-level ``top_sys`` run ``core_reset`` (ID read in the first core
+       cycle after the reset) and ``top_dma`` run ``core_reset``. The
+       top-level assertions on quiet outputs in reset run in every top-level
+       run.
+   * - C9
+     - The outcome of an AXI4-Lite access accepted before a core reset and
+       not yet answered was not specified.
+     - minor
+     - The access is abandoned without a response. The host must reset its
+       AXI4-Lite master with the core or have no access outstanding.
+     - Unit test ``dma`` (runs ``reset_access_1`` and ``reset_access_2``,
+       register read held across a core reset in traffic). Top-level
+       assertions ``a_lite_write_answered`` and ``a_lite_read_answered`` in
+       every top-level run.
+   * - C10
+     - The classifier's two descriptor queues were flop arrays over the
+       4,096-bit limit above which arrays must be RAM macros.
+     - serious
+     - Each queue keeps its entries in a 1R1W RAM behind a three-entry
+       output stage, which adds no latency while the consumer keeps up.
+     - Unit test ``cls_desc_queue`` (runs ``balanced``, ``filling``,
+       ``draining`` and ``sparse``). Unit test ``cls_random`` (run
+       ``backpressure``).
+   * - C11
+     - The order in which several ready retry slots of a port are issued
+       again was not specified, so the reference model and the RTL could
+       pick different orders.
+     - minor
+     - Ready retry slots are issued in the order in which they were taken,
+       ahead of the ring head, from a slot order matrix.
+     - Unit test ``corr_table`` (runs ``random1``, ``random2`` and
+       ``stream``).
+   * - C12
+     - The testbench cross-connect forwarded each frame only after it had
+       ended, so the modeled delay was not SOF to SOF. It could also place a
+       start in a word holding a terminate, which the port discards, and
+       passed a cut frame on without an error block.
+     - serious
+     - The cross-connect cuts through at the programmed SOF-to-SOF delay,
+       never starts a frame beside a terminate, and ends a cut frame with an
+       error character.
+     - Top-level ``top_probe`` runs ``latency``, ``mixed``, ``bit_errors``
+       and ``port_reset``.
+   * - C13
+     - A write response from before a core reset that arrives after the host
+       has enabled its ring again is taken as the response of a new burst.
+     - minor
+     - No RTL fix. The specification requires the AXI interconnect and
+       memory to be reset with the core, and a response that finds no burst
+       outstanding is counted in STRAY_RESPONSES. The case remains a known
+       issue.
+     - Unit test ``dma`` (run ``reset``). Top-level ``top_dma`` run
+       ``core_reset``, with the memory model reset with the core.
+   * - C14
+     - A marker held until the end of a frame longer than its header window
+       passed every test (mutant M020), because no test timed the marker.
+     - minor
+     - No RTL change. The marker run now checks that every marker leaves at
+       most 24 core cycles (one window and one cycle of crossing) later than
+       the fastest marker of the run.
+     - Unit test ``port_rx`` (run ``marker``).
+   * - C15
+     - The top level carried no assertions, so a fault on the AXI4 or
+       AXI4-Lite ports was seen only by the testbench's memory and host
+       models.
+     - minor
+     - Assertions at the end of ``gsb_top`` check that AW and W hold valid
+       and payload until ready, that no data beat leads its address, that
+       ``wlast`` marks exactly the last beat, that at most 32 bursts are
+       outstanding, that no AXI4-Lite response comes without an accepted
+       request, and that the bus outputs and ``irq`` are quiet while the core
+       is in reset.
+     - Every run of ``top_sys``, ``top_probe``, ``top_dma`` and ``top_full``.
+       Each assertion fired on a planted fault.
+   * - C16
+     - A commit time that falls inside a long probe-EtherType frame holds the
+       port's marker until the frame ends, up to 1,152 port cycles for 9,216
+       bytes, because every data word of a probe frame takes the record push
+       slot. The one-window marker skew in the barrier wait does not hold,
+       and ports at full rate can overrun their record FIFOs while their new
+       windows wait at the barrier.
+     - serious
+     - Open. No fix in this release.
+     - Not yet covered by a test in the suite. With a 3,000-byte probe frame
+       across T_c added to the ``port_rx`` run ``marker``, the marker check
+       fails with the marker 700 ns after T_c against 26 ns from an idle
+       port.
