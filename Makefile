@@ -36,19 +36,20 @@ PRIM_ELAB_FILES := syn/prim_elab.f
 MODEL_TIMEOUT := 300
 FORMAL_DIR := formal
 
-# Synthesis and timing: gsb_top, or one unit top with UNIT=<module>
+# Synthesis and timing: one unit top with UNIT=<module>, or gsb_top assembled
+# from the unit netlists and its own glue
 UNIT ?= gsb_top
 # ABC does not see the 30% port budgets of the SDC, so it maps for the core
 # period less that budget.
 SYNTH_ABC_DELAY := 1458
-SYNTH_DIR := $(BUILD)/synth/$(UNIT)
 SYNTH_LIB_DIR := $(BUILD)/synth/lib
 SYNTH_CELL_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
 	AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
 	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_LIB_FILES := $(addprefix $(SYNTH_LIB_DIR)/,$(notdir $(SYNTH_CELL_LIBS:.gz=)))
 SYNTH_COMMON := rtl/pkg/gsb_pkg.sv rtl/prim/prim.f
-SYNTH_FILES_gsb_top := rtl/gsb.f
-SYNTH_HIER := $(if $(filter gsb_top,$(UNIT)),1,0)
+SYNTH_UNITS := gsb_port gsb_time_base gsb_classifier gsb_correlator gsb_control \
+	gsb_sample_router gsb_hist gsb_probe_gen gsb_probe_chk gsb_dma
 SYNTH_FILES_gsb_port := $(SYNTH_COMMON) rtl/time/time.f rtl/port/port.f
 SYNTH_FILES_gsb_time_base := $(SYNTH_COMMON) rtl/time/time.f
 SYNTH_FILES_gsb_classifier := $(SYNTH_COMMON) rtl/cls/cls.f
@@ -59,6 +60,26 @@ SYNTH_FILES_gsb_hist := $(SYNTH_COMMON) rtl/hist/hist.f
 SYNTH_FILES_gsb_probe_gen := $(SYNTH_COMMON) rtl/probe/probe_gen.f
 SYNTH_FILES_gsb_probe_chk := $(SYNTH_COMMON) rtl/probe/probe_chk.f
 SYNTH_FILES_gsb_dma := $(SYNTH_COMMON) rtl/time/time.f rtl/dma/dma.f
+
+# Ports 1 to 7 differ from port 0 (gsb_port) only by PORT_INDEX, which is
+# folded into constants, so each gets its own netlist.
+SYNTH_PORT_COPIES := $(addprefix gsb_port_,1 2 3 4 5 6 7)
+$(foreach copy,$(SYNTH_PORT_COPIES), \
+  $(eval SYNTH_FILES_$(copy) := $(SYNTH_FILES_gsb_port)) \
+  $(eval SYNTH_TOP_$(copy) := gsb_port) \
+  $(eval SYNTH_PARAMS_$(copy) := PORT_INDEX=$(subst gsb_port_,,$(copy))))
+
+SYNTH_FILES_gsb_top := rtl/gsb.f
+SYNTH_BLACKBOX_gsb_top := $(SYNTH_UNITS)
+synth_netlist = $(BUILD)/synth/$(1)/$(1).v
+SYNTH_NETLISTS_gsb_top := $(call synth_netlist,gsb_top) \
+	$(foreach unit,$(SYNTH_UNITS) $(SYNTH_PORT_COPIES),$(call synth_netlist,$(unit)))
+SYNTH_NETLISTS := $(or $(SYNTH_NETLISTS_$(UNIT)),$(call synth_netlist,$(UNIT)))
+SYNTH_DIR := $(BUILD)/synth/$(UNIT)
+
+# A netlist depends on its file lists and the sources in their folders
+synth_sources = $(foreach list,$(1),$(list) $(if $(filter %.f,$(list)),$(wildcard $(dir $(list))*.sv)))
+SYNTH_SOURCES_gsb_top := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
 
 .PHONY: all test coverage lint elab model formal mutants synth seeds full_long clean
 
@@ -151,25 +172,40 @@ full_long:
 	    +verilator+coverage+file+$(BUILD)/test/top_full/long.dat | tee $$log; \
 	  grep -q "TEST PASSED" $$log && ! grep -q -E "TEST FAILED|%Error|%Fatal" $$log
 
-synth:
-	@[[ -n "$(SYNTH_FILES_$(UNIT))" ]] || { echo "synth: no file list for UNIT=$(UNIT)"; exit 1; }
-	@[[ -n "$(FLOW_HOME)" ]] || { echo "synth: FLOW_HOME not set, ASAP7 libraries not found"; exit 1; }
-	@mkdir -p $(SYNTH_DIR) $(SYNTH_LIB_DIR); \
-	for lib in $(SYNTH_CELL_LIBS); do \
-	  name=$(SYNTH_LIB_DIR)/$$(basename $$lib .gz); \
-	  [[ -s $$name ]] || { zcat -f $$lib >$$name.$$$$ && mv $$name.$$$$ $$name; } || exit 1; \
-	done
-	@echo "synth $(UNIT)"
-	TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_FILES="$(SYNTH_FILES_$(UNIT))" SYNTH_DIR=$(SYNTH_DIR) \
-	  SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) SYNTH_DELAY=$(SYNTH_ABC_DELAY) SYNTH_HIER=$(SYNTH_HIER) \
-	  yosys -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl >/dev/null
+synth: $(SYNTH_NETLISTS)
+	@echo "sta $(UNIT)"
 	TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) \
-	  SYNTH_SDC=syn/gsb.sdc sta -no_init -no_splash -exit syn/sta.tcl >$(SYNTH_DIR)/sta.log 2>&1
-	@grep -m1 -E "cells *$$" $(SYNTH_DIR)/stat.txt
+	  SYNTH_NETLISTS="$(SYNTH_NETLISTS)" SYNTH_SDC=syn/gsb.sdc \
+	  /usr/bin/time -v -o $(SYNTH_DIR)/sta_time.txt \
+	  sta -no_init -no_splash -exit syn/sta.tcl >$(SYNTH_DIR)/sta.log 2>&1
+	@cat $(SYNTH_DIR)/design_size.txt
 	@cat $(SYNTH_DIR)/timing_summary.txt
 	@awk '$$1 == "setup_wns" { met = ($$2 != "none:" && $$2 + 0 >= 0) } END { exit !met }' \
 	  $(SYNTH_DIR)/timing_summary.txt || \
 	  { echo "synth $(UNIT): setup not met, see $(SYNTH_DIR)/failing_paths.txt"; exit 1; }
+
+$(SYNTH_LIB_DIR)/%.lib:
+	@mkdir -p $(@D)
+	@[[ -n "$(FLOW_HOME)" ]] || { echo "synth: FLOW_HOME not set, ASAP7 libraries not found"; exit 1; }
+	zcat -f $(filter %/$*.lib %/$*.lib.gz,$(SYNTH_CELL_LIBS)) >$@.tmp && mv $@.tmp $@
+
+# Yosys recursion on the classifier overflows the default 8 MB stack. The
+# limit is raised to a finite size because glibc gives threads only 2 MB
+# when it is unlimited.
+.SECONDEXPANSION:
+$(BUILD)/synth/%.v: $$(or $$(SYNTH_SOURCES_$$(notdir $$*)),$$(call synth_sources,$$(SYNTH_FILES_$$(notdir $$*)))) \
+		syn/synth.tcl | $(SYNTH_LIB_FILES)
+	@[[ -n "$(SYNTH_FILES_$(notdir $*))" ]] || { echo "synth: no file list for $(notdir $*)"; exit 1; }
+	@[[ -n "$(FLOW_HOME)" ]] || { echo "synth: FLOW_HOME not set, ASAP7 libraries not found"; exit 1; }
+	@mkdir -p $(@D)
+	@echo "synth $(notdir $*)"
+	ulimit -s 1048576; \
+	TMPDIR=/tmp SYNTH_TOP=$(or $(SYNTH_TOP_$(notdir $*)),$(notdir $*)) SYNTH_NAME=$(notdir $*) \
+	  SYNTH_FILES="$(SYNTH_FILES_$(notdir $*))" SYNTH_PARAMS="$(SYNTH_PARAMS_$(notdir $*))" \
+	  SYNTH_BLACKBOX="$(SYNTH_BLACKBOX_$(notdir $*))" SYNTH_DIR=$(@D) SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) \
+	  SYNTH_DELAY=$(SYNTH_ABC_DELAY) /usr/bin/time -v -o $(@D)/synth_time.txt \
+	  yosys -q -l $(@D)/synth.log -c syn/synth.tcl >/dev/null
+	@grep -m1 -E "cells *$$" $(@D)/stat.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -20,7 +20,14 @@ foreach macro {fakeram7_256x256 fakeregfile_128x64} {
   read_liberty $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/$macro.lib
 }
 
-read_verilog $out_dir/$top.v
+# The assembled top is read from its glue netlist and one netlist per unit
+set netlists $out_dir/$top.v
+if {[info exists ::env(SYNTH_NETLISTS)]} {
+  set netlists $::env(SYNTH_NETLISTS)
+}
+foreach netlist $netlists {
+  read_verilog $netlist
+}
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 
@@ -91,6 +98,38 @@ report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
 report_checks -path_delay min -group_path_count 1 -digits 1 > $out_dir/hold_paths.txt
 check_setup -verbose > $out_dir/check_setup.txt
 
+# ----------------------------------------------------------------------------
+# Design size
+# ----------------------------------------------------------------------------
+set cell_count  0
+set flop_count  0
+set latch_count 0
+set cell_area   0.0
+array set macro_count {}
+foreach cell [sta::network_leaf_instances] {
+  set ref [get_property $cell ref_name]
+  incr cell_count
+  if {[regexp {^fake} $ref]} {
+    incr macro_count($ref)
+    continue
+  }
+  if {[regexp {^(DFF|SDF)} $ref]} {
+    incr flop_count
+  } elseif {[regexp {^(DHL|DLL)} $ref]} {
+    incr latch_count
+  }
+  set cell_area [expr {$cell_area + [get_property [get_lib_cells -of_objects $cell] area]}]
+}
+set size [open $out_dir/design_size.txt w]
+puts $size [format "%-10s %12d" cells $cell_count]
+puts $size [format "%-10s %12.0f" area_um2 $cell_area]
+puts $size [format "%-10s %12d" flops $flop_count]
+puts $size [format "%-10s %12d" latches $latch_count]
+foreach macro [lsort [array names macro_count]] {
+  puts $size [format "%-10s %12d %s" macros $macro_count($macro) $macro]
+}
+close $size
+
 # Every failing endpoint with its startpoint, worst first
 set pairs [open $out_dir/failing_pairs.txt w]
 foreach path [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
@@ -99,3 +138,16 @@ foreach path [find_timing_paths -path_delay max -group_path_count 100000 -endpoi
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 close $pairs
+
+# ----------------------------------------------------------------------------
+# Unit boundaries
+# ----------------------------------------------------------------------------
+set units {}
+foreach cell [get_cells *] {
+  if {[get_property $cell is_hierarchical]} {
+    lappend units $cell
+  }
+}
+if {[llength $units] > 0} {
+  source [file join [file dirname [info script]] boundary.tcl]
+}

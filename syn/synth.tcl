@@ -7,6 +7,11 @@ set out_dir    $::env(SYNTH_DIR)
 set lib_dir    $::env(SYNTH_LIB_DIR)
 set delay      $::env(SYNTH_DELAY)
 
+# Optional: netlist module name, parameter overrides, units kept as black boxes
+set name       [expr {[info exists ::env(SYNTH_NAME)] ? $::env(SYNTH_NAME) : $top}]
+set params     [expr {[info exists ::env(SYNTH_PARAMS)] ? $::env(SYNTH_PARAMS) : ""}]
+set units      [expr {[info exists ::env(SYNTH_BLACKBOX)] ? $::env(SYNTH_BLACKBOX) : ""}]
+
 # ----------------------------------------------------------------------------
 # Libraries
 # ----------------------------------------------------------------------------
@@ -44,19 +49,52 @@ foreach file $file_lists {
     lappend slang_args $file
   }
 }
+foreach param $params {
+  lappend slang_args -G $param
+}
+if {[llength $units] > 0} {
+  lappend slang_args --keep-hierarchy
+}
 yosys read_slang -DSYNTHESIS -DGSB_ASAP7_MACROS {*}$slang_args -f rtl/prim/macros.f --top $top
 yosys hierarchy -check -top $top
+
+# ----------------------------------------------------------------------------
+# Units as black boxes
+# ----------------------------------------------------------------------------
+# Each unit module is renamed to the module of its own netlist: the unit name,
+# or <unit>_<index> for a generate copy other than index 0, because the copies
+# differ by parameter (gsb_port takes PORT_INDEX).
+if {[llength $units] > 0} {
+  foreach unit $units {
+    yosys blackbox "$unit\$*"
+  }
+  yosys hierarchy -top $top
+  yosys tee -q -o $out_dir/modules.txt select -list-mod =gsb_*
+  set module_list [open $out_dir/modules.txt]
+  foreach module [split [read $module_list] "\n"] {
+    set module [string trim $module]
+    if {![regexp {^([^$]+)\$[^.]+\.(.*)$} $module match unit path]} {
+      continue
+    }
+    if {[lsearch -exact $units $unit] < 0} {
+      continue
+    }
+    set unit_name $unit
+    if {[regexp {\[([0-9]+)\][^\[]*$} $path match index] && $index != 0} {
+      set unit_name ${unit}_$index
+    }
+    yosys chtype -map $module $unit_name $top
+    yosys rename $module $unit_name
+  }
+  close $module_list
+  yosys tee -q -o $out_dir/modules.txt select -list-mod =gsb_*
+}
 
 # ----------------------------------------------------------------------------
 # Generic synthesis
 # ----------------------------------------------------------------------------
 # Kogge-Stone carry lookahead, as in the layout flow, so adders map fast
-# The whole design keeps its unit hierarchy, so each unit gets its own figures
-set flatten_args {-flatten}
-if {[info exists ::env(SYNTH_HIER)] && $::env(SYNTH_HIER)} {
-  set flatten_args {}
-}
-yosys synth -top $top {*}$flatten_args -noabc -booth \
+yosys synth -top $top -flatten -noabc -booth \
   -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 yosys chformal -remove
 yosys delete t:\$print
@@ -64,6 +102,9 @@ yosys opt -purge
 
 # Registers keep the name of the signal they drive
 yosys rename -wire
+if {$name ne $top} {
+  yosys rename -top $name
+}
 
 # ----------------------------------------------------------------------------
 # Technology mapping
@@ -88,4 +129,4 @@ yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t
 # ----------------------------------------------------------------------------
 yosys tee -o $out_dir/check.txt check -mapped
 yosys tee -o $out_dir/stat.txt stat {*}$lib_args
-yosys write_verilog -noattr -noexpr -nohex -nodec $out_dir/$top.v
+yosys write_verilog -noattr -noexpr -nohex -nodec $out_dir/$name.v
