@@ -227,7 +227,7 @@ proc gsb_unit_of {pin} {
 
 set inside_worst ""
 set inside_path ""
-foreach path_end [find_timing_paths -path_delay max -group_path_count 2000 -endpoint_path_count 1 \
+foreach path_end [find_timing_paths -path_delay max -group_path_count 500 -endpoint_path_count 1 \
   -sort_by_slack] {
   set points [get_property $path_end points]
   set first [gsb_unit_of [get_property [lindex $points 0] pin]]
@@ -249,7 +249,7 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 2000 -endp
 
 set summary [open $out_dir/timing_summary.txt a]
 if {$inside_worst eq ""} {
-  puts $summary "inside_wns none: no path inside a unit among the 2000 worst endpoints"
+  puts $summary "inside_wns none: no path inside a unit among the 500 worst endpoints of each group"
 } else {
   puts $summary "inside_wns [format %.1f $inside_worst] $inside_path"
 }

@@ -104,13 +104,24 @@ check_setup -verbose > $out_dir/check_setup.txt
 set cell_count  0
 set flop_count  0
 set latch_count 0
+set box_count   0
 set cell_area   0.0
 array set macro_count {}
-foreach cell [sta::network_leaf_instances] {
+array set ref_area {}
+foreach lib_cell [get_lib_cells */*] {
+  set ref_area([get_name $lib_cell]) [get_property $lib_cell area]
+}
+set iterator [sta::leaf_instance_iterator]
+while {[$iterator has_next]} {
+  set cell [$iterator next]
   set ref [get_property $cell ref_name]
   incr cell_count
   if {[regexp {^fake} $ref]} {
     incr macro_count($ref)
+    continue
+  }
+  if {![info exists ref_area($ref)]} {
+    incr box_count
     continue
   }
   if {[regexp {^(DFF|SDF)} $ref]} {
@@ -118,13 +129,16 @@ foreach cell [sta::network_leaf_instances] {
   } elseif {[regexp {^(DHL|DLL)} $ref]} {
     incr latch_count
   }
-  set cell_area [expr {$cell_area + [get_property [get_lib_cells -of_objects $cell] area]}]
+  set cell_area [expr {$cell_area + $ref_area($ref)}]
 }
+$iterator finish
+
 set size [open $out_dir/design_size.txt w]
 puts $size [format "%-10s %12d" cells $cell_count]
 puts $size [format "%-10s %12.0f" area_um2 $cell_area]
 puts $size [format "%-10s %12d" flops $flop_count]
 puts $size [format "%-10s %12d" latches $latch_count]
+puts $size [format "%-10s %12d" black_boxes $box_count]
 foreach macro [lsort [array names macro_count]] {
   puts $size [format "%-10s %12d %s" macros $macro_count($macro) $macro]
 }
