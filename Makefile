@@ -183,7 +183,7 @@ synth: $(SYNTH_NETLISTS)
 	@cat $(SYNTH_DIR)/design_size.txt
 	@cat $(SYNTH_DIR)/timing_summary.txt
 	@$(if $(SYNTH_BLACKBOX_$(UNIT)),grep -q "^boundary_wns -*[0-9]" $(SYNTH_DIR)/timing_summary.txt || \
-	  { echo "synth $(UNIT): no unit boundary timed, see $(SYNTH_DIR)/sta.log"; exit 1; },true)
+	  { echo "synth $(UNIT): no unit boundary timed (see $(SYNTH_DIR)/sta.log)"; exit 1; },true)
 	@awk '$$1 == "setup_wns" { met = ($$2 != "none:" && $$2 + 0 >= 0) } END { exit !met }' \
 	  $(SYNTH_DIR)/timing_summary.txt || \
 	  { echo "synth $(UNIT): setup not met, see $(SYNTH_DIR)/failing_paths.txt"; exit 1; }
