@@ -101,7 +101,7 @@ These targets run outside CI:
 | `make seeds N=<count>` | further seeds of the top-level random run, pass or fail per seed |
 | `make full_long` | full-size worst case over more than one 100 us age limit, four distinct tick feeds |
 | `make model` | Murphi models of the correlator protocol and bank pipeline (needs the `rumur` package) |
-| `make synth UNIT=<module>` | Yosys and OpenSTA timing of one unit, or of `gsb_top` with its unit hierarchy kept, on the ASAP7 slow corner (needs the OpenROAD flow platform files) |
+| `make synth UNIT=<module>` | Yosys and OpenSTA timing of one unit on the ASAP7 slow corner, or of `gsb_top` assembled from the unit netlists (needs the OpenROAD flow platform files) |
 
 The layout flow (`make pnr`) does not exist yet.
 
@@ -128,10 +128,13 @@ unless they are in `top_full`.
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.4% (every unit at least 97.0% and 93.2%) | `make coverage` |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
+| Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +531 ps (inside a unit), +674 ps between units, port clocks +1,176 ps | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
 
 The synthesis figures of each unit at full size are listed below. Area is
-standard-cell area only, because the macro libraries carry none. A port is
-counted once in its row and eight times in the sum.
+standard-cell area only, because the macro libraries carry none. The port
+row is port 0. The other seven ports have their own netlists, because the
+port index is folded into constants, and differ from it by less than 0.5% in
+cells.
 
 | Unit | Cells | Area (um2) | Flops | RAM macros | Worst setup slack (ps) |
 |---|---|---|---|---|---|
@@ -143,9 +146,28 @@ counted once in its row and eight times in the sum.
 | gsb_sample_router | 42,000 | 6,440 | 9,067 | none | +476 |
 | gsb_hist | 84,124 | 11,595 | 11,977 | 266 fakeregfile_128x64 | +654 |
 | gsb_probe_gen | 53,300 | 7,790 | 8,913 | none | +453 |
-| gsb_probe_chk | 120,062 | 17,837 | 22,590 | none | +447 |
+| gsb_probe_chk | 122,398 | 17,949 | 22,590 | none | +411 |
 | gsb_dma | 25,076 | 3,922 | 5,473 | 8 fakeregfile_128x64 | +604 |
-| Sum over the units | 2,316,839 | 357,509 | 510,828 | 64 fakeram7_256x256, 340 fakeregfile_128x64 | +447 |
+| gsb_top, assembled | 2,318,711 | 357,592 | 510,844 | 64 fakeram7_256x256, 340 fakeregfile_128x64 | core +531, port clocks +1,176 |
+
+`make synth UNIT=gsb_top` synthesizes each unit in its own Yosys run, keeps
+its netlist, and reuses it while the unit's sources and the synthesis script
+are unchanged. The top-level glue (core reset synchronizer, busy and
+interrupt ORs) is synthesized with the units as black boxes, and one OpenSTA
+run times the assembled hierarchical netlist with the project's SDC, so
+every path between units is timed. The run also writes
+`build/synth/gsb_top/boundary.txt`, which lists for each unit instance every
+output bus driven by logic and every input bus that passes through logic
+before its first flop, with the latest arrival, the latest accepted arrival
+and the worst slack. The whole-design run measured the figures below.
+
+| Quantity | Measured |
+|---|---|
+| Worst setup slack inside a unit | +531 ps, in the correlator (bank stash write to the event counters) |
+| Worst setup slack between units | +674 ps, from `ptx_ready` of port 0 into the probe generator |
+| Unit buses with logic at the boundary | 224 of 286 (ASAP7 flops have no enable pin, so an input that reaches a flop through its enable multiplexer counts as logic) |
+| Peak memory | 9.0 GiB in the OpenSTA run, 3.0 GiB in the largest Yosys run (classifier) |
+| Run time | Yosys 99 min in all (classifier 37 min, correlator 22 min, each port 2.6 to 3.9 min), run two at a time here, then OpenSTA 6.9 min. With every unit netlist current, the target took 6 min 52 s. |
 
 Every array over 4,096 bits is in macros except the classifier's rule
 tables and their shadow copies (163,840 flops), which the architecture
@@ -157,7 +179,8 @@ bits).
 
 | Item | Reason |
 |---|---|
-| No whole-design synthesis, no layout | `make synth UNIT=gsb_top` (about 2.3 million cells) did not complete on a 23 GB machine shared with other builds: two attempts were stopped by the out-of-memory killer, and a third was stopped after 68 minutes, with generic synthesis done and mapping not started, to leave memory for CI. The design is therefore synthesized unit by unit, the sum above is not a whole-design timing run, and paths between units are not timed. `make pnr` does not exist. |
+| No layout | `make pnr` does not exist. |
+| Probe checker under its synthesis margin | `make synth UNIT=gsb_probe_chk` gives +411 ps, under the 420 ps margin, on the combinational path from `pdesc` to `pdesc_ready`, with the SDC's 30% budget outside the unit on both sides. In the assembled top the same path has +947 ps, because `pdesc` leaves the classifier from flops. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof | Bounded at 32 cycles. The first duplicate resolution needs 33, which neither abc bmc3 nor bitwuzla finished, and PDR timed out. Its cover run (`corr_no_duplicate_cover`) does not finish in its 900 s limit and is a known failure. |
 | Control register decode not in a proof | The commit atomicity proof covers `gsb_commit` only. |
