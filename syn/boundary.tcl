@@ -39,7 +39,7 @@ proc gsb_pin_value {pin property} {
 }
 
 # Output side: a flop or macro, optionally through one buffer or inverter
-# (ASAP7 flops have only an inverted output)
+# (most ASAP7 flops have only an inverted output)
 proc gsb_output_class {driver prefix} {
   if {[string first $prefix [get_full_name $driver]] != 0} {
     return feedthrough

@@ -98,6 +98,15 @@ report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
 report_checks -path_delay min -group_path_count 1 -digits 1 > $out_dir/hold_paths.txt
 check_setup -verbose > $out_dir/check_setup.txt
 
+# Every failing endpoint with its startpoint, worst first
+set pairs [open $out_dir/failing_pairs.txt w]
+foreach path [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
+  -slack_max 0 -sort_by_slack] {
+  puts $pairs [format "%9.1f %s %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+close $pairs
+
 # ----------------------------------------------------------------------------
 # Design size
 # ----------------------------------------------------------------------------
@@ -143,15 +152,6 @@ foreach macro [lsort [array names macro_count]] {
   puts $size [format "%-10s %12d %s" macros $macro_count($macro) $macro]
 }
 close $size
-
-# Every failing endpoint with its startpoint, worst first
-set pairs [open $out_dir/failing_pairs.txt w]
-foreach path [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
-  -slack_max 0 -sort_by_slack] {
-  puts $pairs [format "%9.1f %s %s" [get_property $path slack] \
-    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
-}
-close $pairs
 
 # ----------------------------------------------------------------------------
 # Unit boundaries
