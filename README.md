@@ -167,7 +167,7 @@ and the worst slack. The whole-design run measured the figures below.
 | Worst setup slack between units | +674 ps, from `ptx_ready` of port 0 into the probe generator |
 | Unit buses with logic at the boundary | 224 of 287 (ASAP7 flops have no enable pin, so an input that reaches a flop through its enable multiplexer counts as logic) |
 | Peak memory | 9.0 GiB in the OpenSTA run, 3.0 GiB in the largest Yosys run (classifier) |
-| Run time | Yosys 99 min in all (classifier 37 min, correlator 22 min, each port 2.6 to 3.9 min), run two at a time here, then OpenSTA 6.9 min. With every unit netlist current, the target took 6 min 52 s. |
+| Run time | Yosys 99 min in all (classifier 37 min, correlator 22 min, each port 2.6 to 3.9 min), run two at a time here, then OpenSTA 6.9 min. With every unit netlist current, the target took 6 min 52 s and 6 min 39 s in two runs. |
 
 Every array over 4,096 bits is in macros except the classifier's rule
 tables and their shadow copies (163,840 flops), which the architecture
