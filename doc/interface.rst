@@ -321,7 +321,7 @@ PPS
 
 ``pps_out`` is a pulse at every whole second of W. A rising edge on
 ``pps_in`` captures W and U of the edge, corrected for the fixed
-synchronizer delay.
+synchronizer delay. W is taken in the step epoch in force at the captured U.
 
 Port replicas and lock
 ----------------------

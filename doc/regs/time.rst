@@ -61,8 +61,10 @@ A rising edge on ``pps_in`` passes a two-stage synchronizer and an edge
 detector. The captured U is ``now.u`` of the detecting cycle minus two
 increments, which is the time of the last core clock edge before the input
 edge, so the true edge lies within one core cycle after the captured U.
-The captured W is that U plus the offset of the epoch in force. The
-capture registers hold their values until the next edge.
+The captured W is that U plus the offset of the epoch in force at that U,
+and CAP_EPOCH is that epoch. An edge just before a step's apply time is
+therefore captured in the old epoch even when it is detected after the step
+has applied. The capture registers hold their values until the next edge.
 
 Time and control messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -43,6 +43,7 @@ module gsb_time_pps
   localparam int unsigned WALL_SETTLE = 8;
   localparam int unsigned ADD_LAT = 3;
   localparam int unsigned SYNC_CYCLES = 2;
+  localparam int unsigned EPOCH_DEPTH = 2 * ADD_LAT + SYNC_CYCLES + 1;
 
   typedef logic [HALF_W-1:0] half_t;
 
@@ -198,13 +199,15 @@ module gsb_time_pps
   // Input capture
   // --------------------------------------------------------------------------
   // The edge is seen SYNC_CYCLES cycles after the core edge that first
-  // sampled it, so that many increments are taken off the captured U.
+  // sampled it, so that many increments are taken off the captured U, and
+  // the epoch is taken from that many cycles back as well. A step applied
+  // between the edge and its detection then does not move the captured W.
   logic                    pps_sync;
   logic                    pps_prev_q;
   logic                    edge_seen;
   gsb_time_t               edge_u_q;
   gsb_time_t               edge_back_q;
-  logic      [EPOCH_W-1:0] epoch_pipe_q [2*ADD_LAT+1];
+  logic      [EPOCH_W-1:0] epoch_pipe_q [EPOCH_DEPTH];
   logic      [2*ADD_LAT:0] valid_pipe_q;
   gsb_time_t               back_u;
   gsb_time_t               back_u_q     [    ADD_LAT];
@@ -227,12 +230,12 @@ module gsb_time_pps
     if (!rst_n) begin
       pps_prev_q   <= 1'b0;
       valid_pipe_q <= '0;
-      for (int i = 0; i <= 2 * ADD_LAT; i++) epoch_pipe_q[i] <= '0;
+      for (int i = 0; i < EPOCH_DEPTH; i++) epoch_pipe_q[i] <= '0;
     end else begin
       pps_prev_q      <= pps_sync;
       valid_pipe_q    <= {valid_pipe_q[2*ADD_LAT-1:0], edge_seen};
       epoch_pipe_q[0] <= now_epoch;
-      for (int i = 1; i <= 2 * ADD_LAT; i++) epoch_pipe_q[i] <= epoch_pipe_q[i-1];
+      for (int i = 1; i < EPOCH_DEPTH; i++) epoch_pipe_q[i] <= epoch_pipe_q[i-1];
     end
   end
 
@@ -260,7 +263,7 @@ module gsb_time_pps
   ) u_wall_add (
       .clk     (clk),
       .a       (back_u),
-      .b       (offsets[epoch_pipe_q[ADD_LAT]]),
+      .b       (offsets[epoch_pipe_q[ADD_LAT+SYNC_CYCLES]]),
       .carry_in(1'b0),
       .sum     (back_w)
   );
@@ -276,7 +279,7 @@ module gsb_time_pps
       if (valid_pipe_q[2*ADD_LAT]) begin
         capture_u     <= back_u_q[ADD_LAT-1];
         capture_w     <= back_w;
-        capture_epoch <= epoch_pipe_q[2*ADD_LAT];
+        capture_epoch <= epoch_pipe_q[EPOCH_DEPTH-1];
       end
     end
   end

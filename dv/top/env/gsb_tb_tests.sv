@@ -1029,17 +1029,17 @@ class gsb_top_test;
                "CAP_U %.4f, U of the core edge before pps_in %.4f", cap_u, env.u_at(edge_time)));
     env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_STATUS), value);
     if (GSB_TIME_STATUS_EPOCH(value) != 2) env.fail("epoch after two steps");
-    if (cap_epoch != 1 && cap_epoch != 2)
-      env.fail($sformatf("CAP_EPOCH %0d in the apply cycle of the step to epoch 2", cap_epoch));
+    if (cap_epoch != 1)
+      env.fail($sformatf("CAP_EPOCH %0d for an edge before the step to epoch 2", cap_epoch));
     env.cov.sample_pps_step(cap_epoch == 2);
   endtask
 
   // pps_in detected from one cycle before a step's apply cycle to two cycles
   // after it, over forward and backward steps. A capture detected before the
   // apply cycle must take the old epoch, and one whose captured U is at or
-  // after U_apply the new epoch. For the two cycles in between, the interface
-  // and time base sections can be read either way, so there the epoch is
-  // reported and only CAP_W against U plus that epoch's offset is checked.
+  // after U_apply the new epoch. The captured U trails detection by two
+  // cycles, so detections in the apply cycle and the one after it still
+  // take the old epoch.
   task automatic scenario_pps_epoch();
     real            u_now;
     real            w_now;
@@ -1085,13 +1085,12 @@ class gsb_top_test;
       u_edge = env.u_at(edge_time);
       if (cap_u - u_edge > 0.01 || u_edge - cap_u > 0.01)
         env.fail($sformatf("trial %0d: CAP_U %.4f, U before pps_in %.4f", trial, cap_u, u_edge));
-      if (cap_epoch != epoch && cap_epoch != new_epoch)
-        env.fail($sformatf(
-                 "trial %0d: CAP_EPOCH %0d, step %0d to %0d", trial, cap_epoch, epoch, new_epoch));
-      if (detect < 0 && cap_epoch != epoch)
-        env.fail($sformatf("trial %0d: CAP_EPOCH %0d before the apply cycle", trial, cap_epoch));
-      if (detect >= 2 && cap_epoch != new_epoch)
-        env.fail($sformatf("trial %0d: CAP_EPOCH %0d after U_apply", trial, cap_epoch));
+      if (cap_epoch != ((cap_u < w_step - old_offset) ? epoch : new_epoch))
+        env.fail($sformatf("trial %0d: CAP_EPOCH %0d, CAP_U %.4f, U_apply %.4f, step %0d to %0d",
+                           trial, cap_epoch, cap_u, w_step - old_offset, epoch, new_epoch));
+      if ((detect < 2) != (cap_u < w_step - old_offset))
+        env.fail($sformatf("trial %0d: detected in apply cycle %0d, CAP_U %.4f, U_apply %.4f",
+                           trial, detect, cap_u, w_step - old_offset));
       w_expected = cap_u + ((cap_epoch == new_epoch) ? offset : old_offset);
       if (cap_w - w_expected > 1.0e-4 || w_expected - cap_w > 1.0e-4)
         env.fail($sformatf("trial %0d: CAP_W %.4f, expected %.4f", trial, cap_w, w_expected));
@@ -1099,7 +1098,7 @@ class gsb_top_test;
       status_epoch = int'(GSB_TIME_STATUS_EPOCH(value));
       if (status_epoch != new_epoch)
         env.fail($sformatf("trial %0d: epoch %0d after the step", trial, status_epoch));
-      if (detect == 0) env.cov.sample_pps_step(cap_epoch == new_epoch);
+      if (detect >= 0) env.cov.sample_pps_step(cap_epoch == new_epoch);
       epoch = new_epoch;
     end
   endtask

@@ -470,7 +470,7 @@ module tb_time_base;
     reg_read(16'h0E8, word);
     cap_w[15:0] = word[15:0];
     expected_u  = now_hist[edge_cycle+2].u - TIME_W'(model_incr >> 23);
-    if (cap_u != expected_u || cap_w != cap_u + model_offset[now_hist[edge_cycle+2].epoch]) begin
+    if (cap_u != expected_u || cap_w != cap_u + model_offset[now_hist[edge_cycle].epoch]) begin
       $display("ERROR: PPS capture U 0x%0h W 0x%0h, expected U 0x%0h", cap_u, cap_w, expected_u);
       errors++;
     end
