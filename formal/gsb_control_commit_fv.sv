@@ -176,14 +176,18 @@ module gsb_control_commit_fv
   c_map_swap :
   cover property (@(posedge clk) rst_n && commit.valid && commit.map_swap);
 
-  // A queued commit accepted in the cycle the next COMMIT write issues gives
-  // commit pulses in two consecutive cycles
+  // Commit pulses never come in two consecutive cycles, also when a queued
+  // commit is accepted in the cycle before the next COMMIT write issues
   always_ff @(posedge clk) begin
     if (!rst_n) pulse_q <= 1'b0;
     else pulse_q <= commit.valid;
   end
 
-  c_commit_back_to_back :
-  cover property (@(posedge clk) rst_n && commit.valid && pulse_q);
+  a_commit_spaced :
+  assert property (@(posedge clk) !(rst_n && commit.valid && pulse_q));
+
+  // COMMIT write issued in the cycle of a commit pulse
+  c_request_at_pulse :
+  cover property (@(posedge clk) rst_n && commit.valid && u_ctrl.commit_request);
 
 endmodule

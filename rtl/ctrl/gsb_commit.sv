@@ -80,7 +80,9 @@ module gsb_commit
   assign slot_free   = (live_span <= MAX_LIVE_SPAN) && !slot_busy[gen_slot(generation_q+1'b1)];
   assign map_hold    = scan_busy || split_q || (settle_q != '0);
   assign want        = queued_q || request;
-  assign accept      = want && slot_free && !(map_dirty_q && map_hold);
+  // A request in the cycle of a commit pulse waits one cycle in the queue,
+  // so that two pulses never come back to back
+  assign accept      = want && slot_free && !(map_dirty_q && map_hold) && !commit_q.valid;
 
   assign elapsed     = queued_q ? wait_q : request_age;
   assign latency_sum = {1'b0, elapsed} + (AGE_W + 1)'(COMMIT_LEAD + 1);
