@@ -10,9 +10,13 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 out=build/test
 jobs=${JOBS:-$(nproc)}
-timeout_s=${TEST_TIMEOUT:-300}
+cpu_limit=${TEST_TIMEOUT:-300}
 coverage=${COVERAGE:-1}
 known=dv/known_failures.txt
+
+# The CPU-time limit stops a run that spins, whatever the load. The
+# wall-clock limit only catches a run that sleeps, so it is four times as long.
+wall_limit=$((4 * cpu_limit))
 
 # Compiler cache shared by every build of this tree and its mutant copies
 if command -v ccache >/dev/null; then
@@ -27,17 +31,51 @@ fi
 # -O1 code runs as fast. Slow-path code runs once, so it is not optimized.
 cxx_opt=${CXX_OPT:-"OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"}
 
-# One test: build
+# shellcheck source=dv/scripts/slots.sh
+source dv/scripts/slots.sh
+slots_open "$jobs" || exit 1
+
+# ----------------------------------------------------------------------------
+# Shared builds
+# ----------------------------------------------------------------------------
+
+# A test whose files.f is the single line "-f <dir>/files.f" runs on the
+# build of <dir>, whose top module is tb_<dir name>. A build directory
+# without a runs file is not a test of its own.
+build_dir_of() {
+  local dir=$1 lines
+  mapfile -t lines < <(grep -v -E '^\s*(//.*)?$' "$dir/files.f")
+  if [[ ${#lines[@]} -eq 1 && ${lines[0]} =~ ^-f[[:space:]]+(dv/[^[:space:]]+)/files\.f[[:space:]]*$ ]]; then
+    echo "${BASH_REMATCH[1]}"
+  else
+    echo "$dir"
+  fi
+}
+
+# The whole-design builds are the long pole, so they get half the cores
+build_slots() {
+  local slots=1
+  if [[ $1 == dv/top/* ]]; then
+    slots=$((jobs / 2))
+    [[ $slots -gt 4 ]] && slots=4
+    [[ $slots -lt 1 ]] && slots=1
+  fi
+  echo "$slots"
+}
+
+# ----------------------------------------------------------------------------
+# Build and run
+# ----------------------------------------------------------------------------
+
+# One build: <build dir> <slots>
 build_one() {
-  local dir=$1 name build_jobs=2 extra=()
+  local dir=$1 slots=$2 name extra=()
   name=$(basename "$dir")
-  # Whole-design builds are the long pole, so they get half the cores
-  [[ $dir == dv/top/* && $jobs -gt 4 ]] && build_jobs=$((jobs / 2))
-  [[ $coverage == 1 ]] && extra+=(--coverage-line --coverage-user)
+  [[ $coverage == 1 ]] && extra+=(--coverage-line --coverage-user dv/coverage.vlt)
   mkdir -p "$out/$name"
   TIMEFORMAT="$name build %R s wall, %U s user, %S s system"
   if { time verilator --binary --timing --assert -Wno-fatal --x-initial unique \
-    --x-assign unique -O2 -j "$build_jobs" --timescale 1ns/1ps --top-module "tb_$name" \
+    --x-assign unique -O2 -j "$slots" --timescale 1ns/1ps --top-module "tb_$name" \
     "${extra[@]}" -MAKEFLAGS "$cxx_opt" \
     --Mdir "$out/$name/obj_dir" -o "sim" -f "$dir/files.f" \
     >"$out/$name/build.log" 2>&1; } 2>"$out/$name/build.time"; then
@@ -49,47 +87,70 @@ build_one() {
 
 # One run: <test dir> <run name> <plusargs...>
 run_one() {
-  local dir=$1 run=$2 name log rc extra=()
+  local dir=$1 run=$2 name build log rc extra=()
   shift 2
   name=$(basename "$dir")
+  build=$(basename "${build_of[$dir]}")
   log="$out/$name/$run.log"
   rm -f "$out/$name/$run.dat"
-  if [[ $(cat "$out/$name/build.status" 2>/dev/null) != ok ]]; then
-    echo "build failed, see $out/$name/build.log" >"$log"
+  if [[ $(cat "$out/$build/build.status" 2>/dev/null) != ok ]]; then
+    echo "build failed, see $out/$build/build.log" >"$log"
     echo "FAIL $name/$run build" >"$log.result"
     return
   fi
+  [[ $build != "$name" ]] && extra+=("+bench=$name")
   [[ $coverage == 1 ]] && extra+=("+verilator+coverage+file+$out/$name/$run.dat")
   TIMEFORMAT="$name/$run run %R s wall, %U s user, %S s system"
-  { time timeout "$timeout_s" "$out/$name/obj_dir/sim" +verilator+rand+reset+2 "${extra[@]}" "$@" \
+  { time prlimit --cpu="$cpu_limit:$((cpu_limit + 10))" timeout "$wall_limit" \
+    "$out/$build/obj_dir/sim" +verilator+rand+reset+2 "${extra[@]}" "$@" \
     >"$log" 2>&1; } 2>"$out/$name/$run.time"
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "TEST PASSED" "$log" &&
     ! grep -q -E "TEST FAILED|%Error|%Fatal" "$log"; then
     echo "PASS $name/$run" >"$log.result"
   elif [[ $rc -eq 124 ]]; then
-    echo "FAIL $name/$run timeout" >"$log.result"
+    echo "FAIL $name/$run timeout after $wall_limit s wall" >"$log.result"
+  elif [[ $rc -eq 152 || $rc -eq 137 ]]; then
+    echo "FAIL $name/$run timeout after $cpu_limit s CPU" >"$log.result"
   else
     echo "FAIL $name/$run exit $rc" >"$log.result"
   fi
 }
 
+# ----------------------------------------------------------------------------
 # Test selection
+# ----------------------------------------------------------------------------
+
 list_only=0
 if [[ ${1:-} == --list ]]; then
   list_only=1
   shift
 fi
+
+declare -A build_of=()
+declare -A shared=()
+all=()
+for f in dv/top/*/files.f dv/unit/*/files.f; do
+  [[ -f $f ]] || continue
+  d=$(dirname "$f")
+  all+=("$d")
+  build_of[$d]=$(build_dir_of "$d")
+  [[ ${build_of[$d]} != "$d" ]] && shared[${build_of[$d]}]=1
+done
+is_test() {
+  [[ -f $1/runs || -z ${shared[$1]:-} ]]
+}
+
 dirs=()
 if [[ $# -gt 0 ]]; then
   for name in "$@"; do
     for d in dv/unit/"$name" dv/top/"$name"; do
-      [[ -f $d/files.f ]] && dirs+=("$d")
+      [[ -f $d/files.f ]] && is_test "$d" && dirs+=("$d")
     done
   done
 else
-  for f in dv/top/*/files.f dv/unit/*/files.f; do
-    [[ -f $f ]] && dirs+=("$(dirname "$f")")
+  for d in "${all[@]}"; do
+    is_test "$d" && dirs+=("$d")
   done
 fi
 
@@ -107,47 +168,74 @@ if [[ $list_only == 1 ]]; then
   cut -d' ' -f1,2 "$runlist"
   exit 0
 fi
+
+# Builds in order of first use, each once
+builds=()
+declare -A listed=()
 for d in "${dirs[@]}"; do
-  rm -f "$out/$(basename "$d")"/*.result
+  b=${build_of[$d]}
+  if [[ -z ${listed[$b]:-} ]]; then
+    builds+=("$b")
+    listed[$b]=1
+  fi
 done
 
-# Scheduler: a run starts as soon as its own build is done, ahead of any
-# build still waiting, so unit runs proceed while the top builds compile
 mkdir -p "$out"
 for d in "${dirs[@]}"; do
   mkdir -p "$out/$(basename "$d")"
-  rm -f "$out/$(basename "$d")/build.status"
+  rm -f "$out/$(basename "$d")"/*.result
 done
-builds=("${dirs[@]}")
+for b in "${builds[@]}"; do
+  mkdir -p "$out/$(basename "$b")"
+  rm -f "$out/$(basename "$b")/build.status"
+done
+
+# ----------------------------------------------------------------------------
+# Scheduler
+# ----------------------------------------------------------------------------
+
+# Every build and run holds its slots from the shared pool. A run starts as
+# soon as its own build is done, ahead of any build still waiting, so unit
+# runs proceed while the top builds compile.
 mapfile -t runs <"$runlist"
-active=0
 while [[ $((${#builds[@]} + ${#runs[@]})) -gt 0 ]]; do
+  slots_take 1 || exit 1
   started=0
   for i in "${!runs[@]}"; do
     read -r -a fields <<<"${runs[$i]}"
-    if [[ -f $out/$(basename "${fields[0]}")/build.status ]]; then
-      run_one "${fields[@]}" &
+    if [[ -f $out/$(basename "${build_of[${fields[0]}]}")/build.status ]]; then
+      (
+        run_one "${fields[@]}"
+        slots_give 1
+      ) &
       unset 'runs[i]'
       started=1
       break
     fi
   done
   if [[ $started == 0 && ${#builds[@]} -gt 0 ]]; then
-    build_one "${builds[0]}" &
+    b=${builds[0]}
     builds=("${builds[@]:1}")
+    slots=$(build_slots "$b")
+    slots_give 1
+    slots_take "$slots" || exit 1
+    (
+      build_one "$b" "$slots"
+      slots_give "$slots"
+    ) &
     started=1
   fi
-  active=$((active + started))
-  if [[ $active -ge $jobs || ($started == 0 && $active -gt 0) ]]; then
+  if [[ $started == 0 ]]; then
+    slots_give 1
     wait -n
-    active=$((active - 1))
-  elif [[ $started == 0 ]]; then
-    break
   fi
 done
 wait
 
+# ----------------------------------------------------------------------------
 # Summary
+# ----------------------------------------------------------------------------
+
 passed=0
 failed=0
 unknown=0

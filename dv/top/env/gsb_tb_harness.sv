@@ -8,6 +8,8 @@ module gsb_tb_harness
   import gsb_top_env_pkg::*;
 #(
     parameter gsb_cfg_t CFG = GSB_CFG_SMALL
+) (
+    input bit enable
 );
 
   timeunit 1ns; timeprecision 1fs;
@@ -29,6 +31,7 @@ module gsb_tb_harness
   // first, while every reset is low from time 0. Design assertions are live
   // from time 0.
   initial begin
+    wait (enable);
     #0.6ns;
     forever begin
       clk_core = ~clk_core;
@@ -38,6 +41,7 @@ module gsb_tb_harness
 
   for (genvar p = 0; p < NP; p++) begin : g_port_clock
     initial begin
+      wait (enable);
       port_half_fs[p] = longint'(1280000.0 / (1.0 + real'(ppm[p]) * 1.0e-6));
       port_period[p]  = 2.0 * real'(port_half_fs[p]) * 1.0e-6;
       #(0.1ns + real'(p) * 0.05ns);
@@ -262,6 +266,7 @@ module gsb_tb_harness
   int             seed;
 
   initial begin
+    wait (enable);
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($value$plusargs("cycles=%d", watchdog_limit));

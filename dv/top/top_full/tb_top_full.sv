@@ -6,6 +6,6 @@ module tb_top_full;
 
   import gsb_pkg::*;
 
-  gsb_tb_harness #(.CFG(GSB_CFG_FULL)) u_harness ();
+  gsb_tb_harness #(.CFG(GSB_CFG_FULL)) u_harness (.enable(1'b1));
 
 endmodule

@@ -2,7 +2,9 @@
 // tb_top_probe.sv : probe generator and checker top-level testbench
 // ============================================================================
 
-module tb_top_probe;
+module tb_top_probe (
+    input bit enable
+);
 
   timeunit 1ns; timeprecision 1fs;
 
@@ -63,6 +65,7 @@ module tb_top_probe;
   real             port_period       [NP];
 
   initial begin
+    wait (enable);
     #0.6ns;
     forever begin
       clk_core = ~clk_core;
@@ -72,6 +75,7 @@ module tb_top_probe;
 
   for (genvar p = 0; p < NP; p++) begin : g_port_clock
     initial begin
+      wait (enable);
       port_half_fs[p] = longint'(1280000.0 / (1.0 + real'(ppm[p]) * 1.0e-6));
       port_period[p]  = 2.0 * real'(port_half_fs[p]) * 1.0e-6;
       #(0.1ns + real'(p) * 0.05ns);
@@ -1029,6 +1033,7 @@ module tb_top_probe;
   probe_test test;
 
   initial begin
+    wait (enable);
     if (!$value$plusargs("test=%s", test_name)) test_name = "latency";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($value$plusargs("cycles=%d", watchdog_limit));

@@ -1,8 +1,1 @@
--f rtl/gsb.f
-+incdir+dv/top/env
-dv/top/env/gsb_tb_if.sv
-dv/top/env/gsb_tb_pkg.sv
-dv/top/env/gsb_regs_pkg.sv
-dv/top/env/gsb_top_env_pkg.sv
-dv/top/env/gsb_tb_harness.sv
-dv/top/top_sys/tb_top_sys.sv
+-f dv/top/top_small/files.f

@@ -1,8 +1,8 @@
 // ============================================================================
-// tb_port_commit.sv : commits a few cycles apart at one port
+// tb_port_env.sv : port front end test top
 // ============================================================================
 
-module tb_port_commit;
+module tb_port_env;
 
   port_bench u_bench ();
 
