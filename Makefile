@@ -6,6 +6,10 @@ SHELL := /bin/bash
 
 BUILD := build
 
+# Job slots of the test, proof and mutant runs, one per core unless given
+JOBS ?= $(shell nproc)
+export JOBS
+
 # Lint builds: <top>:<file list>[:<extra argument>,<extra argument>...]
 LINT_BUILDS := \
 	gsb_top:rtl/gsb.f \
@@ -114,15 +118,17 @@ model:
 	done; \
 	[[ $$failed -eq 0 ]]
 
-# Proofs run in parallel. A failing proof listed in the known-failure file
-# as formal/<name> is reported but does not fail the target.
+# Proofs run in parallel, one job slot each, and the tasks of one proof one
+# after the other. A failing proof listed in the known-failure file as
+# formal/<name> is reported but does not fail the target.
 formal:
 	@mkdir -p $(BUILD)/formal; \
 	proofs=$$(ls $(FORMAL_DIR)/*.sby 2>/dev/null); \
 	if [[ -z $$proofs ]]; then echo "FAIL formal: no .sby file in $(FORMAL_DIR)/"; exit 1; fi; \
+	source dv/scripts/slots.sh; slots_open $(JOBS) || exit 1; \
 	for p in $$proofs; do name=$$(basename $$p .sby); rm -f $(BUILD)/formal/$$name.rc; \
-	  ( TMPDIR=/tmp sby -f --prefix $(BUILD)/formal/$$name $$p >$(BUILD)/formal/$$name.log 2>&1; \
-	    echo $$? >$(BUILD)/formal/$$name.rc ) & \
+	  ( slots_take 1; TMPDIR=/tmp sby -j 1 -f --prefix $(BUILD)/formal/$$name $$p >$(BUILD)/formal/$$name.log 2>&1; \
+	    echo $$? >$(BUILD)/formal/$$name.rc; slots_give 1 ) & \
 	done; wait; failed=0; \
 	for p in $$proofs; do name=$$(basename $$p .sby); log=$(BUILD)/formal/$$name.log; \
 	  if [[ $$(cat $(BUILD)/formal/$$name.rc 2>/dev/null) == 0 ]] && grep -q "DONE (PASS, rc=0)" $$log && \

@@ -14,12 +14,14 @@ out=build/mutants
 # Mutant builds share the compiler cache of the tree's own test builds
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
-# One test on a mutated copy: <copy> <test>; prints its verdict
+# One test on a mutated copy: <copy> <test>; prints its verdict. The test
+# rebuilds only its own build, shared or not, and takes its job slots from the
+# pool of the caller.
 run_test() {
   local copy=$1 test=$2 log=$1/run.$2.log
-  (cd "$copy" && JOBS=2 dv/run_tests.sh "$test") >"$log" 2>&1
-  # A wall-clock timeout is no kill, only a failure the testbench reports itself
-  if grep -q failed "$copy/build/test/$test/build.status" 2>/dev/null; then
+  (cd "$copy" && dv/run_tests.sh "$test") >"$log" 2>&1
+  # A timeout is no kill, only a failure the testbench reports itself
+  if grep -q -E '^FAIL [^ ]+ build$' "$log"; then
     echo BUILD-ERROR
   elif grep -q -E '^FAIL [^ ]+ exit ' "$log"; then
     echo KILLED
@@ -90,9 +92,11 @@ ids=("$@")
 if [[ ${#ids[@]} -eq 0 ]]; then
   mapfile -t ids < <(awk -F'\t' '/^M[0-9]+\t/ { print $1 }' "$table")
 fi
+# Every mutant waits for its job slots, so one is started per slot
+jobs=${JOBS:-$(nproc)}
+source dv/scripts/slots.sh
+slots_open "$jobs" || exit 1
 mkdir -p "$out"
-jobs=$(($(nproc) / 2))
-[[ $jobs -lt 1 ]] && jobs=1
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort >"$out/results.txt"
 cat "$out/results.txt"
 
