@@ -1,8 +1,8 @@
 // ============================================================================
-// tb_port_rx.sv : port front end test top
+// tb_port_env.sv : port front end test top
 // ============================================================================
 
-module tb_port_rx;
+module tb_port_env;
 
   timeunit 1ns; timeprecision 1ps;
 
