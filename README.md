@@ -90,10 +90,23 @@ is `doc/verification.rst`.
 ## Running
 
 The test command is `make test`. CI runs `.ci/run`, which installs what it
-needs, runs `make lint`, `make test` (with `make elab` and `make formal`
-beside it), `make coverage` and `make mutants`, and prints the time of each
-phase. Every test is built with line and cover-point coverage, and
-`make coverage` reports the last `make test` per unit against the 90% target.
+needs and runs `make lint`, `make elab`, `make formal` and `make test` side by
+side, then `make coverage` and `make mutants`. Every build, run, proof and
+lint or elaboration step takes its job slots from one pool with one slot per
+core (`nproc`, or `JOBS`), and a build holds one slot per compile job. At the
+end `.ci/run` prints the wall-clock and CPU seconds of each phase and of the
+whole run.
+
+The system, probe and DMA testbenches share one build of the reduced design
+(`top_small`), in which `+bench=<test>` enables one harness and leaves the
+others idle. The five port tests share one build (`port_env`). A test whose
+`files.f` is the single line `-f <dir>/files.f` runs on the build of `<dir>`.
+A run that uses 300 s of CPU time (`TEST_TIMEOUT`), or four times that in
+wall-clock time, is stopped and fails. The CPU-time limit does not depend on
+the load of the machine, and the cycle watchdog of each testbench stays the
+limit its tests are written against. Every test is built with line and cover-point
+coverage of `rtl/` (testbench lines are left out), and `make coverage`
+reports the last `make test` per unit against the 90% target.
 These targets run outside CI:
 
 | Target | What it does |
@@ -162,7 +175,7 @@ bits).
 | Correlator no-duplicate proof | Bounded at 32 cycles. The first duplicate resolution needs 33, which neither abc bmc3 nor bitwuzla finished, and PDR timed out. Its cover run (`corr_no_duplicate_cover`) does not finish in its 900 s limit and is a known failure. |
 | Control register decode not in a proof | The commit atomicity proof covers `gsb_commit` only. |
 | Cover points not hit | `make coverage` over all of `make test` hits 120 of 127 bins. Not hit: IPv4 with options and neither UDP nor TCP (3 bins, never sent), a PPS capture in the apply cycle of a step that took the old epoch, a sweep-race order in the cycle before the sweep (`early[0]`), a misrouted probe and a late probe (no run sends one). |
-| CI time | `.ci/run` on a clean clone with an otherwise idle 8-core machine and a cold compiler cache took 2,007 s (setup 4 s, lint 92 s, test 1,337 s, coverage 5 s, mutants 569 s, with elab at 840 s and formal at 903 s beside the tests), over the 30-minute aim. The five whole-design builds take about 10 minutes each. The system, probe and DMA testbenches each build the reduced design, and one build could serve all three. |
+| CI time | `.ci/run` on a clean clone confined to two cores (`taskset -c 0,1`, `nproc` 2), with other jobs loading the 8-core machine to a load average of 19 at the start and 6 at the end, passed in 6,051 s wall and 8,348 s CPU, over the 90-minute and 8,000 CPU-second aims. The phases took setup 3 s (1 s CPU), lint 70 s CPU, elab 271 s CPU, formal 1,467 s wall and 841 s CPU (the known-failing cover run included), test 4,804 s wall and 5,031 s CPU (builds 3,254 s, runs 1,623 s), coverage 3 s CPU and mutants 1,239 s wall and 2,126 s CPU. The shared `top_small` build took 955 s CPU, because Verilator compiles the code of the design once per instance. `.ci/run` was not measured on 8 cores. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
