@@ -197,8 +197,23 @@ done
 # Every build and run holds its slots from the shared pool. A run starts as
 # soon as its own build is done, ahead of any build still waiting, so unit
 # runs proceed while the top builds compile.
+# With FIRST_FAILURE=1 (mutant runs) no run starts once one has failed its
+# checks, because the verdict is already decided.
+first_failure=${FIRST_FAILURE:-0}
+failed_checks() {
+  local d
+  [[ $first_failure == 1 ]] || return 1
+  for d in "${dirs[@]}"; do
+    grep -q -s -E '^FAIL [^ ]+ exit ' "$out/$(basename "$d")"/*.result && return 0
+  done
+  return 1
+}
+
 mapfile -t runs <"$runlist"
 while [[ $((${#builds[@]} + ${#runs[@]})) -gt 0 ]]; do
+  if failed_checks; then
+    break
+  fi
   slots_take 1 || exit 1
   started=0
   for i in "${!runs[@]}"; do

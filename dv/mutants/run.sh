@@ -19,7 +19,7 @@ export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 # pool of the caller.
 run_test() {
   local copy=$1 test=$2 log=$1/run.$2.log
-  (cd "$copy" && dv/run_tests.sh "$test") >"$log" 2>&1
+  (cd "$copy" && FIRST_FAILURE=1 dv/run_tests.sh "$test") >"$log" 2>&1
   # A timeout is no kill, only a failure the testbench reports itself
   if grep -q -E '^FAIL [^ ]+ build$' "$log"; then
     echo BUILD-ERROR
