@@ -61,7 +61,7 @@ records into four host rings. The core runs at 480 MHz and each port at
 - Configuration changes in operation through shadow registers and one commit,
   with an 8-bit generation carried by every frame, tick, sample and record,
   four settings slots, up to four pending commit times per port and a
-  classifier barrier that queues up to four commits.
+  classifier barrier that queues up to three pending commits.
 - Sample router with per-generation maps and thresholds, and bank swaps by
   timer, command or map-changing commit.
 - 32 double-buffered histograms of 512 bins with 48-bit counts, log-linear or
@@ -241,7 +241,6 @@ concurrent assertions of their modules (`a_no_duplicate` of
 | Probe checker under its synthesis margin | `make synth UNIT=gsb_probe_chk` gives +411 ps, under the 420 ps margin, on the combinational path from `pdesc` to `pdesc_ready`, with the SDC's 30% budget outside the unit on both sides. In the assembled top the same path has +947 ps, because `pdesc` leaves the classifier from flops. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
-| Back-to-back commit pulses | A queued commit accepted in the cycle the next COMMIT write issues gives commit pulses in two consecutive cycles (`control_commit` cover `c_commit_back_to_back`, step 11). The assertion `a_commit_one_cycle` of `gsb_commit` forbids this, so either it or the acceptance is wrong. No simulation test reaches the case. |
 | Cover points not hit | `make coverage` over all of `make test` hits 120 of 127 bins. Not hit: IPv4 with options and neither UDP nor TCP (3 bins, never sent), a PPS capture in the apply cycle of a step that took the old epoch, a sweep-race order in the cycle before the sweep (`early[0]`), a misrouted probe and a late probe (no run sends one). |
 | CI time | `.ci/run` on a clean clone confined to two cores (`taskset -c 0,1`, `nproc` 2), with other jobs loading the 8-core machine to a load average of 19 at the start and 6 at the end, passed in 6,051 s wall and 8,348 s CPU, over the 90-minute and 8,000 CPU-second aims. The phases took setup 3 s (1 s CPU), lint 70 s CPU, elab 271 s CPU, formal 1,467 s wall and 841 s CPU (the known-failing cover run included), test 4,804 s wall and 5,031 s CPU (builds 3,254 s, runs 1,623 s), coverage 3 s CPU and mutants 1,239 s wall and 2,126 s CPU. The shared `top_small` build took 955 s CPU, because Verilator compiles the code of the design once per instance. `.ci/run` was not measured on 8 cores. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
@@ -249,4 +248,3 @@ concurrent assertions of their modules (`a_no_duplicate` of
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
 | Gate-level runs of the whole netlist | The reduced top (`GSB_CFG_SMALL`) synthesizes to 1,526,464 cells, 84,500 of them in each port. Neither simulator fits it in 6 GB. Run by hand on one port netlist, Verilator needed 2.4 GB to lint it and Icarus 1.0 GB to compile it, which points to about 44 GB and 19 GB for the whole netlist. A top level with fewer ports would not fit either, because the ports are less than half of the cells. `make netlist_test` therefore fails, the system test has not run on a netlist, and the reset check from X has run only on separate units. |
-| Mutant M020 waiver | The waiver's reason was written for the receive path before its split and was not examined again. |
