@@ -220,6 +220,73 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Markers due inside long probe frames
+  // --------------------------------------------------------------------------
+  // Every word of a probe frame is a record, so these T_c fall where the
+  // port pushes a record in every cycle. Each marker must still leave within
+  // the one-window skew of the marker_skew check.
+  task automatic run_marker_probe();
+    logic [7:0] gen = 8'd60;
+    sync_port(gen);
+    set_max_length(MAX_FRAME);
+
+    // Idle baseline for the skew check
+    gen++;
+    send_commit(gen, 100);
+    wait_markers();
+
+    // One T_c beyond the window of a 3,000-byte and a 9,216-byte probe
+    send_frame(64, ETH_IPV4);
+    send_frame(3000, ETH_PROBE_DFLT);
+    for (int i = 0; i < 4; i++) send_frame(64, ETH_IPV4);
+    gen++;
+    send_commit(gen, 400);
+    wait_markers();
+    wait_drained();
+
+    send_frame(64, ETH_IPV4);
+    send_frame(MAX_FRAME, ETH_PROBE_DFLT);
+    for (int i = 0; i < 4; i++) send_frame(64, pick_type(50));
+    gen++;
+    send_commit(gen, 1500);
+    wait_markers();
+    wait_drained();
+
+    // Four T_c inside one probe frame, the last two one port cycle apart
+    send_frame(MAX_FRAME, ETH_PROBE_DFLT);
+    send_frame(64, ETH_IPV4);
+    begin
+      gsb_time_t time_c;
+      time_c = replica_now.u + (TIME_W'(600) << TIME_FRAC_W);
+      for (int k = 0; k < 4; k++) begin
+        gen++;
+        send_commit_at(gen, time_c);
+        time_c = time_c + ((k == 2) ? (TIME_W'(3) << TIME_FRAC_W) : (TIME_W'(400) << TIME_FRAC_W));
+      end
+    end
+    wait_markers();
+    wait_drained();
+
+    // Random lengths, lanes and T_c from the window to past the frame end
+    for (int round = 0; round < 30; round++) begin
+      int length;
+      length = $urandom_range(MAX_FRAME, 400);
+      send_frame($urandom_range(90, 64), pick_type(30));
+      align_to($urandom_range(7, 0));
+      send_frame(length, ETH_PROBE_DFLT, $urandom_range(7, 0) != 0);
+      for (int i = 0; i < 3; i++) send_frame($urandom_range(200, 64), pick_type(40));
+      gen++;
+      send_commit(gen, $urandom_range(length * 8 / 25 + 120, 90));
+      wait_markers();
+      wait_drained();
+    end
+
+    finish_run();
+    if (markers_received != gen - 8'd60)
+      fail($sformatf("%0d markers, expected %0d", markers_received, gen - 8'd60));
+  endtask
+
+  // --------------------------------------------------------------------------
   // Backpressure from the classifier
   // --------------------------------------------------------------------------
   task automatic run_backpressure();
@@ -854,6 +921,7 @@
       "linerate":            run_linerate(64, 200, 6, 50, 1);
       "push_rate_65_123":    run_linerate(65, 123, 40, 100, 0);
       "marker":              run_marker();
+      "marker_probe":        run_marker_probe();
       "backpressure":        run_backpressure();
       "barrier_stall":       run_barrier_stall();
       "long_stall":          run_long_stall();
