@@ -379,8 +379,14 @@ run named covers the case in the present design.
        and ports at full rate can overrun their record FIFOs while their new
        windows wait at the barrier.
      - serious
-     - Open. No fix in this release.
-     - Not yet covered by a test in the suite. With a 3,000-byte probe frame
-       across T_c added to the ``port_rx`` run ``marker``, the marker check
-       fails with the marker 700 ns after T_c against 26 ns from an idle
-       port.
+     - A marker due past the window of a probe frame is carried on the data
+       entry of that cycle, as a flag and the generation in fields that data
+       entries do not use. Record admission keeps it on a cut END, or turns
+       it into a MARKER entry when the word is discarded, and the assembler
+       emits it in the cycle it passes the word on. Probe words keep one
+       entry per port cycle, and no entry is added to any FIFO. An assertion
+       in the receiver bounds every marker wait to one window and the START
+       pipeline.
+     - Unit test ``port_rx`` (run ``marker_probe``), which failed on the
+       earlier design with markers up to 2,392 ns after T_c against 27.6 ns
+       from an idle port.

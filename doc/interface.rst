@@ -190,7 +190,10 @@ START entry in the SOF cycle, the data words of the header window (the first
 whose EtherType is the probe EtherType, and the end fields carried on the
 frame's last pushed data word, or in an END entry of their own when the last
 data word was not pushed. A generation MARKER entry is pushed after the
-port's last frame of an older generation (section 5).
+port's last frame of an older generation (section 5). A marker that falls due
+while a probe frame pushes its words past the header window is carried on the
+DATA entry of that cycle instead, so the probe words keep their one entry per
+port cycle and the marker does not wait for the frame end.
 
 The entry fields are given below.
 
@@ -201,10 +204,11 @@ kind        2       START, DATA, END or MARKER
 data        64      data word, byte 0 in bits 7:0 (DATA)
 bytes       4       valid bytes in data, 1 to 8 (DATA)
 end_valid   1       end fields valid (last DATA entry or END)
+marker      1       the entry also carries a marker (DATA or END)
 tag         8       frame tag, counting per port from 0 (START)
 ts          83      SOF time U (80), epoch (2), locked (1) (START)
 gen         8       generation of the frame (START) or the one that starts
-                    (MARKER)
+                    (MARKER, or DATA and END with the marker flag)
 good        1       verdict (end fields)
 length      14      L in bytes (end fields)
 errors      8       error flags (end fields)
@@ -221,10 +225,11 @@ which only a fault can cause.
 In the core domain the records enter the record FIFO, a 1R1W RAM of
 ``CFG.rec_fifo_depth`` entries (128), from which the frame assembler pops.
 START fields and end fields share the columns of the data word, so a RAM
-entry is 105 bits wide. Five entries are kept back for end fields and
+entry is 111 bits wide. Five entries are kept back for end fields and
 markers, one for the end of a cut frame and one marker for each settings
 slot. The admission rules are given in the following table, where DATA
-means a data entry without end fields.
+means a data entry without end fields. A marker carried on a DATA or END
+entry is never lost with the word.
 
 =======================  ==================================================
 Entry and free entries   Action
@@ -236,7 +241,10 @@ START, fewer than 22     frame dropped whole, counted as an ingress overrun
 DATA, more than 5        admitted
 DATA, 5 or fewer         frame cut. An END entry with the truncated flag and
                          the length so far takes its place, and the rest of
-                         the frame is discarded
+                         the frame is discarded. The END entry keeps a
+                         marker carried on the DATA entry.
+DATA or END outside an   discarded. A carried marker is admitted as a MARKER
+admitted frame           entry in its place.
 =======================  ==================================================
 
 The assembler also drops a frame whole, as an ingress overrun, when its START
@@ -247,11 +255,15 @@ verdict, which retracts it everywhere. A cut is counted in INGRESS_TRUNCATED
 and every count of INGRESS_OVERRUNS or INGRESS_TRUNCATED raises the error
 interrupt. No entry is lost without a count.
 
-The assembler waits only for a free window buffer (START and MARKER entries)
-and for room in its four-entry verdict queue (entries with end fields). The
-record FIFO covers a wait of 151 core cycles from empty at the fastest push
-rate (123 entries at one entry per port cycle, 0.814 per core cycle), and 176
-core cycles for minimum frames. The longest waits in correct operation are
+The assembler waits only for a free window buffer (START and MARKER entries,
+and entries that carry a marker) and for room in its four-entry verdict queue
+(entries with end fields). An entry that carries a marker places the marker in
+a window buffer in the same core cycle as it passes its word on, also when
+the assembler has dropped the frame. The frame's own window is always queued
+ahead of the marker, because the port carries markers only past the window.
+The record FIFO covers a wait of 151 core cycles from empty at the fastest
+push rate (123 entries at one entry per port cycle, 0.814 per core cycle), and
+176 core cycles for minimum frames. The longest waits in correct operation are
 given in the following table. A longer wait is a fault and costs counted
 overruns or cuts.
 
@@ -366,8 +378,12 @@ Each port holds up to four announced commits, one for each settings slot, in
 generation order. A frame carries the newest generation whose T_c is at or
 before its SOF U, so with commits a few cycles apart one frame can pass
 several generations. The port then pushes a marker for every generation it
-passes, in order, ahead of the frame. Between frames, a marker is pushed as
-soon as the replica U reaches its T_c. A fifth announcement waits in the
+passes, in order, ahead of the frame. Otherwise a marker is pushed as soon as
+the replica U reaches its T_c, no header window is being pushed and no START
+is in the receive pipeline. Inside a probe frame past its window the marker
+rides on that cycle's data entry (section 3.3). A marker therefore leaves at
+most one header window later than it would from an idle port, whatever the
+lengths and EtherTypes of the frames. A fifth announcement waits in the
 time/control FIFO until the oldest pending T_c has been reached.
 
 The classifier classifies windows of older generations with its active rule

@@ -341,6 +341,7 @@ package gsb_pkg;
     logic [63:0]             data;
     logic [BYTE_CNT_W-1:0]   bytes;      // valid bytes in data, DATA only
     logic                    end_valid;  // end fields on this DATA or END entry
+    logic                    marker;     // DATA or END also brings a marker of start.gen
     gsb_frame_start_t        start;      // START; MARKER uses start.gen
     gsb_frame_end_t          fend;
   } gsb_frec_t;

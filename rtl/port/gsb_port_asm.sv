@@ -137,9 +137,12 @@ module gsb_port_asm
           end
         end
         default: begin
-          if (!frame_active_q || !rec_data.end_valid || !vrd_full) begin
-            do_word = frame_active_q;
-            rec_pop = 1'b1;
+          // A marker carried on a word past the window needs a free buffer
+          if ((!frame_active_q || !rec_data.end_valid || !vrd_full) &&
+              (!rec_data.marker || fill_free)) begin
+            do_word   = frame_active_q;
+            do_marker = rec_data.marker;
+            rec_pop   = 1'b1;
           end
         end
       endcase
@@ -473,6 +476,13 @@ module gsb_port_asm
 
   a_pop_only_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> rec_valid);
+
+  a_carried_marker_past_window :
+  assert property (@(posedge clk) disable iff (!rst_n) do_marker && do_word |-> !word_in_window);
+
+  a_carried_marker_with_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_pop && rec_data.kind inside {FREC_DATA, FREC_END} && rec_data.marker |-> do_marker);
 `endif
 
 endmodule

@@ -363,6 +363,9 @@ module gsb_port_rx
   logic                 data_push;
   logic                 upstream_start;
   logic                 window_open;
+  logic                 marker_ready;
+  logic                 marker_alone;
+  logic                 marker_carried;
 
   assign bad_fcs_g = item_g.kind == ITEM_DATA && item_g.terminated && !residue_ok_g;
 
@@ -385,8 +388,14 @@ module gsb_port_rx
                           item_e.kind == ITEM_START || item_f.kind == ITEM_START ||
                           item_g.kind == ITEM_START || state_q == RX_END_EMPTY;
   assign window_open = frame_active_q && !frame_drop_q && !frame_window_done_q;
-  assign marker_push = marker_due && !upstream_start && !window_open && !data_push && !rec_full &&
-                       !sync_valid;
+  assign marker_ready = marker_due && !upstream_start && !window_open && !sync_valid;
+  assign marker_alone = marker_ready && !data_push && !rec_full;
+
+  // A probe frame pushes every word past its window, so a marker due then
+  // rides on the word instead of waiting up to 1,152 cycles for the frame
+  // end. Past the window a data push is always a DATA entry.
+  assign marker_carried = marker_ready && data_push;
+  assign marker_push = marker_alone || marker_carried;
 
   always_comb begin
     rec_push = start_push || data_push || marker_push;
@@ -409,6 +418,8 @@ module gsb_port_rx
       rec_data.fend.errors.bad_fcs = bad_fcs_g;
       rec_data.fend.gap_errors     = frame_gap_q;
       rec_data.fend.good           = !bad_fcs_g && item_g.errors == '0;
+      rec_data.marker              = marker_carried;
+      rec_data.start.gen           = marker_gen;
     end else if (marker_push) begin
       rec_data.kind      = FREC_MARKER;
       rec_data.start.gen = marker_gen;
@@ -477,6 +488,27 @@ module gsb_port_rx
 
   a_crc_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) item_f.kind == ITEM_DATA |-> crc_valid);
+
+  a_marker_carried_past_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marker_carried |-> item_g.kind == ITEM_DATA && item_g.index == INDEX_W'(WIN_WORDS));
+
+  // A due marker waits for one header window and the START pipeline at most
+  localparam int unsigned MARKER_WAIT_MAX = WIN_WORDS + 8;
+  int unsigned marker_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_wait_q <= 0;
+    end else if (!marker_due || marker_push || start_push) begin
+      marker_wait_q <= 0;
+    end else if (!rec_full && !sync_valid) begin
+      marker_wait_q <= marker_wait_q + 1;
+    end
+  end
+
+  a_marker_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_wait_q <= MARKER_WAIT_MAX);
 `endif
 
 endmodule

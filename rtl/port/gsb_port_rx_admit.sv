@@ -66,6 +66,8 @@ module gsb_port_rx_admit
     logic [BYTE_CNT_W-1:0] bytes;
     logic                  end_valid;
     gsb_frame_end_t        fend;
+    logic                  marker;
+    logic [GEN_W-1:0]      marker_gen;
   } word_fields_t;
 
   localparam int unsigned START_W = $bits(start_fields_t);
@@ -92,6 +94,8 @@ module gsb_port_rx_admit
     word.bytes = frec.bytes;
     word.end_valid = frec.end_valid;
     word.fend = frec.fend;
+    word.marker = frec.marker;
+    word.marker_gen = frec.start.gen;
     entry.kind = frec.kind;
     entry.payload   = (frec.kind == FREC_START || frec.kind == FREC_MARKER) ?
                       PAYLOAD_W'(start) : PAYLOAD_W'(word);
@@ -117,6 +121,8 @@ module gsb_port_rx_admit
       frec.bytes     = word.bytes;
       frec.end_valid = word.end_valid;
       frec.fend      = word.fend;
+      frec.marker    = word.marker;
+      frec.start.gen = word.marker_gen;
     end
     return frec;
   endfunction
@@ -203,9 +209,18 @@ module gsb_port_rx_admit
               write_frec.fend.length           = length_q;
               write_frec.fend.errors.truncated = 1'b1;
               write_frec.fend.gap_errors       = gap_carry_q;
+              write_frec.marker                = in_q.marker;
+              write_frec.start.gen             = in_q.start.gen;
             end
           end else begin
             discard_end = in_q.end_valid;
+            // The word goes but the marker on it must not
+            if (in_q.marker) begin
+              write                = 1'b1;
+              write_frec           = '0;
+              write_frec.kind      = FREC_MARKER;
+              write_frec.start.gen = in_q.start.gen;
+            end
           end
         end
       endcase
@@ -300,6 +315,12 @@ module gsb_port_rx_admit
 
   a_cut_only_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n || clear) cut |-> state_q == ADMIT_FRAME);
+
+  a_carried_marker_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      in_valid_q && in_q.kind inside {FREC_DATA, FREC_END} && in_q.marker |->
+      write && (write_frec.kind == FREC_MARKER || write_frec.marker) &&
+      write_frec.start.gen == in_q.start.gen);
 `endif
 
 endmodule
