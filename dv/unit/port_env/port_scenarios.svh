@@ -282,8 +282,140 @@
     end
 
     finish_run();
-    if (markers_received != gen - 8'd60)
+    if (markers_received != int'(gen - 8'd60))
       fail($sformatf("%0d markers, expected %0d", markers_received, gen - 8'd60));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Carried markers on frames that are cut or dropped
+  // --------------------------------------------------------------------------
+  // Both window buffers are held, so the assembler drops a 9,216-byte probe
+  // frame at its START. The first marker then rides on one of its words and
+  // waits for a buffer, the record FIFO fills, and the frame is cut. The
+  // second T_c is swept around the cut, so one round puts its marker on the
+  // very word that the cut replaces, and the third falls after the cut.
+  // Every marker must still arrive, in order, ahead of newer windows.
+  bit          carried_check = 0;
+  logic  [7:0] carried_gen;
+  int          carried_markers = 0;
+  int          carried_converted = 0;
+  int          carried_on_cut = 0;
+  int          carried_dropped = 0;
+  gsb_time_t   carried_cut_time;
+  bit          carried_cut_seen = 0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && carried_check) begin
+      if (win_valid && win_ready) begin
+        if (win.marker) begin
+          if (win.gen != carried_gen + 8'd1)
+            fail($sformatf("marker %0d after marker %0d", win.gen, carried_gen));
+          carried_gen = win.gen;
+          carried_markers++;
+        end else if (win.gen != carried_gen) begin
+          fail($sformatf("window gen %0d after marker %0d", win.gen, carried_gen));
+        end
+      end
+      if (u_dut.u_admit.in_valid_q && u_dut.u_admit.in_q.marker &&
+          u_dut.u_admit.in_q.kind inside {FREC_DATA, FREC_END}) begin
+        if (u_dut.u_admit.cut) carried_on_cut++;
+        if (u_dut.u_admit.write_frec.kind == FREC_MARKER) carried_converted++;
+      end
+      if (u_dut.u_admit.cut && !carried_cut_seen) begin
+        carried_cut_time = replica_now.u;
+        carried_cut_seen = 1;
+      end
+      if (u_dut.u_asm.do_marker && !u_dut.u_asm.frame_active_q &&
+          u_dut.u_asm.rec_data.kind inside {FREC_DATA, FREC_END}) begin
+        carried_dropped++;
+      end
+    end
+  end
+
+  task automatic run_marker_probe_cut();
+    int               sweep = 16;
+    longint           port_ps = 2560;
+    logic      [ 7:0] gen = 8'd90;
+    int               sent = 0;
+    int               rounds = 0;
+    logic      [31:0] frames_before;
+    logic      [31:0] frames;
+    logic      [31:0] overruns;
+    logic      [31:0] truncated;
+    gsb_time_t        cut_delta;
+
+    sync_port(gen);
+    set_max_length(MAX_FRAME);
+    reg_read(R_FRAMES_LO, frames_before);
+    checking        = 0;
+    stall_windows   = 0;
+    stall_verdicts  = 0;
+    carried_gen     = gen;
+    carried_check   = 1;
+    cut_delta       = '0;
+
+    // Round -1 finds the cut time, the rest sweep the second T_c across it
+    for (int offset = -sweep - 1; offset <= sweep; offset++) begin
+      gsb_time_t time_c [3];
+      int        guard = 0;
+
+      win_ready_pct = 0;
+      carried_cut_seen = 0;
+      send_frame(64, ETH_IPV4);
+      send_frame(64, ETH_IPV4);
+      send_frame(MAX_FRAME, ETH_PROBE_DFLT);
+      for (int i = 0; i < 4; i++) send_frame(64, ETH_IPV4);
+      sent += 7;
+
+      time_c[0] = replica_now.u + (TIME_W'(500) << TIME_FRAC_W);
+      if (offset < -sweep) begin
+        time_c[1] = time_c[0] + (TIME_W'(1000) << TIME_FRAC_W);
+      end else begin
+        time_c[1] = time_c[0] + cut_delta + TIME_W'(longint'(offset) * port_ps * 65536 / 1000);
+      end
+      time_c[2] = time_c[1] + (TIME_W'(200) << TIME_FRAC_W);
+      for (int k = 0; k < 3; k++) begin
+        gen++;
+        send_commit_at(gen, time_c[k]);
+      end
+
+      // Hold the window lane until well past the last T_c
+      while (replica_now.u < time_c[2] + (TIME_W'(200) << TIME_FRAC_W)) @(posedge clk_core);
+      if (offset < -sweep) begin
+        if (!carried_cut_seen) fail("no cut while the first marker waited");
+        else cut_delta = carried_cut_time - time_c[0];
+      end
+      win_ready_pct = 100;
+      while (stim.q.size() != 0) @(posedge clk_port);
+      repeat (600) @(posedge clk_core);
+      while (carried_gen != gen && guard < 20000) begin
+        @(posedge clk_core);
+        guard++;
+      end
+      if (carried_gen != gen) fail($sformatf("round %0d: marker %0d missing", offset, carried_gen + 1));
+      marker_expect_q.delete();
+      rounds++;
+    end
+
+    reg_read(R_FRAMES_LO, frames);
+    reg_read(R_OVERRUNS, overruns);
+    reg_read(R_TRUNCATED, truncated);
+    carried_check = 0;
+    $display("carried markers: %0d rounds, %0d markers, %0d on a cut END, %0d discarded words",
+             rounds, carried_markers, carried_on_cut, carried_converted);
+    $display("carried markers: %0d on dropped frames, %0d cuts, %0d overruns", carried_dropped,
+             truncated, overruns);
+    if (frames - frames_before + overruns != sent)
+      fail($sformatf("FRAMES %0d + INGRESS_OVERRUNS %0d, %0d frames sent", frames - frames_before,
+                     overruns, sent));
+    if (stall_windows != stall_verdicts)
+      fail($sformatf("%0d windows, %0d verdicts", stall_windows, stall_verdicts));
+    if (carried_markers != 3 * rounds)
+      fail($sformatf("%0d markers, expected %0d", carried_markers, 3 * rounds));
+    if (carried_on_cut == 0) fail("no marker rode on the word a cut replaced");
+    if (carried_converted == 0) fail("no carried marker was discarded with its word");
+    if (carried_dropped == 0) fail("no carried marker on a frame the assembler dropped");
+    if (busy_slot != 0) fail($sformatf("busy_slot %b with nothing in flight", busy_slot));
   endtask
 
   // --------------------------------------------------------------------------
@@ -922,6 +1054,7 @@
       "push_rate_65_123":    run_linerate(65, 123, 40, 100, 0);
       "marker":              run_marker();
       "marker_probe":        run_marker_probe();
+      "marker_probe_cut":    run_marker_probe_cut();
       "backpressure":        run_backpressure();
       "barrier_stall":       run_barrier_stall();
       "long_stall":          run_long_stall();
