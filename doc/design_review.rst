@@ -384,9 +384,12 @@ run named covers the case in the present design.
        entries do not use. Record admission keeps it on a cut END, or turns
        it into a MARKER entry when the word is discarded, and the assembler
        emits it in the cycle it passes the word on. Probe words keep one
-       entry per port cycle, and no entry is added to any FIFO. An assertion
-       in the receiver bounds every marker wait to one window and the START
-       pipeline.
-     - Unit test ``port_rx`` (run ``marker_probe``), which failed on the
-       earlier design with markers up to 2,392 ns after T_c against 27.6 ns
-       from an idle port.
+       entry per port cycle and no extra entry is pushed. The record FIFO
+       entry grows from 105 to 111 bits, within its two RAM tiles. An
+       assertion in the receiver bounds every marker wait to one window and
+       the START pipeline.
+     - Unit test ``port_rx``. Run ``marker_probe`` failed on the earlier
+       design with markers up to 2,392 ns after T_c against 27.6 ns from an
+       idle port. Run ``marker_probe_cut`` carries markers on frames that the
+       assembler drops, on the word that a cut replaces and on discarded
+       words.

@@ -259,7 +259,7 @@ The assembler waits only for a free window buffer (START and MARKER entries,
 and entries that carry a marker) and for room in its four-entry verdict queue
 (entries with end fields). An entry that carries a marker places the marker in
 a window buffer in the same core cycle as it passes its word on, also when
-the assembler has dropped the frame. The frame's own window is always queued
+the assembler has dropped the frame. The window of that frame is always queued
 ahead of the marker, because the port carries markers only past the window.
 The record FIFO covers a wait of 151 core cycles from empty at the fastest
 push rate (123 entries at one entry per port cycle, 0.814 per core cycle), and
