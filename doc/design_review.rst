@@ -249,7 +249,7 @@ run named covers the case in the present design.
        limit above which arrays must be RAM macros.
      - serious
      - A 16-entry clock-crossing FIFO feeds a 128-entry 1R1W RAM FIFO of
-       105-bit entries on the core side.
+       111-bit entries on the core side.
      - Unit tests ``prim_ram_fifo`` and the ``port_*`` tests. Synthesis
        of ``gsb_port`` shows two RAM macros per port.
    * - C4
