@@ -146,7 +146,7 @@ counted once in its row and eight times in the sum.
 
 | Unit | Cells | Area (um2) | Flops | RAM macros | Worst setup slack (ps) |
 |---|---|---|---|---|---|
-| gsb_port (one of eight) | 84,876 | 13,030 | 17,840 | 2 fakeregfile_128x64 | core +719, port clock +1,277 |
+| gsb_port (one of eight) | 84,974 | 13,069 | 17,875 | 2 fakeregfile_128x64 | core +735, port clock +1,282 |
 | gsb_time_base | 37,946 | 5,876 | 8,389 | none | +583 |
 | gsb_classifier | 832,049 | 130,250 | 200,646 | 10 fakeregfile_128x64 | +501 |
 | gsb_correlator | 440,815 | 69,205 | 100,673 | 64 fakeram7_256x256, 40 fakeregfile_128x64 | +531 |
@@ -156,12 +156,12 @@ counted once in its row and eight times in the sum.
 | gsb_probe_gen | 53,300 | 7,790 | 8,913 | none | +453 |
 | gsb_probe_chk | 120,062 | 17,837 | 22,590 | none | +447 |
 | gsb_dma | 25,076 | 3,922 | 5,473 | 8 fakeregfile_128x64 | +604 |
-| Sum over the units | 2,316,839 | 357,509 | 510,828 | 64 fakeram7_256x256, 340 fakeregfile_128x64 | +447 |
+| Sum over the units | 2,317,623 | 357,821 | 511,108 | 64 fakeram7_256x256, 340 fakeregfile_128x64 | +447 |
 
 Every array over 4,096 bits is in macros except the classifier's rule
 tables and their shadow copies (163,840 flops), which the architecture
 places in flops. The largest other flop arrays are the correlator's bank
-queues (3,280 bits each) and the port's record clock-crossing FIFO (3,184
+queues (3,280 bits each) and the port's record clock-crossing FIFO (3,200
 bits).
 
 The proofs run by `make formal` are listed below. Times are wall clock on the
