@@ -162,7 +162,7 @@ cells.
 
 | Unit | Cells | Area (um2) | Flops | RAM macros | Worst setup slack (ps) |
 |---|---|---|---|---|---|
-| gsb_port (one of eight) | 84,876 | 13,030 | 17,840 | 2 fakeregfile_128x64 | core +719, port clock +1,277 |
+| gsb_port (one of eight) | 84,974 | 13,069 | 17,875 | 2 fakeregfile_128x64 | core +735, port clock +1,282 |
 | gsb_time_base | 37,946 | 5,876 | 8,389 | none | +583 |
 | gsb_classifier | 832,049 | 130,250 | 200,646 | 10 fakeregfile_128x64 | +501 |
 | gsb_correlator | 440,815 | 69,205 | 100,673 | 64 fakeram7_256x256, 40 fakeregfile_128x64 | +531 |
@@ -183,7 +183,10 @@ every path between units is timed. The run also writes
 `build/synth/gsb_top/boundary.txt`, which lists for each unit instance every
 output bus driven by logic and every input bus that passes through logic
 before its first flop, with the latest arrival, the latest accepted arrival
-and the worst slack. The whole-design run measured the figures below.
+and the worst slack. The whole-design run measured the figures below, on the
+RTL before the port carried generation markers on probe words. That change
+was synthesized for `gsb_port` alone (the row above), not in the assembled
+top.
 
 | Quantity | Measured |
 |---|---|
@@ -196,7 +199,7 @@ and the worst slack. The whole-design run measured the figures below.
 Every array over 4,096 bits is in macros except the classifier's rule
 tables and their shadow copies (163,840 flops), which the architecture
 places in flops. The largest other flop arrays are the correlator's bank
-queues (3,280 bits each) and the port's record clock-crossing FIFO (3,184
+queues (3,280 bits each) and the port's record clock-crossing FIFO (3,200
 bits).
 
 The proofs run by `make formal` are listed below. Times are wall clock on the
