@@ -60,7 +60,7 @@ SYNTH_FILES_gsb_probe_gen := $(SYNTH_COMMON) rtl/probe/probe_gen.f
 SYNTH_FILES_gsb_probe_chk := $(SYNTH_COMMON) rtl/probe/probe_chk.f
 SYNTH_FILES_gsb_dma := $(SYNTH_COMMON) rtl/time/time.f rtl/dma/dma.f
 
-.PHONY: all test coverage lint elab model formal mutants synth seeds full_long clean
+.PHONY: all test coverage lint elab model formal mutants synth pnr seeds full_long clean
 
 all: lint test elab
 
@@ -170,6 +170,29 @@ synth:
 	@awk '$$1 == "setup_wns" { met = ($$2 != "none:" && $$2 + 0 >= 0) } END { exit !met }' \
 	  $(SYNTH_DIR)/timing_summary.txt || \
 	  { echo "synth $(UNIT): setup not met, see $(SYNTH_DIR)/failing_paths.txt"; exit 1; }
+
+# Layout on the OpenROAD flow, one unit with UNIT=<module> or the release set
+PNR_UNITS := gsb_probe_chk gsb_probe_gen gsb_sample_router gsb_control gsb_dma \
+	gsb_time_base gsb_port gsb_hist gsb_correlator gsb_classifier
+PNR_CORES ?= $(shell nproc)
+PNR_RUN = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	UNIT=$(1) PNR_FILES="$(SYNTH_FILES_$(1))" PNR_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@[[ -n "$(FLOW_HOME)" ]] || { echo "pnr: FLOW_HOME not set"; exit 1; }
+ifeq ($(UNIT),gsb_top)
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  echo "pnr $$unit"; mkdir -p $(BUILD)/pnr/$$unit; \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit >$(BUILD)/pnr/$$unit/make.log 2>&1 || failed=1; \
+	done; \
+	python3 syn/pnr/report.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || failed=1; \
+	[[ $$failed -eq 0 ]]
+else
+	@[[ -n "$(SYNTH_FILES_$(UNIT))" ]] || { echo "pnr: no file list for UNIT=$(UNIT)"; exit 1; }
+	@mkdir -p $(BUILD)/pnr/$(UNIT)
+	$(call PNR_RUN,$(UNIT)) finish 2>&1 | tee $(BUILD)/pnr/$(UNIT)/flow.log
+	python3 syn/pnr/report.py $(BUILD)/pnr/$(UNIT)
+endif
 
 clean:
 	rm -rf $(BUILD)

@@ -85,6 +85,34 @@ package gsb_pkg;
     probe_streams:     8
   };
 
+  // Layout of one unit at a time. Lane, rule, histogram and table counts
+  // shrink so that each unit stays under about 40,000 cells, while every
+  // datapath, counter and RAM macro keeps its full size.
+  localparam gsb_cfg_t GSB_CFG_LAYOUT = '{
+    num_ports:         2,
+    num_rules:         16,
+    num_profiles:      16,
+    num_groups:        16,
+    table_banks:       4,
+    buckets_per_half:  256,
+    ways:              4,
+    stash_depth:       4,
+    ring_depth:        128,
+    num_hists:         4,
+    num_bins:          512,
+    rec_fifo_depth:    128,
+    rec_cdc_depth:     16,
+    tc_fifo_depth:     16,
+    ptx_fifo_depth:    32,
+    bank_queue_depth:  16,
+    sample_fifo_depth: 4,
+    probe_lanes:       2,
+    dma_rings:         4,
+    dma_outstanding:   32,
+    dma_stage_records: 64,
+    probe_streams:     8
+  };
+
   // --------------------------------------------------------------------------
   // Named widths
   // --------------------------------------------------------------------------
