@@ -29,7 +29,6 @@ PNR_CFG_gsb_probe_chk     = GSB_CFG_LAYOUT
 PNR_CFG_gsb_probe_gen     = GSB_CFG_LAYOUT
 PNR_CFG_gsb_sample_router = GSB_CFG_LAYOUT
 PNR_CFG_gsb_hist          = GSB_CFG_LAYOUT
-PNR_CFG_gsb_port          = GSB_CFG_LAYOUT
 PNR_CFG_gsb_correlator    = GSB_CFG_LAYOUT
 PNR_CFG_gsb_classifier    = GSB_CFG_LAYOUT
 PNR_CFG = $(or $(PNR_CFG_$(UNIT)),GSB_CFG_FULL)
@@ -40,8 +39,8 @@ export VERILOG_TOP_PARAMS = CFG gsb_pkg::$(PNR_CFG)
 # ----------------------------------------------------------------------------
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
-export SYNTH_HIERARCHICAL = $(if $(filter $(UNIT),$(PNR_FLAT_UNITS)),0,1)
 PNR_FLAT_UNITS            = gsb_control gsb_dma
+export SYNTH_HIERARCHICAL = $(if $(filter $(UNIT),$(PNR_FLAT_UNITS)),0,1)
 
 # The platform adder map is left out, as in the estimate of make synth
 export ADDER_MAP_FILE :=
