@@ -102,8 +102,8 @@ These targets run outside CI:
 | `make full_long` | full-size worst case over more than one 100 us age limit, four distinct tick feeds |
 | `make model` | Murphi models of the correlator protocol and bank pipeline (needs the `rumur` package) |
 | `make synth UNIT=<module>` | Yosys and OpenSTA timing of one unit, or of `gsb_top` with its unit hierarchy kept, on the ASAP7 slow corner (needs the OpenROAD flow platform files) |
-
-The layout flow (`make pnr`) does not exist yet.
+| `make pnr UNIT=<module>` | layout of one unit on the OpenROAD flow scripts (`FLOW_HOME`), then its row of the layout table |
+| `make pnr` | layout of every unit one after another, then the layout table |
 
 ## Measured results
 
@@ -153,11 +153,66 @@ places in flops. The largest other flop arrays are the correlator's bank
 queues (3,280 bits each) and the port's record clock-crossing FIFO (3,184
 bits).
 
+## Place and route
+
+The whole design (about 2.3 million cells) is past what the OpenROAD flow
+handles on one machine, so `make pnr` lays it out unit by unit on the stock
+OpenROAD flow scripts for ASAP7, from one flow configuration
+(`syn/pnr/config.mk`) and the project SDC. A unit of up to about 40,000 cells
+is laid out at its full configuration. A larger unit takes the layout
+configuration (`GSB_CFG_LAYOUT`), which has fewer copies of what is
+replicated: 2 ports and probe lanes, 16 rules, 4 histograms, 256 buckets per
+half, 4 stash entries per bank and 4-entry router input FIFOs. Every datapath,
+counter and pipeline keeps its full width and every RAM macro its full size,
+so the paths inside a lane, a histogram pipeline or a FIFO entry are those of
+the full design. The select multiplexers in front of the replicated copies are
+shallower than at full size (two 2:1 levels fewer for 8 lanes cut to 2 and for
+16 FIFO entries cut to 4), and a path through one of them is correspondingly
+shorter.
+
+Each unit is timed at the slow corner (WC, 0.63 V, 100 C) and the fast corner
+(BC, 0.77 V, 25 C) together, with parasitics extracted by OpenRCX. The ports
+carry the SDC delays of 30% of the period (maximum) and 3% (minimum), so every
+output must also hold for 3% of the period after the clock edge, which the
+flow meets with hold buffers. A unit passes when every net is routed, the
+detailed router reports no DRC violation and no setup or hold slack is
+negative at either corner. `syn/pnr/report.py` reads the flow's reports and
+fails on a missing report or section, a line it cannot parse, or a violation.
+The flow reports the worst slack over both corners, so the slack columns give
+that worst figure and name the corner that sets it.
+
+The units laid out by `make pnr` are listed below. Each ran with four cores on
+a machine shared with other builds, and the run time is the sum of the flow
+steps. Cells are placed standard cells without fill, and the area is that of
+the core.
+
+| Unit | Configuration | Cells | Core area (um2) | Utilization | Worst setup slack (ps) | Setup TNS (ps) | Worst hold slack (ps) | Router DRC | Run time (min) | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| gsb_control | full | 4,796 | 1,398 | 36% | +700.3 (WC) | 0 | +11.7 (WC) | 0 | 55 | pass |
+| gsb_probe_gen | layout (2 lanes) | 19,373 | 4,826 | 48% | +577.9 (WC) | 0 | +37.1 (BC) | 0 | 125 | pass |
+
+The units below have not been laid out. Their cell counts are those of the
+flow's own synthesis.
+
+| Unit | Configuration | Cells | Reason |
+|---|---|---|---|
+ROUTER_ROW
+| gsb_probe_chk | layout (2 lanes) | 71,465 | Its 8 streams, 16-entry sample FIFO and per-stream counters are sized by package constants outside the configuration struct, so the layout configuration removes lanes only and leaves the unit far past 40,000 cells. |
+| gsb_dma | full | 28,513 | Not run for lack of machine time. |
+| gsb_time_base | full | 42,142 | Not run for lack of machine time. |
+| gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
+| gsb_port | full | 90,474 | No configuration field brings it under 40,000 cells. Its three clock-crossing FIFOs alone take 43,217 cells. |
+| gsb_correlator | layout | none | The flow stops in synthesis at every configuration, because the response FIFO of each bank (`u_out` in `gsb_corr_bank`, 16 entries of 321 bits, 5,136 bits) is in flops and over the flow's 4,096-bit memory limit. |
+| gsb_classifier | layout (16 rules, 2 ports) | 174,106 | Past the size the flow handles on this machine, even at the layout configuration. |
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| No whole-design synthesis, no layout | `make synth UNIT=gsb_top` (about 2.3 million cells) did not complete on a 23 GB machine shared with other builds: two attempts were stopped by the out-of-memory killer, and a third was stopped after 68 minutes, with generic synthesis done and mapping not started, to leave memory for CI. The design is therefore synthesized unit by unit, the sum above is not a whole-design timing run, and paths between units are not timed. `make pnr` does not exist. |
+| No whole-design synthesis, no layout | `make synth UNIT=gsb_top` (about 2.3 million cells) did not complete on a 23 GB machine shared with other builds: two attempts were stopped by the out-of-memory killer, and a third was stopped after 68 minutes, with generic synthesis done and mapping not started, to leave memory for CI. The design is therefore synthesized unit by unit, the sum above is not a whole-design timing run, and paths between units are not timed. Layout is also unit by unit, and only the units that pass in the layout table have been laid out. |
+| Correlator not laid out | Each bank's response FIFO (`u_out` in `gsb_corr_bank`, 16 entries of 321 bits, 5,136 bits) is held in flops. It is larger than the bank queues named above and over the 4,096-bit limit of the layout flow, which stops in synthesis. It must move to a RAM macro or be split. |
+| Probe checker not reducible for layout | The stream count, sample FIFO depth and stream counters of `gsb_probe_chk` follow package constants rather than the configuration struct, so the unit is 71,465 cells even with 2 lanes and has not been laid out. |
+| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_port` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof | Bounded at 32 cycles. The first duplicate resolution needs 33, which neither abc bmc3 nor bitwuzla finished, and PDR timed out. Its cover run (`corr_no_duplicate_cover`) does not finish in its 900 s limit and is a known failure. |
 | Control register decode not in a proof | The commit atomicity proof covers `gsb_commit` only. |
