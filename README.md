@@ -196,7 +196,7 @@ flow's own synthesis.
 
 | Unit | Configuration | Cells | Reason |
 |---|---|---|---|
-ROUTER_ROW
+| gsb_sample_router | layout (4 histograms, 2 probe lanes, 4-entry input FIFOs) | 22,811 | The detailed router was stopped by the out-of-memory killer of the shared machine (7.6 GB peak), 90% into its first pass with 3,053 violations open. After global routing, setup slack was +279.0 ps and hold slack +1.9 ps. It has not been run again. |
 | gsb_probe_chk | layout (2 lanes) | 71,465 | Its 8 streams, 16-entry sample FIFO and per-stream counters are sized by package constants outside the configuration struct, so the layout configuration removes lanes only and leaves the unit far past 40,000 cells. |
 | gsb_dma | full | 28,513 | Not run for lack of machine time. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
@@ -212,7 +212,7 @@ ROUTER_ROW
 | No whole-design synthesis, no layout | `make synth UNIT=gsb_top` (about 2.3 million cells) did not complete on a 23 GB machine shared with other builds: two attempts were stopped by the out-of-memory killer, and a third was stopped after 68 minutes, with generic synthesis done and mapping not started, to leave memory for CI. The design is therefore synthesized unit by unit, the sum above is not a whole-design timing run, and paths between units are not timed. Layout is also unit by unit, and only the units that pass in the layout table have been laid out. |
 | Correlator not laid out | Each bank's response FIFO (`u_out` in `gsb_corr_bank`, 16 entries of 321 bits, 5,136 bits) is held in flops. It is larger than the bank queues named above and over the 4,096-bit limit of the layout flow, which stops in synthesis. It must move to a RAM macro or be split. |
 | Probe checker not reducible for layout | The stream count, sample FIFO depth and stream counters of `gsb_probe_chk` follow package constants rather than the configuration struct, so the unit is 71,465 cells even with 2 lanes and has not been laid out. |
-| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_port` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
+| Units not laid out | `gsb_sample_router`, `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_port` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof | Bounded at 32 cycles. The first duplicate resolution needs 33, which neither abc bmc3 nor bitwuzla finished, and PDR timed out. Its cover run (`corr_no_duplicate_cover`) does not finish in its 900 s limit and is a known failure. |
 | Control register decode not in a proof | The commit atomicity proof covers `gsb_commit` only. |
