@@ -85,7 +85,7 @@ SYNTH_DIR := $(BUILD)/synth/$(UNIT)
 synth_sources = $(foreach list,$(1),$(list) $(if $(filter %.f,$(list)),$(wildcard $(dir $(list))*.sv)))
 SYNTH_SOURCES_gsb_top := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
 
-.PHONY: all test coverage lint elab model formal mutants synth seeds full_long netlist_test clean
+.PHONY: all test coverage lint elab model formal mutants synth pnr seeds full_long netlist_test clean
 
 all: lint test elab
 
@@ -221,6 +221,29 @@ $(BUILD)/synth/%.v: $$(or $$(SYNTH_SOURCES_$$(notdir $$*)),$$(call synth_sources
 	  SYNTH_DELAY=$(SYNTH_ABC_DELAY) /usr/bin/time -v -o $(@D)/synth_time.txt \
 	  yosys -q -l $(@D)/synth.log -c syn/synth.tcl >/dev/null
 	@grep -m1 -E "cells *$$" $(@D)/stat.txt
+
+# Layout on the OpenROAD flow, one unit with UNIT=<module> or the release set
+PNR_UNITS := gsb_probe_chk gsb_probe_gen gsb_sample_router gsb_control gsb_dma \
+	gsb_time_base gsb_port gsb_hist gsb_correlator gsb_classifier
+PNR_CORES ?= $(shell nproc)
+PNR_RUN = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	UNIT=$(1) PNR_FILES="$(SYNTH_FILES_$(1))" PNR_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@[[ -n "$(FLOW_HOME)" ]] || { echo "pnr: FLOW_HOME not set"; exit 1; }
+ifeq ($(UNIT),gsb_top)
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  echo "pnr $$unit"; mkdir -p $(BUILD)/pnr/$$unit; \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit >$(BUILD)/pnr/$$unit/make.log 2>&1 || failed=1; \
+	done; \
+	python3 syn/pnr/report.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || failed=1; \
+	[[ $$failed -eq 0 ]]
+else
+	@[[ -n "$(SYNTH_FILES_$(UNIT))" ]] || { echo "pnr: no file list for UNIT=$(UNIT)"; exit 1; }
+	@mkdir -p $(BUILD)/pnr/$(UNIT)
+	$(call PNR_RUN,$(UNIT)) finish 2>&1 | tee $(BUILD)/pnr/$(UNIT)/flow.log
+	python3 syn/pnr/report.py $(BUILD)/pnr/$(UNIT)
+endif
 
 clean:
 	rm -rf $(BUILD)
