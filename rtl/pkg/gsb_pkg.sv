@@ -85,6 +85,33 @@ package gsb_pkg;
     probe_streams:     8
   };
 
+  // Gate-level simulation size. Two ports and shallow queues keep the whole
+  // netlist small enough to simulate, at the field widths of the full design.
+  localparam gsb_cfg_t GSB_CFG_GATE = '{
+    num_ports:         2,
+    num_rules:         16,
+    num_profiles:      16,
+    num_groups:        16,
+    table_banks:       4,
+    buckets_per_half:  256,
+    ways:              4,
+    stash_depth:       2,
+    ring_depth:        128,
+    num_hists:         4,
+    num_bins:          512,
+    rec_fifo_depth:    128,
+    rec_cdc_depth:     16,
+    tc_fifo_depth:     4,
+    ptx_fifo_depth:    16,
+    bank_queue_depth:  4,
+    sample_fifo_depth: 4,
+    probe_lanes:       2,
+    dma_rings:         4,
+    dma_outstanding:   8,
+    dma_stage_records: 8,
+    probe_streams:     2
+  };
+
   // --------------------------------------------------------------------------
   // Named widths
   // --------------------------------------------------------------------------

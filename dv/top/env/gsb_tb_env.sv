@@ -6,6 +6,7 @@ class gsb_env;
   virtual gsb_ctl_if ctl;
   gsb_axil           bus;
   gsb_pcs            pcs                 [ NUM_PORTS_TB];
+  int                num_ports;
   gsb_chan_monitor   mon;
   gsb_coverage       cov;
   gsb_templates      templates;
@@ -57,6 +58,7 @@ class gsb_env;
     active[0]   = new();
     latency_tol = 1.0;
     next_number = 1000;
+    num_ports   = NUM_PORTS_TB;
     foreach (pcs[p]) pcs[p] = new(xgmii[p], p, 2.56);
     foreach (hist_of_group[g]) hist_of_group[g] = -1;
   endfunction
@@ -207,7 +209,7 @@ class gsb_env;
     bit          all = 0;
     for (int i = 0; i < 400; i++) begin
       all = 1;
-      for (int p = 0; p < NUM_PORTS_TB; p++) begin
+      for (int p = 0; p < num_ports; p++) begin
         bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_STATUS), value);
         all &= value[0];
       end
@@ -292,7 +294,10 @@ class gsb_env;
     return f;
   endfunction
 
+  // A frame meant for a port that the configuration leaves out goes to a
+  // configured port instead, so a scenario keeps its traffic at any size.
   function automatic void send(int port, gsb_frame f, realtime arrival = 0, int gap = 12);
+    port = port % num_ports;
     f.arrival = (arrival == 0) ? $realtime : arrival;
     f.gap = gap;
     pcs[port].push(f);
@@ -360,7 +365,7 @@ class gsb_env;
     bus.wr(reg_addr(GSB_BLK_CORR, GSB_CORR_CONTROL), GSB_CORR_CONTROL_CLEAR);
     bus.wr(reg_addr(GSB_BLK_CLASSIFY, GSB_CLS_CONTROL), GSB_CLS_CONTROL_CLEAR);
     bus.wr(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_CONTROL), GSB_ROUTER_CONTROL_CLEAR);
-    for (int p = 0; p < NUM_PORTS_TB; p++)
+    for (int p = 0; p < num_ports; p++)
       bus.wr(reg_addr(GSB_PORT_BASE(p), GSB_PORT_CONTROL),
              GSB_PORT_CONTROL_CLEAR | GSB_PORT_CONTROL_TX_ENABLE | GSB_PORT_CONTROL_RX_ENABLE);
   endtask

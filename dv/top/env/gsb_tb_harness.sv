@@ -281,6 +281,7 @@ module gsb_tb_harness
     void'($urandom(seed));
     #0;
     env  = new(ctl, axil, xgmii_vif, chan);
+    env.num_ports = CFG.num_ports;
     test = new(env);
     if (env.templates.load("dv/tests/cases/frames.txt") == 0)
       $fatal(1, "frame templates not found");

@@ -183,7 +183,7 @@ class gsb_ingress_test extends gsb_top_test;
 
     $display("%s: port  frames  good    bytes      overruns  truncated  record peak (depth %0d)",
              label, RECORD_FIFO_DEPTH);
-    for (int p = 0; p < NUM_PORTS_TB; p++) begin
+    for (int p = 0; p < env.num_ports; p++) begin
       sent_frames = 0;
       sent_good   = 0;
       sent_bytes  = 0;

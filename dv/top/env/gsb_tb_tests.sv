@@ -159,7 +159,7 @@ class gsb_top_test;
     begin
       logic [31:0] port_overruns = '0;
       int          total_overruns = 0;
-      for (int p = 0; p < NUM_PORTS_TB; p++) begin
+      for (int p = 0; p < env.num_ports; p++) begin
         env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_INGRESS_OVERRUNS), port_overruns);
         total_overruns += port_overruns;
       end
@@ -1278,6 +1278,14 @@ class gsb_top_test;
 
   // Run-wide checks and the verdict
   task finish(string dump_path);
+    logic [31:0] config0 = '0;
+
+    // Read last, so that the stimulus timing does not depend on it
+    env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_CONFIG0), config0);
+    if (int'(GSB_CTRL_CONFIG0_NUM_PORTS(config0)) != env.num_ports)
+      env.fail($sformatf("CONFIG0 reports %0d ports, the testbench drives %0d",
+                         GSB_CTRL_CONFIG0_NUM_PORTS(config0), env.num_ports));
+
     for (int p = 0; p < NUM_PORTS_TB; p++)
       if (env.pcs[p].tx_errors != 0)
         env.fail($sformatf("port %0d transmitted %0d non-idle words", p, env.pcs[p].tx_errors));
