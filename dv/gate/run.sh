@@ -6,7 +6,7 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
-cfg=${NETLIST_CFG:-GSB_CFG_SMALL}
+cfg=${NETLIST_CFG:-GSB_CFG_GATE}
 out=build/netlist/$cfg
 jobs=${NETLIST_JOBS:-2}
 delay=${NETLIST_DELAY:-1458}
@@ -105,29 +105,8 @@ total=$((total - ${#names[@]}))
 for name in "${names[@]}"; do
   total=$((total + $(awk '/ cells$/ { print $1; exit }' "$out/stat_$name.txt")))
 done
-echo "netlist $cfg: $total cells in ${#names[@]} units, synthesis $SECONDS s wall"
-
-# ----------------------------------------------------------------------------
-# System test basic on the netlist (Verilator)
-# ----------------------------------------------------------------------------
-run_args=$(awk '$1 == "basic" { $1 = ""; print }' dv/top/top_sys/runs)
-run_args=${run_args//build\/test\/top_sys/$out}
-if step verilator_build verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-initial unique --x-assign unique -O2 -j "$jobs" \
-  --timescale 1ns/1ps --top-module tb_top_sys -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-  --Mdir "$out/obj_dir" -o sim -f dv/gate/gate_sys.f "$netlist" "${cell_models[@]}"; then
-  # shellcheck disable=SC2086
-  step basic "$out/obj_dir/sim" +verilator+rand+reset+2 $run_args
-  rc=$?
-  if [[ $rc -eq 0 ]] && grep -q "TEST PASSED" "$out/basic.log" &&
-    ! grep -q -E "TEST FAILED|%Error|%Fatal" "$out/basic.log"; then
-    echo "PASS netlist top_sys/basic"
-  else
-    fail "netlist top_sys/basic (exit $rc), see $out/basic.log"
-  fi
-else
-  fail "Verilator build of the netlist, see $out/verilator_build.log"
-fi
+ports=$(grep -c '^gsb_port\$' "$out/units.txt")
+echo "netlist $cfg: $total cells in ${#names[@]} units, $ports ports, synthesis $SECONDS s wall"
 
 # ----------------------------------------------------------------------------
 # Reset release from X (Icarus)
@@ -155,8 +134,65 @@ reset_check() {
 }
 
 reset_check top "$netlist"
-reset_check units -DGSB_GATE_UNITS "$out/gsb_control.v" "$out/gsb_dma.v" \
+reset_check units -DGSB_GATE_UNITS -DGSB_GATE_PORTS="$ports" "$out/gsb_control.v" "$out/gsb_dma.v" \
   "$out/gsb_time_base.v" "$out/gsb_port_0.v"
+
+# ----------------------------------------------------------------------------
+# System test basic, RTL and netlist (Verilator)
+# ----------------------------------------------------------------------------
+# The RTL run at the same configuration is the reference. The netlist run
+# must pass and report the same checked totals.
+sim_flags=(--binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -O2
+  --timescale 1ns/1ps --top-module tb_top_sys -DGSB_TOP_CFG="$cfg"
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+run_args=$(awk '$1 == "basic" { $1 = ""; print }' dv/top/top_sys/runs)
+
+basic_run() {
+  local name=$1 sim=$2 dir=$3 rc
+  # shellcheck disable=SC2086
+  step "$name" "$sim" +verilator+rand+reset+2 ${run_args//build\/test\/top_sys/$dir}
+  rc=$?
+  if [[ $rc -eq 0 ]] && grep -q "TEST PASSED" "$out/$name.log" &&
+    ! grep -q -E "TEST FAILED|%Error|%Fatal" "$out/$name.log"; then
+    return 0
+  fi
+  fail "$name (exit $rc), see $out/$name.log"
+  return 1
+}
+
+mkdir -p "$out/rtl"
+if step rtl_build verilator "${sim_flags[@]}" -j "$jobs" --Mdir "$out/rtl/obj_dir" -o sim \
+  -f dv/top/top_sys/files.f; then
+  basic_run rtl_basic "$out/rtl/obj_dir/sim" "$out/rtl" && echo "PASS RTL top_sys/basic at $cfg"
+else
+  fail "Verilator build of the RTL, see $out/rtl_build.log"
+fi
+
+# Every unit is verilated on its own as a hierarchical block, so the peak
+# memory is that of the largest unit rather than of the whole netlist. One
+# job at a time keeps two large units from being verilated together.
+blocks=$out/hier_blocks.vlt
+{
+  echo '`verilator_config'
+  for name in "${names[@]}"; do
+    echo "hier_block -module \"$name\""
+  done
+} >"$blocks"
+if step verilator_build verilator "${sim_flags[@]}" -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+  -Wno-TIMESCALEMOD -j 1 --hierarchical --Mdir "$out/obj_dir" -o sim "$blocks" \
+  -f dv/gate/gate_sys.f "$netlist" "${cell_models[@]}"; then
+  if basic_run basic "$out/obj_dir/sim" "$out"; then
+    rtl_sum=$(grep "^checked:" "$out/rtl_basic.log" 2>/dev/null)
+    gate_sum=$(grep "^checked:" "$out/basic.log")
+    if [[ -n $rtl_sum && $gate_sum == "$rtl_sum" ]]; then
+      echo "PASS netlist top_sys/basic, $gate_sum"
+    else
+      fail "netlist top_sys/basic totals differ from RTL: '$gate_sum' against '$rtl_sum'"
+    fi
+  fi
+else
+  fail "Verilator build of the netlist, see $out/verilator_build.log"
+fi
 
 [[ $failed -eq 0 ]] && echo "netlist_test passed"
 exit $failed

@@ -6,6 +6,10 @@
 
 module tb_gate_reset;
 
+`ifndef GSB_GATE_PORTS
+`define GSB_GATE_PORTS 8
+`endif
+
 `ifdef GSB_GATE_UNITS
   localparam integer NP          = 1;
   localparam [8*5-1:0] SCOPE     = "units";
@@ -162,8 +166,8 @@ module tb_gate_reset;
       .generation     (8'h0),
       .tc_valid       (),
       .tc_msg         (),
-      .tc_ready       (8'hFF),
-      .port_in_reset  (8'h00),
+      .tc_ready       ({`GSB_GATE_PORTS{1'b1}}),
+      .port_in_reset  ({`GSB_GATE_PORTS{1'b0}}),
       .irq_src        ()
   );
 
