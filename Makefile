@@ -151,8 +151,8 @@ full_long:
 	    +verilator+coverage+file+$(BUILD)/test/top_full/long.dat | tee $$log; \
 	  grep -q "TEST PASSED" $$log && ! grep -q -E "TEST FAILED|%Error|%Fatal" $$log
 
-# Gate-level netlist of the reduced top level: system test basic in Verilator
-# and reset release from X in Icarus, outside CI. NETLIST_MEM_GB caps each tool.
+# Gate-level netlist at GSB_CFG_GATE: reset release from X in Icarus and system
+# test basic in Verilator, outside CI. NETLIST_MEM_GB caps each tool.
 netlist_test:
 	dv/gate/run.sh
 
