@@ -168,9 +168,9 @@ else
   fail "Verilator build of the RTL, see $out/rtl_build.log"
 fi
 
-# Every unit is verilated on its own as a hierarchical block, so the peak
-# memory is that of the largest unit rather than of the whole netlist. One
-# job at a time keeps two large units from being verilated together.
+# Every unit is verilated and compiled on its own as a hierarchical block.
+# The first pass still reads the whole netlist. One job at a time keeps two
+# large units from being verilated together.
 blocks=$out/hier_blocks.vlt
 {
   echo '`verilator_config'
