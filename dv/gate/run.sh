@@ -143,7 +143,7 @@ reset_check units -DGSB_GATE_UNITS -DGSB_GATE_PORTS="$ports" "$out/gsb_control.v
 # The RTL run at the same configuration is the reference. The netlist run
 # must pass and report the same checked totals.
 sim_flags=(--binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -O2
-  --timescale 1ns/1ps --top-module tb_top_sys -DGSB_TOP_CFG="$cfg"
+  --timescale 1ns/1ps --top-module tb_top_sys -DGSB_TOP_CFG="$cfg" -DGSB_SYS_CFG="$cfg"
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 run_args=$(awk '$1 == "basic" { $1 = ""; print }' dv/top/top_sys/runs)
 

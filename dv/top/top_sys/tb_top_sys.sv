@@ -2,14 +2,16 @@
 // tb_top_sys.sv : reduced-size top level
 // ============================================================================
 
-`ifndef GSB_TOP_CFG
-`define GSB_TOP_CFG GSB_CFG_SMALL
+// A separate macro from the design's own GSB_TOP_CFG, which gsb_top.sv sets
+// to the full size whenever the command line leaves it out
+`ifndef GSB_SYS_CFG
+`define GSB_SYS_CFG GSB_CFG_SMALL
 `endif
 
 module tb_top_sys;
 
   import gsb_pkg::*;
 
-  gsb_tb_harness #(.CFG(`GSB_TOP_CFG)) u_harness ();
+  gsb_tb_harness #(.CFG(`GSB_SYS_CFG)) u_harness ();
 
 endmodule
