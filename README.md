@@ -144,10 +144,10 @@ unless they are in `top_full`.
 | DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 32 bursts outstanding at peak | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.4% (every unit at least 97.0% and 93.2%) | `make coverage` |
-| System test `basic` on RTL at `GSB_CFG_GATE` | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 178 s on one job in 1.3 GB, run 13 s | `make netlist_test` |
-| System test `basic` on the `GSB_CFG_GATE` netlist (691,237 cells, 9 min to synthesize on 2 cores, at most 1.0 GB per unit) | passes with the RTL totals | not run: the Verilator build stopped at the 6 GB cap after 51 s, in its first pass over the whole netlist | `make netlist_test` |
-| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | not run: the Icarus build stopped at the 6 GB cap after 124 s | `make netlist_test` |
-| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 35 to 41 s in 0.6 GB | `make netlist_test` |
+| System test `basic` on RTL at `GSB_CFG_GATE` | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 158 s on one job in 1.3 GB, run 11 s | `make netlist_test` |
+| System test `basic` on the `GSB_CFG_GATE` netlist (691,237 cells, 9 min to synthesize on 2 cores, at most 1.0 GB per unit) | passes with the RTL totals | not run: the Verilator build stopped at the 6 GB cap after 47 s, in its first pass over the whole netlist | `make netlist_test` |
+| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | not run: the Icarus build stopped at the 6 GB cap after 109 s | `make netlist_test` |
+| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB | `make netlist_test` |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 
 The synthesis figures of each unit at full size are listed below. Area is
@@ -222,5 +222,5 @@ concurrent assertions of their modules (`a_no_duplicate` of
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| Gate-level runs of the whole netlist | The gate-level configuration (`GSB_CFG_GATE`) synthesizes to 691,237 cells: 70,800 in each of the two ports, 224,855 in the correlator, 157,079 in the classifier, 60,155 in the probe checker and 107,635 in the other units. Neither simulator fits it in 6 GB. Verilator stops at the cap in the first pass of its hierarchical build, and stops there on the correlator netlist alone after 495 s. Icarus stops at the cap after 124 s. A 58,568-cell trial port netlist took 1.7 GB in Verilator and 0.7 GB in Icarus, which points to about 20 GB and 8.4 GB for the whole netlist. The design's own checks keep the configuration from going further. The correlator bank requires four ways, the classifier takes rules in multiples of 16, and a 4-entry record clock-crossing FIFO overflowed in the RTL run of `basic` (assertion `a_no_push_when_full`), because the receive path assumes room for about eight queued entries. Most of the remaining cells are set by field widths (the 128-byte window, 64-bit keys, the 64-bit parallel FCS). `make netlist_test` therefore fails, `basic` has run at this configuration on RTL only, and the reset check from X has run only on separate units. |
+| Gate-level runs of the whole netlist | The gate-level configuration (`GSB_CFG_GATE`) synthesizes to 691,237 cells: 70,800 in each of the two ports, 224,855 in the correlator, 157,079 in the classifier, 60,155 in the probe checker and 107,635 in the other units. Neither simulator fits it in 6 GB. Verilator stops at the cap in the first pass of its hierarchical build, and stops there on the correlator netlist alone after 495 s. Icarus stops at the cap after 109 s. A 58,568-cell trial port netlist took 1.7 GB in Verilator and 0.7 GB in Icarus, which points to about 20 GB and 8.4 GB for the whole netlist. The design's own checks keep the configuration from going further. The correlator bank requires four ways, the classifier takes rules in multiples of 16, and a 4-entry record clock-crossing FIFO overflowed in the RTL run of `basic` (assertion `a_no_push_when_full`), because the receive path assumes room for about eight queued entries. Most of the remaining cells are set by field widths (the 128-byte window, 64-bit keys, the 64-bit parallel FCS). `make netlist_test` therefore fails, `basic` has run at this configuration on RTL only, and the reset check from X has run only on separate units. |
 | Mutant M020 waiver | The waiver's reason was written for the receive path before its split and was not examined again. |
