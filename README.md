@@ -156,10 +156,11 @@ unless they are in `top_full`.
 | Full-size top level, eight ports of 64-byte frames, four distinct tick feeds, 100 us age limit | nothing lost | 35,712 frames in 120 us, 14,884 distinct ticks within one age limit, 0 table full, stash peak 0, bank use 0.319 to 0.325 | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 32 bursts outstanding at peak | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
-| RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.4% (every unit at least 97.0% and 93.2%) | `make coverage` |
+| RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.2% (every unit at least 97.0% and 93.3%) | `make coverage` |
+| Test-plan cover points over `make test` | every bin | 127 of 127 bins hit, none excluded | `make coverage` |
 | System test `basic` on RTL at `GSB_CFG_GATE` | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 158 s on one job in 1.3 GB, run 11 s | `make netlist_test` |
 | System test `basic` on the `GSB_CFG_GATE` netlist (691,237 cells, 9 min to synthesize on 2 cores, at most 1.0 GB per unit) | passes with the RTL totals | not run: the Verilator build stopped at the 6 GB cap after 47 s, in its first pass over the whole netlist | `make netlist_test` |
-| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | not run: the Icarus build stopped at the 6 GB cap after 109 s | `make netlist_test` |
+| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Run with the reset step's own `iverilog` and `vvp` commands under a 14 GB limit, because the build does not fit the 6 GB cap used for the full target | `make netlist_test` (reset step) |
 | Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB | `make netlist_test` |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 | Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +531 ps (inside a unit), +674 ps between units, port clocks +1,176 ps | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
@@ -208,9 +209,10 @@ top.
 
 Every array over 4,096 bits is in macros except the classifier's rule
 tables and their shadow copies (163,840 flops), which the architecture
-places in flops. The largest other flop arrays are the correlator's bank
-queues (3,280 bits each) and the port's record clock-crossing FIFO (3,200
-bits).
+places in flops, and the response FIFO of each correlator bank (16 entries
+of 321 bits, 5,136 bits), which is listed as a known issue. The largest
+other flop arrays are the correlator's bank queues (3,280 bits each) and the
+port's record clock-crossing FIFO (3,200 bits).
 
 The proofs run by `make formal` are listed below. Times are wall clock on the
 shared 8-core machine at a load average of 19 to 24, with CPU time in
@@ -308,10 +310,9 @@ flow's own synthesis.
 | Units not laid out | `gsb_sample_router`, `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_port` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
-| Cover points not hit | `make coverage` over all of `make test` hits 120 of 127 bins. Not hit: IPv4 with options and neither UDP nor TCP (3 bins, never sent), a PPS capture in the apply cycle of a step that took the old epoch, a sweep-race order in the cycle before the sweep (`early[0]`), a misrouted probe and a late probe (no run sends one). |
-| CI time | `.ci/run` on a clean clone confined to two cores (`taskset -c 0,1`, `nproc` 2), with other jobs loading the 8-core machine to a load average of 19 at the start and 6 at the end, passed in 6,051 s wall and 8,348 s CPU, over the 90-minute and 8,000 CPU-second aims. The phases took setup 3 s (1 s CPU), lint 70 s CPU, elab 271 s CPU, formal 1,467 s wall and 841 s CPU (the known-failing cover run included), test 4,804 s wall and 5,031 s CPU (builds 3,254 s, runs 1,623 s), coverage 3 s CPU and mutants 1,239 s wall and 2,126 s CPU. The shared `top_small` build took 955 s CPU, because Verilator compiles the code of the design once per instance. `.ci/run` was not measured on 8 cores. |
+| CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. The shared `top_small` build takes about 700 s CPU, because Verilator compiles the design once per instance and each of the three harnesses holds its own `gsb_top`. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| Gate-level runs of the whole netlist | The gate-level configuration (`GSB_CFG_GATE`) synthesizes to 691,237 cells: 70,800 in each of the two ports, 224,855 in the correlator, 157,079 in the classifier, 60,155 in the probe checker and 107,635 in the other units. Neither simulator fits it in 6 GB. Verilator stops at the cap in the first pass of its hierarchical build, and stops there on the correlator netlist alone after 495 s. Icarus stops at the cap after 109 s. A 58,568-cell trial port netlist took 1.7 GB in Verilator and 0.7 GB in Icarus, which points to about 20 GB and 8.4 GB for the whole netlist. The design's own checks keep the configuration from going further. The correlator bank requires four ways, the classifier takes rules in multiples of 16, and a 4-entry record clock-crossing FIFO overflowed in the RTL run of `basic` (assertion `a_no_push_when_full`), because the receive path assumes room for about eight queued entries. Most of the remaining cells are set by field widths (the 128-byte window, 64-bit keys, the 64-bit parallel FCS). `make netlist_test` therefore fails, `basic` has run at this configuration on RTL only, and the reset check from X has run only on separate units. |
+| System test not run on a netlist | The gate-level configuration (`GSB_CFG_GATE`) synthesizes to 691,237 cells: 70,800 in each of the two ports, 224,855 in the correlator, 157,079 in the classifier, 60,155 in the probe checker and 107,635 in the other units. Neither simulator fits it in 6 GB. Verilator stops at the cap in the first pass of its hierarchical build, and stops there on the correlator netlist alone after 495 s. Icarus needs 8.1 GB to build it and passes the reset check from X in both orders when given that memory. A 58,568-cell trial port netlist took 1.7 GB in Verilator and 0.7 GB in Icarus, which points to about 20 GB and 8.4 GB for the whole netlist. The design's own checks keep the configuration from going further. The correlator bank requires four ways, the classifier takes rules in multiples of 16, and a 4-entry record clock-crossing FIFO overflowed in the RTL run of `basic` (assertion `a_no_push_when_full`), because the receive path assumes room for about eight queued entries. Most of the remaining cells are set by field widths (the 128-byte window, 64-bit keys, the 64-bit parallel FCS). `make netlist_test` therefore fails, and `basic` has run at this configuration on RTL only. |
