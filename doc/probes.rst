@@ -85,6 +85,9 @@ The sequence part takes probe descriptors from the classifier and holds them
 per receive port until their verdicts arrive. A stream is tracked when, in
 the descriptor's generation, it is enabled and its bound port is the receive
 port. Frames of other streams are ignored here and counted by the PRBS lane.
+The checker has settings and counters for streams 0 to N - 1 only, where N is
+the configured stream count, so a frame whose stream number is N or more is
+never tracked here and is counted as MISROUTED by its PRBS lane.
 
 For every good frame of a tracked stream, the sequence number q is compared
 with the stream's expected number E (modulo 2^32) and a 64-frame window
@@ -137,15 +140,16 @@ seq           sequence number
 end_ts        receive SOF timestamp
 ============  ===================================================
 
-Each port can hold 4 probe frames between descriptor and verdict. A fifth
-descriptor of that port waits with ``pdesc_ready`` low, which does not
-happen while verdicts flow. The checker buffers 16 samples, and
-``pvrd_ready`` is low while the buffered samples plus the verdicts in the
-checker's pipeline (at most 5) reach 16, so a stalled sample output never
-loses a sample. After a flush token is taken, ``pvrd_ready`` is low for two
-cycles and for one more cycle for each retracted frame after the first. Both
-ready signals are low during a core reset and in the first cycle after it,
-and high otherwise.
+Each port can hold D probe frames between descriptor and verdict, and the
+checker buffers B samples. Both depths and N are set by the configuration
+and listed with the sizes of each build under Numbers for verification. A
+descriptor of a port that already holds D frames waits with ``pdesc_ready``
+low, which does not happen while verdicts flow. ``pvrd_ready`` is low while
+the buffered samples plus the verdicts in the checker's pipeline (at most 5)
+reach B, so a stalled sample output never loses a sample. After a flush
+token is taken, ``pvrd_ready`` is low for two cycles and for one more cycle
+for each retracted frame after the first. Both ready signals are low during
+a core reset and in the first cycle after it, and high otherwise.
 
 PRBS lock and relock
 --------------------

@@ -51,7 +51,9 @@ module gsb_corr_dup_fv
       dma_rings: GSB_CFG_SMALL.dma_rings,
       dma_outstanding: GSB_CFG_SMALL.dma_outstanding,
       dma_stage_records: GSB_CFG_SMALL.dma_stage_records,
-      probe_streams: GSB_CFG_SMALL.probe_streams
+      probe_streams: GSB_CFG_SMALL.probe_streams,
+      probe_pend_depth: GSB_CFG_SMALL.probe_pend_depth,
+      probe_sample_depth: GSB_CFG_SMALL.probe_sample_depth
   };
 
   // The solver starts in reset for one cycle, then runs free

@@ -34,8 +34,11 @@ cleared by a write of 1 to ``CONTROL.CLEAR``. None of them wraps within a day
 at line rate on every port.
 
 The registers are listed in the table below. In offsets, s is the stream (0 to
-7), p the receive port (0 to 7), n the settings slot (0 to 3) and k the
-counter index given in the two tables that follow.
+N - 1, with N the configured stream count), p the receive port (0 to 7), n
+the settings slot (0 to 3) and k the counter index given in the two tables
+that follow. An access to the STREAM, STREAM_ACTIVE, counter or EXPECTED
+offset of a stream number N or more is answered with SLVERR. RESTART and
+STARTED bits of such streams are ignored on write and read as 0.
 
 .. list-table::
    :header-rows: 1

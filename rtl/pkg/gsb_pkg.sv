@@ -9,135 +9,145 @@ package gsb_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    int unsigned num_ports;         // port front ends and replicas
-    int unsigned num_rules;         // ternary rules
-    int unsigned num_profiles;      // key profiles
-    int unsigned num_groups;        // correlation groups
-    int unsigned table_banks;       // correlator banks
-    int unsigned buckets_per_half;  // buckets in each half of a bank
-    int unsigned ways;              // ways per bucket
-    int unsigned stash_depth;       // stash entries per bank
-    int unsigned ring_depth;        // order ring entries per port
-    int unsigned num_hists;         // histograms
-    int unsigned num_bins;          // bins per histogram
-    int unsigned rec_fifo_depth;    // frame-record RAM FIFO per port
-    int unsigned rec_cdc_depth;     // frame-record clock-crossing FIFO per port
-    int unsigned tc_fifo_depth;     // time/control FIFO per port
-    int unsigned ptx_fifo_depth;    // probe transmit FIFO per port
-    int unsigned bank_queue_depth;  // correlator per-bank operation queue
-    int unsigned sample_fifo_depth; // router input FIFOs
-    int unsigned probe_lanes;       // probe generator and checker lanes
-    int unsigned dma_rings;         // host rings
-    int unsigned dma_outstanding;   // outstanding AXI4 bursts
-    int unsigned dma_stage_records; // staged records per ring
-    int unsigned probe_streams;     // probe streams
+    int unsigned num_ports;          // port front ends and replicas
+    int unsigned num_rules;          // ternary rules
+    int unsigned num_profiles;       // key profiles
+    int unsigned num_groups;         // correlation groups
+    int unsigned table_banks;        // correlator banks
+    int unsigned buckets_per_half;   // buckets in each half of a bank
+    int unsigned ways;               // ways per bucket
+    int unsigned stash_depth;        // stash entries per bank
+    int unsigned ring_depth;         // order ring entries per port
+    int unsigned num_hists;          // histograms
+    int unsigned num_bins;           // bins per histogram
+    int unsigned rec_fifo_depth;     // frame-record RAM FIFO per port
+    int unsigned rec_cdc_depth;      // frame-record clock-crossing FIFO per port
+    int unsigned tc_fifo_depth;      // time/control FIFO per port
+    int unsigned ptx_fifo_depth;     // probe transmit FIFO per port
+    int unsigned bank_queue_depth;   // correlator per-bank operation queue
+    int unsigned sample_fifo_depth;  // router input FIFOs
+    int unsigned probe_lanes;        // probe generator and checker lanes
+    int unsigned dma_rings;          // host rings
+    int unsigned dma_outstanding;    // outstanding AXI4 bursts
+    int unsigned dma_stage_records;  // staged records per ring
+    int unsigned probe_streams;      // probe streams (2, 4 or 8)
+    int unsigned probe_pend_depth;   // probe descriptors per port awaiting a verdict
+    int unsigned probe_sample_depth; // probe checker sample buffer
   } gsb_cfg_t;
 
   localparam gsb_cfg_t GSB_CFG_FULL = '{
-    num_ports:         8,
-    num_rules:         256,
-    num_profiles:      16,
-    num_groups:        16,
-    table_banks:       4,
-    buckets_per_half:  1024,
-    ways:              4,
-    stash_depth:       16,
-    ring_depth:        128,
-    num_hists:         32,
-    num_bins:          512,
-    rec_fifo_depth:    128,
-    rec_cdc_depth:     16,
-    tc_fifo_depth:     16,
-    ptx_fifo_depth:    32,
-    bank_queue_depth:  16,
-    sample_fifo_depth: 16,
-    probe_lanes:       8,
-    dma_rings:         4,
-    dma_outstanding:   32,
-    dma_stage_records: 64,
-    probe_streams:     8
+    num_ports:          8,
+    num_rules:          256,
+    num_profiles:       16,
+    num_groups:         16,
+    table_banks:        4,
+    buckets_per_half:   1024,
+    ways:               4,
+    stash_depth:        16,
+    ring_depth:         128,
+    num_hists:          32,
+    num_bins:           512,
+    rec_fifo_depth:     128,
+    rec_cdc_depth:      16,
+    tc_fifo_depth:      16,
+    ptx_fifo_depth:     32,
+    bank_queue_depth:   16,
+    sample_fifo_depth:  16,
+    probe_lanes:        8,
+    dma_rings:          4,
+    dma_outstanding:    32,
+    dma_stage_records:  64,
+    probe_streams:      8,
+    probe_pend_depth:   4,
+    probe_sample_depth: 16
   };
 
   // Reduced sizes for unit tests, formal and layout trials. Table and
   // histogram arrays shrink while every field width stays the full one.
   localparam gsb_cfg_t GSB_CFG_SMALL = '{
-    num_ports:         8,
-    num_rules:         16,
-    num_profiles:      16,
-    num_groups:        16,
-    table_banks:       4,
-    buckets_per_half:  256,
-    ways:              4,
-    stash_depth:       4,
-    ring_depth:        128,
-    num_hists:         4,
-    num_bins:          512,
-    rec_fifo_depth:    128,
-    rec_cdc_depth:     16,
-    tc_fifo_depth:     16,
-    ptx_fifo_depth:    32,
-    bank_queue_depth:  16,
-    sample_fifo_depth: 16,
-    probe_lanes:       8,
-    dma_rings:         4,
-    dma_outstanding:   32,
-    dma_stage_records: 64,
-    probe_streams:     8
+    num_ports:          8,
+    num_rules:          16,
+    num_profiles:       16,
+    num_groups:         16,
+    table_banks:        4,
+    buckets_per_half:   256,
+    ways:               4,
+    stash_depth:        4,
+    ring_depth:         128,
+    num_hists:          4,
+    num_bins:           512,
+    rec_fifo_depth:     128,
+    rec_cdc_depth:      16,
+    tc_fifo_depth:      16,
+    ptx_fifo_depth:     32,
+    bank_queue_depth:   16,
+    sample_fifo_depth:  16,
+    probe_lanes:        8,
+    dma_rings:          4,
+    dma_outstanding:    32,
+    dma_stage_records:  64,
+    probe_streams:      4,
+    probe_pend_depth:   4,
+    probe_sample_depth: 8
   };
 
   // Layout of one unit at a time. Lane, rule, histogram and table counts
   // shrink so that each unit stays under about 40,000 cells, while every
   // datapath, counter and RAM macro keeps its full size.
   localparam gsb_cfg_t GSB_CFG_LAYOUT = '{
-    num_ports:         2,
-    num_rules:         16,
-    num_profiles:      16,
-    num_groups:        16,
-    table_banks:       4,
-    buckets_per_half:  256,
-    ways:              4,
-    stash_depth:       4,
-    ring_depth:        128,
-    num_hists:         4,
-    num_bins:          512,
-    rec_fifo_depth:    128,
-    rec_cdc_depth:     16,
-    tc_fifo_depth:     16,
-    ptx_fifo_depth:    32,
-    bank_queue_depth:  16,
-    sample_fifo_depth: 4,
-    probe_lanes:       2,
-    dma_rings:         4,
-    dma_outstanding:   32,
-    dma_stage_records: 64,
-    probe_streams:     8
+    num_ports:          2,
+    num_rules:          16,
+    num_profiles:       16,
+    num_groups:         16,
+    table_banks:        4,
+    buckets_per_half:   256,
+    ways:               4,
+    stash_depth:        4,
+    ring_depth:         128,
+    num_hists:          4,
+    num_bins:           512,
+    rec_fifo_depth:     128,
+    rec_cdc_depth:      16,
+    tc_fifo_depth:      16,
+    ptx_fifo_depth:     32,
+    bank_queue_depth:   16,
+    sample_fifo_depth:  4,
+    probe_lanes:        2,
+    dma_rings:          4,
+    dma_outstanding:    32,
+    dma_stage_records:  64,
+    probe_streams:      2,
+    probe_pend_depth:   2,
+    probe_sample_depth: 4
   };
 
   // Gate-level simulation size. Two ports and shallow queues keep the whole
   // netlist small enough to simulate, at the field widths of the full design.
   localparam gsb_cfg_t GSB_CFG_GATE = '{
-    num_ports:         2,
-    num_rules:         16,
-    num_profiles:      16,
-    num_groups:        16,
-    table_banks:       4,
-    buckets_per_half:  256,
-    ways:              4,
-    stash_depth:       2,
-    ring_depth:        128,
-    num_hists:         4,
-    num_bins:          512,
-    rec_fifo_depth:    128,
-    rec_cdc_depth:     16,
-    tc_fifo_depth:     4,
-    ptx_fifo_depth:    16,
-    bank_queue_depth:  4,
-    sample_fifo_depth: 4,
-    probe_lanes:       2,
-    dma_rings:         4,
-    dma_outstanding:   8,
-    dma_stage_records: 8,
-    probe_streams:     2
+    num_ports:          2,
+    num_rules:          16,
+    num_profiles:       16,
+    num_groups:         16,
+    table_banks:        4,
+    buckets_per_half:   256,
+    ways:               4,
+    stash_depth:        2,
+    ring_depth:         128,
+    num_hists:          4,
+    num_bins:           512,
+    rec_fifo_depth:     128,
+    rec_cdc_depth:      16,
+    tc_fifo_depth:      4,
+    ptx_fifo_depth:     16,
+    bank_queue_depth:   4,
+    sample_fifo_depth:  4,
+    probe_lanes:        2,
+    dma_rings:          4,
+    dma_outstanding:    8,
+    dma_stage_records:  8,
+    probe_streams:      2,
+    probe_pend_depth:   4,
+    probe_sample_depth: 8
   };
 
   // --------------------------------------------------------------------------

@@ -9,7 +9,8 @@ module gsb_probe_chk
     parameter  gsb_cfg_t    CFG       = GSB_CFG_FULL,
     parameter  type         reg_req_t = gsb_reg_req_t,
     parameter  type         reg_rsp_t = gsb_reg_rsp_t,
-    localparam int unsigned NP        = CFG.num_ports
+    localparam int unsigned NP        = CFG.num_ports,
+    localparam int unsigned NS        = CFG.probe_streams
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,16 +40,16 @@ module gsb_probe_chk
     output gsb_irq_src_t                 irq_src
 );
 
-  gsb_pchk_stream_cfg_t                     stream_cfg     [  NUM_SLOTS] [NUM_STREAMS];
+  gsb_pchk_stream_cfg_t                     stream_cfg     [  NUM_SLOTS] [NS];
   logic                 [        RUN_W-1:0] lock_run;
   logic                 [LOCK_WINDOW_W-1:0] lock_window;
   logic                 [  THRESHOLD_W-1:0] lock_threshold;
-  logic                 [  NUM_STREAMS-1:0] restart;
+  logic                 [           NS-1:0] restart;
   gsb_pchk_seq_event_t                      seq_event;
   gsb_pchk_lane_event_t                     lane_event     [         NP];
   logic                 [           NP-1:0] locked;
-  logic                 [  NUM_STREAMS-1:0] started;
-  logic                 [        SEQ_W-1:0] expected       [NUM_STREAMS];
+  logic                 [           NS-1:0] started;
+  logic                 [        SEQ_W-1:0] expected       [NS];
   logic                 [    NUM_SLOTS-1:0] seq_busy;
   logic                 [    NUM_SLOTS-1:0] lane_busy      [         NP];
 
@@ -56,9 +57,9 @@ module gsb_probe_chk
   // Registers
   // --------------------------------------------------------------------------
   gsb_probe_chk_regs #(
+      .CFG      (CFG),
       .reg_req_t(reg_req_t),
-      .reg_rsp_t(reg_rsp_t),
-      .NP       (NP)
+      .reg_rsp_t(reg_rsp_t)
   ) u_regs (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -82,7 +83,7 @@ module gsb_probe_chk
   // Sequence part
   // --------------------------------------------------------------------------
   gsb_probe_chk_seq #(
-      .NP(NP)
+      .CFG(CFG)
   ) u_seq (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -108,6 +109,7 @@ module gsb_probe_chk
   // --------------------------------------------------------------------------
   for (genvar p = 0; p < NP; p++) begin : g_lane
     gsb_probe_chk_lane #(
+        .CFG       (CFG),
         .PORT_INDEX(p)
     ) u_lane (
         .clk           (clk),
@@ -158,6 +160,13 @@ module gsb_probe_chk
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    assert (NS >= 2 && NS <= (1 << STREAM_W) && (NS & (NS - 1)) == 0)
+    else $fatal(1, "gsb_probe_chk: probe_streams must be 2, 4 or 8");
+    assert (CFG.probe_pend_depth >= 1 && CFG.probe_sample_depth >= 1)
+    else $fatal(1, "gsb_probe_chk: probe queue depths must be at least 1");
+  end
+
   localparam gsb_irq_src_t PROBE_ONLY = '{probe_event: 1'b1, default: 1'b0};
 
   a_sample_source :

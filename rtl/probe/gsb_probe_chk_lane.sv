@@ -6,7 +6,9 @@ module gsb_probe_chk_lane
   import gsb_pkg::*;
   import gsb_probe_chk_pkg::*;
 #(
-    parameter int unsigned PORT_INDEX = 0
+    parameter  gsb_cfg_t    CFG        = GSB_CFG_FULL,
+    parameter  int unsigned PORT_INDEX = 0,
+    localparam int unsigned NS         = CFG.probe_streams
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,7 +17,7 @@ module gsb_probe_chk_lane
     input logic            word_valid,
     input gsb_probe_word_t word,
 
-    input gsb_pchk_stream_cfg_t                     stream_cfg    [NUM_SLOTS][NUM_STREAMS],
+    input gsb_pchk_stream_cfg_t                     stream_cfg    [NUM_SLOTS][NS],
     input logic                 [        RUN_W-1:0] lock_run,
     input logic                 [LOCK_WINDOW_W-1:0] lock_window,
     input logic                 [  THRESHOLD_W-1:0] lock_threshold,
@@ -34,6 +36,7 @@ module gsb_probe_chk_lane
   localparam int unsigned FCS_BYTES = 4;
   localparam int unsigned PART_SUMS = WORD_BYTES;
   localparam int unsigned PART_W = BYTE_CNT_W;
+  localparam int unsigned STREAM_SEL_W = $clog2(NS);
 
   typedef logic [PRBS_STATE_W-1:0] prbs_state_t;
 
@@ -79,7 +82,7 @@ module gsb_probe_chk_lane
   // --------------------------------------------------------------------------
   // Header parse and frame decision
   // --------------------------------------------------------------------------
-  gsb_pchk_stream_cfg_t                frame_cfg_q     [NUM_STREAMS];
+  gsb_pchk_stream_cfg_t                frame_cfg_q     [NS];
   logic                                in_frame_q;
   logic                 [ INDEX_W-1:0] index_q;
   logic                 [STREAM_W-1:0] stream_q;
@@ -111,8 +114,8 @@ module gsb_probe_chk_lane
       in_q.fend.errors.runt || in_q.fend.errors.oversize || in_q.fend.errors.start_in_frame ||
       in_q.fend.errors.bad_preamble);
   assign seq = {in_q.data[7:0], in_q.data[15:8], in_q.data[23:16], in_q.data[31:24]};
-  assign cfg = frame_cfg_q[stream_q];
-  assign bound = cfg.enable && (cfg.port == PORT);
+  assign cfg = frame_cfg_q[stream_q[STREAM_SEL_W-1:0]];
+  assign bound = int'(stream_q) < NS && cfg.enable && cfg.port == PORT;
 
   // A frame that ends before its sequence number is complete is ignored
   assign decide = frame_word && (word_index == SEQ_WORD) && !truncated_word &&
@@ -126,7 +129,7 @@ module gsb_probe_chk_lane
       index_q    <= '0;
       stream_q   <= '0;
       checked_q  <= 1'b0;
-      for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int s = 0; s < NS; s++) begin
         frame_cfg_q[s] <= '0;
       end
     end else if (port_in_reset) begin

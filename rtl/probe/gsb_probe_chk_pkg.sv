@@ -10,9 +10,6 @@ package gsb_probe_chk_pkg;
   // Sizes
   // --------------------------------------------------------------------------
 
-  localparam int unsigned NUM_STREAMS = 1 << STREAM_W;
-  localparam int unsigned PEND_DEPTH = 4;  // descriptors per port awaiting a verdict
-  localparam int unsigned SAMPLE_DEPTH = 16;  // sample buffer
   localparam int unsigned WINDOW_FRAMES = 64;  // sequence window bitmap
   localparam int unsigned BIT_CNT_W = 7;  // payload bits of one word, 0 to 64
   localparam int unsigned RUN_W = 8;

@@ -6,9 +6,11 @@ module gsb_probe_chk_regs
   import gsb_pkg::*;
   import gsb_probe_chk_pkg::*;
 #(
-    parameter type         reg_req_t = gsb_reg_req_t,
-    parameter type         reg_rsp_t = gsb_reg_rsp_t,
-    parameter int unsigned NP        = 8
+    parameter  gsb_cfg_t    CFG       = GSB_CFG_FULL,
+    parameter  type         reg_req_t = gsb_reg_req_t,
+    parameter  type         reg_rsp_t = gsb_reg_rsp_t,
+    localparam int unsigned NP        = CFG.num_ports,
+    localparam int unsigned NS        = CFG.probe_streams
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,27 +20,27 @@ module gsb_probe_chk_regs
     input  logic                 commit_valid,
     input  logic     [GEN_W-1:0] commit_gen,
 
-    output gsb_pchk_stream_cfg_t                     stream_cfg    [NUM_SLOTS][NUM_STREAMS],
+    output gsb_pchk_stream_cfg_t                     stream_cfg    [NUM_SLOTS][NS],
     output logic                 [        RUN_W-1:0] lock_run,
     output logic                 [LOCK_WINDOW_W-1:0] lock_window,
     output logic                 [  THRESHOLD_W-1:0] lock_threshold,
-    output logic                 [  NUM_STREAMS-1:0] restart,
+    output logic                 [           NS-1:0] restart,
 
-    input gsb_pchk_seq_event_t                    seq_event,
-    input gsb_pchk_lane_event_t                   lane_event[         NP],
-    input logic                 [         NP-1:0] locked,
-    input logic                 [NUM_STREAMS-1:0] started,
-    input logic                 [      SEQ_W-1:0] expected  [NUM_STREAMS]
+    input gsb_pchk_seq_event_t             seq_event,
+    input gsb_pchk_lane_event_t            lane_event[   NP],
+    input logic                 [  NP-1:0] locked,
+    input logic                 [  NS-1:0] started,
+    input logic                 [SEQ_W-1:0] expected  [   NS]
 );
 
-  localparam int unsigned STREAM_COUNTERS = NUM_STREAMS * SCNT_NUM;
+  localparam int unsigned STREAM_COUNTERS = NS * SCNT_NUM;
   localparam int unsigned COUNTERS = STREAM_COUNTERS + NP * LCNT_NUM;
   localparam int unsigned COUNTER_SEL_W = $clog2(COUNTERS);
-  localparam int unsigned STREAM_SEL_W = STREAM_W;
+  localparam int unsigned STREAM_SEL_W = $clog2(NS);
   localparam int unsigned LANE_SEL_W = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned INDEX_SEL_W = 3;
   localparam logic [PCHK_OFFSET_W-1:0] STREAM_CNT_END =
-      PCHK_STREAM_CNT_BASE + PCHK_OFFSET_W'(NUM_STREAMS << PCHK_BLOCK_STRIDE_LSB);
+      PCHK_STREAM_CNT_BASE + PCHK_OFFSET_W'(NS << PCHK_BLOCK_STRIDE_LSB);
   localparam logic [PCHK_OFFSET_W-1:0] LANE_CNT_END =
       PCHK_LANE_CNT_BASE + PCHK_OFFSET_W'(NP << PCHK_BLOCK_STRIDE_LSB);
   localparam logic [PCHK_OFFSET_W-1:0] ACTIVE_END =
@@ -75,7 +77,7 @@ module gsb_probe_chk_regs
   logic [CNT_PEND_W-1:0] cnt_pending[COUNTERS];
   logic                  clear;
 
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+  for (genvar s = 0; s < NS; s++) begin : g_stream
     logic                hit;
     /* verilator lint_off UNUSEDSIGNAL */  // the lost counter takes a count, not a flag
     logic [SCNT_NUM-1:0] flag;
@@ -171,8 +173,8 @@ module gsb_probe_chk_regs
   // --------------------------------------------------------------------------
   // Decode
   // --------------------------------------------------------------------------
-  gsb_pchk_stream_cfg_t                     shadow_q         [NUM_STREAMS];
-  gsb_pchk_stream_cfg_t                     slot_q           [  NUM_SLOTS] [NUM_STREAMS];
+  gsb_pchk_stream_cfg_t                     shadow_q         [       NS];
+  gsb_pchk_stream_cfg_t                     slot_q           [NUM_SLOTS] [NS];
   logic                 [        RUN_W-1:0] lock_run_q;
   logic                 [LOCK_WINDOW_W-1:0] lock_window_q;
   logic                 [  THRESHOLD_W-1:0] lock_threshold_q;
@@ -183,6 +185,7 @@ module gsb_probe_chk_regs
   logic                                     write;
   logic                 [PCHK_OFFSET_W-1:0] offset;
   logic                 [ STREAM_SEL_W-1:0] stream_sel;
+  logic                 [ STREAM_SEL_W-1:0] setting_sel;
   logic                 [   LANE_SEL_W-1:0] lane_sel;
   logic                 [  INDEX_SEL_W-1:0] index_sel;
   logic                 [       SLOT_W-1:0] slot_sel;
@@ -206,11 +209,13 @@ module gsb_probe_chk_regs
   assign stream_sel = STREAM_SEL_W'((offset - PCHK_STREAM_CNT_BASE) >> PCHK_BLOCK_STRIDE_LSB);
   assign lane_sel = LANE_SEL_W'((offset - PCHK_LANE_CNT_BASE) >> PCHK_BLOCK_STRIDE_LSB);
   assign slot_sel = offset[PCHK_SLOT_STRIDE_LSB+:SLOT_W];
+  assign setting_sel = offset[2+:STREAM_SEL_W];
   assign stream_hit = offset >= PCHK_STREAM_CNT_BASE && offset < STREAM_CNT_END;
   assign lane_hit = offset >= PCHK_LANE_CNT_BASE && offset < LANE_CNT_END;
-  assign active_hit = offset >= PCHK_ACTIVE_BASE && offset < ACTIVE_END && offset[7:5] == '0;
+  assign active_hit = offset >= PCHK_ACTIVE_BASE && offset < ACTIVE_END &&
+      int'(offset[PCHK_SLOT_STRIDE_LSB-1:2]) < NS;
   assign shadow_hit = offset >= PCHK_SHADOW_BASE &&
-      offset < PCHK_SHADOW_BASE + PCHK_OFFSET_W'(4 * NUM_STREAMS);
+      offset < PCHK_SHADOW_BASE + PCHK_OFFSET_W'(4 * NS);
 
   always_comb begin
     error       = 1'b0;
@@ -232,14 +237,14 @@ module gsb_probe_chk_regs
       counter_sel = COUNTER_SEL_W'(STREAM_COUNTERS + int'(lane_sel) * LCNT_NUM + int'(index_sel));
     end else if (active_hit) begin
       error      = write;
-      plain_data = cfg_word(slot_q[slot_sel][offset[4:2]]);
+      plain_data = cfg_word(slot_q[slot_sel][setting_sel]);
     end else if (shadow_hit) begin
-      plain_data = cfg_word(shadow_q[offset[4:2]]);
+      plain_data = cfg_word(shadow_q[setting_sel]);
     end else begin
       unique case (offset)
         PCHK_CONTROL:        plain_data = '0;
         PCHK_STATUS: begin
-          plain_data = REG_DATA_W'({started, 8'(locked)});
+          plain_data = REG_DATA_W'({8'(started), 8'(locked)});
           error      = write;
         end
         PCHK_LOCK_RUN:       plain_data = REG_DATA_W'(lock_run_q);
@@ -319,7 +324,7 @@ module gsb_probe_chk_regs
 
   assign control_write = access && write && !error && offset == PCHK_CONTROL;
   assign clear = control_write && reg_req.wdata[PCHK_CLEAR_BIT];
-  assign restart = control_write ? reg_req.wdata[PCHK_RESTART_LSB+:NUM_STREAMS] : '0;
+  assign restart = control_write ? reg_req.wdata[PCHK_RESTART_LSB+:NS] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,18 +350,18 @@ module gsb_probe_chk_regs
   // --------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int s = 0; s < NS; s++) begin
         shadow_q[s] <= '0;
       end
     end else if (access && write && shadow_hit) begin
-      shadow_q[offset[4:2]] <= word_cfg(reg_req.wdata);
+      shadow_q[setting_sel] <= word_cfg(reg_req.wdata);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int n = 0; n < NUM_SLOTS; n++) begin
-        for (int s = 0; s < NUM_STREAMS; s++) begin
+        for (int s = 0; s < NS; s++) begin
           slot_q[n][s] <= '0;
         end
       end

@@ -6,7 +6,9 @@ module gsb_probe_chk_seq
   import gsb_pkg::*;
   import gsb_probe_chk_pkg::*;
 #(
-    parameter int unsigned NP = 8
+    parameter  gsb_cfg_t    CFG = GSB_CFG_FULL,
+    localparam int unsigned NP  = CFG.num_ports,
+    localparam int unsigned NS  = CFG.probe_streams
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,20 +24,25 @@ module gsb_probe_chk_seq
     output gsb_sample_t psmp,
     input  logic        psmp_ready,
 
-    input gsb_pchk_stream_cfg_t stream_cfg[NUM_SLOTS][NUM_STREAMS],
-    input logic [NUM_STREAMS-1:0] restart,
+    input gsb_pchk_stream_cfg_t          stream_cfg[NUM_SLOTS][NS],
+    input logic                 [NS-1:0] restart,
 
-    output gsb_pchk_seq_event_t                   seq_event,
-    output logic                [NUM_STREAMS-1:0] started,
-    output logic                [      SEQ_W-1:0] expected [NUM_STREAMS],
-    output logic                [  NUM_SLOTS-1:0] busy_slot
+    output gsb_pchk_seq_event_t                 seq_event,
+    output logic                [       NS-1:0] started,
+    output logic                [    SEQ_W-1:0] expected [NS],
+    output logic                [NUM_SLOTS-1:0] busy_slot
 );
 
+  localparam int unsigned PEND_DEPTH = CFG.probe_pend_depth;
+  localparam int unsigned SAMPLE_DEPTH = CFG.probe_sample_depth;
+  localparam int unsigned STREAM_SEL_W = $clog2(NS);
   localparam int unsigned PEND_CW = $clog2(PEND_DEPTH + 1);
   localparam int unsigned SAMPLE_CW = $clog2(SAMPLE_DEPTH + 1);
   localparam int unsigned HELD_W = $clog2(NP * PEND_DEPTH + SAMPLE_DEPTH + 1);
   localparam int unsigned INFLIGHT_W = 3;
   localparam int unsigned SHIFT_W = $clog2(WINDOW_FRAMES);
+
+  typedef logic [STREAM_SEL_W-1:0] stream_sel_t;
 
   typedef struct packed {
     logic [TAG_W-1:0]            tag;
@@ -75,14 +82,15 @@ module gsb_probe_chk_seq
   logic                               queue_empty[NP];
   pending_t                           queue_head [NP];
   logic                 [     NP-1:0] queue_pop;
-  logic                 [  PEND_CW:0] port_load;
+  logic                 [  PEND_CW:0] load_next  [NP];
+  logic                               room_q     [NP];
+  logic                               desc_take;
 
   logic                               alive_q;
 
   // Neither input is taken until the cycle after reset ends
-  assign port_load   = (PEND_CW + 1)'(queue_count[pdesc.port]) +
-      (PEND_CW + 1)'(d1_valid_q && d1_q.port == pdesc.port);
-  assign pdesc_ready = alive_q && (port_load < (PEND_CW + 1)'(PEND_DEPTH));
+  assign pdesc_ready = alive_q && room_q[pdesc.port];
+  assign desc_take   = pdesc_valid && pdesc_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,17 +98,42 @@ module gsb_probe_chk_seq
       d1_valid_q <= 1'b0;
     end else begin
       alive_q    <= 1'b1;
-      d1_valid_q <= pdesc_valid && pdesc_ready;
+      d1_valid_q <= desc_take;
     end
   end
 
+  // Room of each port for one more descriptor, formed a cycle early from the
+  // queue count, the descriptor in d1 and this cycle's push, take and pop.
+  // This keeps pdesc_ready to a flop select by pdesc.port, because a count
+  // and compare after the port select missed the input-to-output budget.
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      load_next[p] = (PEND_CW + 1)'(queue_count[p]) +
+          (PEND_CW + 1)'(d1_valid_q && int'(d1_q.port) == p && !queue_full[p]) -
+          (PEND_CW + 1)'(queue_pop[p] && !queue_empty[p]) +
+          (PEND_CW + 1)'(desc_take && int'(pdesc.port) == p);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NP; p++) begin
+        room_q[p] <= 1'b1;
+      end
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        room_q[p] <= load_next[p] < (PEND_CW + 1)'(PEND_DEPTH);
+      end
+    end
+  end
+
+  // d1_q loads every cycle and is read only with d1_valid_q, so pdesc_ready
+  // drives no load enable of its width
   always_ff @(posedge clk) begin
-    if (pdesc_valid && pdesc_ready) begin
-      d1_q <= pdesc;
-    end
+    d1_q <= pdesc;
   end
 
-  assign d1_cfg = stream_cfg[gen_slot(d1_q.gen)][d1_q.probe.stream];
+  assign d1_cfg = stream_cfg[gen_slot(d1_q.gen)][d1_q.probe.stream[STREAM_SEL_W-1:0]];
 
   always_comb begin
     d1_frame.tag          = d1_q.tag;
@@ -109,7 +142,8 @@ module gsb_probe_chk_seq
     d1_frame.latency      = LATENCY_W'(time16(d1_q.ts.u) - time16(d1_q.probe.tx_ts.u));
     d1_frame.step         = d1_q.ts.epoch != d1_q.probe.tx_ts.epoch;
     d1_frame.start_locked = d1_q.probe.tx_ts.locked;
-    d1_frame.tracked      = d1_cfg.enable && (d1_cfg.port == d1_q.port);
+    d1_frame.tracked      = int'(d1_q.probe.stream) < NS && d1_cfg.enable &&
+        d1_cfg.port == d1_q.port;
     d1_frame.gen          = d1_q.gen;
     d1_frame.ts           = d1_q.ts;
   end
@@ -199,7 +233,7 @@ module gsb_probe_chk_seq
       v2_q <= v1_q;
       if (pvrd_valid && pvrd_ready) begin
         v1_q.vrd  <= pvrd;
-        v1_q.keep <= pdesc_valid && pdesc_ready && pdesc.port == pvrd.port;
+        v1_q.keep <= desc_take && pdesc.port == pvrd.port;
       end
     end
   end
@@ -209,9 +243,11 @@ module gsb_probe_chk_seq
   // --------------------------------------------------------------------------
   frame_t                     s1_q;
   frame_t                     s2_q;
-  logic   [        SEQ_W-1:0] expected_q   [NUM_STREAMS];
-  logic   [WINDOW_FRAMES-1:0] bitmap_q     [NUM_STREAMS];
-  logic   [  NUM_STREAMS-1:0] started_q;
+  logic   [        SEQ_W-1:0] expected_q   [NS];
+  logic   [WINDOW_FRAMES-1:0] bitmap_q     [NS];
+  logic   [           NS-1:0] started_q;
+  stream_sel_t                s1_stream;
+  stream_sel_t                s2_stream;
 
   logic   [        SEQ_W-1:0] s2_next_q;
   logic   [        SEQ_W-1:0] s2_ahead_q;
@@ -227,13 +263,15 @@ module gsb_probe_chk_seq
   assign s2_good    = s2_valid_q && s2_q.frame.tracked && s2_q.good && !s2_q.flushed;
   assign s2_advance = s2_good && (!s2_started_q || !s2_ahead_q[SEQ_W-1]);
   assign forward    = s2_advance && s2_q.frame.stream == s1_q.frame.stream;
+  assign s1_stream  = s1_q.frame.stream[STREAM_SEL_W-1:0];
+  assign s2_stream  = s2_q.frame.stream[STREAM_SEL_W-1:0];
 
   // Both differences are formed against the stored and the forwarded number,
   // and the choice is made after the subtracts.
   always_comb begin
-    s1_ahead   = forward ? s1_q.frame.seq - s2_next_q : s1_q.frame.seq - expected_q[s1_q.frame.stream];
-    s1_behind  = forward ? s2_next_q - s1_q.frame.seq : expected_q[s1_q.frame.stream] - s1_q.frame.seq;
-    s1_started = started_q[s1_q.frame.stream] || (s2_good && s2_q.frame.stream == s1_q.frame.stream);
+    s1_ahead   = forward ? s1_q.frame.seq - s2_next_q : s1_q.frame.seq - expected_q[s1_stream];
+    s1_behind  = forward ? s2_next_q - s1_q.frame.seq : expected_q[s1_stream] - s1_q.frame.seq;
+    s1_started = started_q[s1_stream] || (s2_good && s2_q.frame.stream == s1_q.frame.stream);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,7 +310,7 @@ module gsb_probe_chk_seq
   logic                                    seen;
   gsb_pchk_seq_event_t                     event_next;
 
-  assign window = bitmap_q[s2_q.frame.stream];
+  assign window = bitmap_q[s2_stream];
   assign in_window = (s2_behind_q != '0) && (s2_behind_q <= SEQ_W'(WINDOW_FRAMES));
   assign window_bit = SHIFT_W'(s2_behind_q - 1'b1);
   assign seen = window[window_bit];
@@ -305,24 +343,24 @@ module gsb_probe_chk_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= '0;
-      for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int s = 0; s < NS; s++) begin
         expected_q[s] <= '0;
         bitmap_q[s]   <= '0;
       end
     end else begin
       if (s2_good) begin
         if (!s2_started_q) begin
-          expected_q[s2_q.frame.stream] <= s2_next_q;
-          bitmap_q[s2_q.frame.stream]   <= WINDOW_FRAMES'(1);
-          started_q[s2_q.frame.stream]  <= 1'b1;
+          expected_q[s2_stream] <= s2_next_q;
+          bitmap_q[s2_stream]   <= WINDOW_FRAMES'(1);
+          started_q[s2_stream]  <= 1'b1;
         end else if (!s2_ahead_q[SEQ_W-1]) begin
-          expected_q[s2_q.frame.stream] <= s2_next_q;
-          bitmap_q[s2_q.frame.stream]   <= shifted;
+          expected_q[s2_stream] <= s2_next_q;
+          bitmap_q[s2_stream]   <= shifted;
         end else if (in_window && !seen) begin
-          bitmap_q[s2_q.frame.stream][window_bit] <= 1'b1;
+          bitmap_q[s2_stream][window_bit] <= 1'b1;
         end
       end
-      for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int s = 0; s < NS; s++) begin
         if (restart[s]) begin
           started_q[s] <= 1'b0;
         end
@@ -443,6 +481,21 @@ module gsb_probe_chk_seq
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  for (genvar p = 0; p < NP; p++) begin : g_room_check
+    logic [PEND_CW:0] port_load;
+
+    assign port_load = (PEND_CW + 1)'(queue_count[p]) +
+        (PEND_CW + 1)'(d1_valid_q && int'(d1_q.port) == p);
+
+    a_room_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        room_q[p] == (port_load < (PEND_CW + 1)'(PEND_DEPTH)));
+  end
+
+  a_untracked_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && s2_q.frame.tracked |-> int'(s2_q.frame.stream) < NS);
+
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) d1_valid_q |-> !queue_full[d1_q.port]);
 

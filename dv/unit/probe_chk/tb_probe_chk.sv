@@ -2,15 +2,18 @@
 // tb_probe_chk.sv : probe checker lanes, sequence part and registers
 // ============================================================================
 
-module tb_probe_chk;
-
+module tb_probe_chk
   import gsb_pkg::*;
+#(
+    parameter gsb_cfg_t CFG = GSB_CFG_SMALL
+);
 
   timeunit 1ns; timeprecision 1ps;
 
-  localparam gsb_cfg_t CFG = GSB_CFG_SMALL;
   localparam int NP = CFG.num_ports;
-  localparam int STREAMS = 8;
+  localparam int STREAMS = 1 << STREAM_W;  // stream numbers a frame can carry
+  localparam int CONFIGURED = CFG.probe_streams;  // streams with settings and counters
+  localparam int PEND_DEPTH = CFG.probe_pend_depth;
   localparam int WATCHDOG_CYCLES = 1000000;
 
   localparam logic [19:0] BASE = 20'hA0000;
@@ -202,11 +205,21 @@ module tb_probe_chk;
     return gen_settings[gen].enable[stream] && gen_settings[gen].port[stream] == port;
   endfunction
 
+  // A stream number past the configured count has no register and is never
+  // tracked or bound, so its frames stay untracked and misrouted
   task automatic set_stream(int stream, bit enable, int port, int order);
-    cfg_enable[stream] = enable;
+    logic [31:0] unused;
+    bit          error;
+    cfg_enable[stream] = enable && stream < CONFIGURED;
     cfg_port[stream]   = port;
     cfg_order[stream]  = order;
-    reg_write(R_STREAM + 16'(4 * stream), 32'(enable) | 32'(port << 4) | 32'(order << 8));
+    if (stream < CONFIGURED) begin
+      reg_write(R_STREAM + 16'(4 * stream), 32'(enable) | 32'(port << 4) | 32'(order << 8));
+    end else begin
+      reg_access(1'b1, R_STREAM + 16'(4 * stream), 32'(enable) | 32'(port << 4) | 32'(order << 8),
+                 unused, error);
+      check(error, $sformatf("write to STREAM of absent stream %0d must fail", stream));
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -921,7 +934,13 @@ module tb_probe_chk;
         label, stream_model[0].count[0], stream_model[0].count[1], stream_model[0].count[2],
         stream_model[0].count[3], stream_model[0].count[4], stream_model[0].count[5],
         stream_model[0].count[6]);
-    for (int s = 0; s < STREAMS; s++) begin
+    for (int s = CONFIGURED; s < STREAMS; s++) begin
+      for (int k = 0; k < S_NUM; k++) begin
+        check(stream_model[s].count[k] == 0, $sformatf(
+              "%s: absent stream %0d counted in the model", label, s));
+      end
+    end
+    for (int s = 0; s < CONFIGURED; s++) begin
       for (int k = 0; k < S_NUM; k++) begin
         read_counter(R_STREAM_CNT + 16'(s * 64 + k * 8), value);
         check(value == stream_model[s].count[k], $sformatf(
@@ -1143,10 +1162,12 @@ module tb_probe_chk;
     check(expected_samples.size() == 0, $sformatf("%0d samples missing", expected_samples.size()));
     check_streams("sequence");
 
-    // A descriptor of the flushed port in the token's own cycle is kept
-    queue_frame(2, 2, base[2], 1);
-    queue_frame(2, 2, base[2] + 1, 1);
-    base[2] += 2;
+    // A descriptor of the flushed port in the token's own cycle is kept, with
+    // up to two open frames before it that leave room for it in the port queue
+    for (int n = 0; n < ((PEND_DEPTH > 2) ? 2 : PEND_DEPTH - 1); n++) begin
+      queue_frame(2, 2, base[2], 1);
+      base[2]++;
+    end
     wait_sequence_idle();
     begin
       seq_item_t item;
@@ -1355,14 +1376,26 @@ module tb_probe_chk;
     check(error, "HI word of EXPECTED must fail");
     reg_access(1'b1, R_ACTIVE, 32'h1, value, error);
     check(error, "write to an active slot must fail");
-    set_stream(3, 1, 5, 2);
-    reg_read(R_STREAM + 16'd12, value);
+    set_stream(CONFIGURED - 1, 1, 5, 2);
+    reg_read(R_STREAM + 16'(4 * (CONFIGURED - 1)), value);
     check(value == 32'h251, $sformatf("STREAM shadow read %h", value));
     do_commit();
-    reg_read(R_ACTIVE + 16'(int'(generation[1:0]) * 256 + 12), value);
+    reg_read(R_ACTIVE + 16'(int'(generation[1:0]) * 256 + 4 * (CONFIGURED - 1)), value);
     check(value == 32'h251, $sformatf("STREAM active read %h", value));
-    reg_read(R_ACTIVE + 16'(int'(2'(generation[1:0] + 1)) * 256 + 12), value);
+    reg_read(R_ACTIVE + 16'(int'(2'(generation[1:0] + 1)) * 256 + 4 * (CONFIGURED - 1)), value);
     check(value == 32'h0, "other slot untouched");
+
+    // The first stream number past the configured count has no registers
+    reg_access(1'b0, R_STREAM + 16'(4 * CONFIGURED), 0, value, error);
+    check(error, "read of STREAM past the configured streams must fail");
+    reg_access(1'b1, R_STREAM + 16'(4 * CONFIGURED), 32'h1, value, error);
+    check(error, "write of STREAM past the configured streams must fail");
+    reg_access(1'b0, R_ACTIVE + 16'(4 * CONFIGURED), 0, value, error);
+    check(error, "STREAM_ACTIVE past the configured streams must fail");
+    reg_access(1'b0, R_STREAM_CNT + 16'(64 * CONFIGURED), 0, value, error);
+    check(error, "counter of a stream past the configured streams must fail");
+    reg_access(1'b0, R_STREAM_CNT + 16'(64 * CONFIGURED + 56), 0, value, error);
+    check(error, "EXPECTED of a stream past the configured streams must fail");
   endtask
 
   // --------------------------------------------------------------------------

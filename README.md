@@ -139,8 +139,9 @@ netlist and do not run.
 
 Each figure below names the test (run by `make test`) or target that
 measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
-256 buckets per half, 4 stash entries per bank, 16 rules, 4 histograms)
-unless they are in `top_full`.
+256 buckets per half, 4 stash entries per bank, 16 rules, 4 histograms,
+4 probe streams, an 8-sample probe checker buffer) unless they are in
+`top_full`.
 
 | Quantity | Target | Measured | Where |
 |---|---|---|---|
@@ -256,8 +257,9 @@ OpenROAD flow scripts for ASAP7, from one flow configuration
 (`syn/pnr/config.mk`) and the project SDC. A unit of up to about 40,000 cells
 is laid out at its full configuration. A larger unit takes the layout
 configuration (`GSB_CFG_LAYOUT`), which has fewer copies of what is
-replicated: 2 ports and probe lanes, 16 rules, 4 histograms, 256 buckets per
-half, 4 stash entries per bank and 4-entry router input FIFOs. Every datapath,
+replicated: 2 ports and probe lanes, 2 probe streams, 16 rules, 4 histograms,
+256 buckets per half, 4 stash entries per bank, 4-entry router input FIFOs,
+2 pending probe frames per port and a 4-sample probe checker buffer. Every datapath,
 counter and pipeline keeps its full width and every RAM macro its full size,
 so the paths inside a lane, a histogram pipeline or a FIFO entry are those of
 the full design. The select multiplexers in front of the replicated copies are
