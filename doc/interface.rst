@@ -831,7 +831,7 @@ buckets per half of a bank         1,024           256
 stash entries per bank             16              4
 histograms                         32              4
 probe streams (N)                  8               4
-pending probe frames per port (D)  4               2
+pending probe frames per port (D)  4               4
 probe checker sample buffer (B)    16              8
 every other size                   as full         as full
 =================================  ==============  ==============

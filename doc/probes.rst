@@ -144,12 +144,15 @@ Each port can hold D probe frames between descriptor and verdict, and the
 checker buffers B samples. Both depths and N are set by the configuration
 and listed with the sizes of each build under Numbers for verification. A
 descriptor of a port that already holds D frames waits with ``pdesc_ready``
-low, which does not happen while verdicts flow. ``pvrd_ready`` is low while
-the buffered samples plus the verdicts in the checker's pipeline (at most 5)
-reach B, so a stalled sample output never loses a sample. After a flush
-token is taken, ``pvrd_ready`` is low for two cycles and for one more cycle
-for each retracted frame after the first. Both ready signals are low during
-a core reset and in the first cycle after it, and high otherwise.
+low, which does not happen while verdicts flow. Every later descriptor waits
+behind it, so the source must deliver the verdicts of that port's frames
+without waiting for a later descriptor to be taken, or neither input moves
+again. ``pvrd_ready`` is low while the buffered samples plus the verdicts in
+the checker's pipeline (at most 5) reach B, so a stalled sample output never
+loses a sample. After a flush token is taken, ``pvrd_ready`` is low for two
+cycles and for one more cycle for each retracted frame after the first. Both
+ready signals are low during a core reset and in the first cycle after it,
+and high otherwise.
 
 PRBS lock and relock
 --------------------

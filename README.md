@@ -182,7 +182,7 @@ cells.
 | gsb_sample_router | 42,000 | 6,440 | 9,067 | none | +476 |
 | gsb_hist | 84,124 | 11,595 | 11,977 | 266 fakeregfile_128x64 | +654 |
 | gsb_probe_gen | 53,300 | 7,790 | 8,913 | none | +453 |
-| gsb_probe_chk | 122,398 | 17,949 | 22,590 | none | +411 |
+| gsb_probe_chk | 121,704 | 17,885 | 22,598 | none | +514 |
 | gsb_dma | 25,076 | 3,922 | 5,473 | 8 fakeregfile_128x64 | +604 |
 | gsb_top, assembled | 2,318,711 | 357,592 | 510,844 | 64 fakeram7_256x256, 340 fakeregfile_128x64 | core +531, port clocks +1,176 |
 
@@ -196,9 +196,10 @@ every path between units is timed. The run also writes
 output bus driven by logic and every input bus that passes through logic
 before its first flop, with the latest arrival, the latest accepted arrival
 and the worst slack. The whole-design run measured the figures below, on the
-RTL before the port carried generation markers on probe words. That change
-was synthesized for `gsb_port` alone (the row above), not in the assembled
-top.
+RTL before the port carried generation markers on probe words and before
+the probe checker formed its descriptor room a cycle early. Those changes
+were synthesized for `gsb_port` and `gsb_probe_chk` alone (the rows above),
+not in the assembled top.
 
 | Quantity | Measured |
 |---|---|
@@ -294,7 +295,7 @@ flow's own synthesis.
 | Unit | Configuration | Cells | Reason |
 |---|---|---|---|
 | gsb_sample_router | layout (4 histograms, 2 probe lanes, 4-entry input FIFOs) | 22,811 | The detailed router was stopped by the out-of-memory killer of the shared machine (7.6 GB peak), 90% into its first pass with 3,053 violations open. After global routing, setup slack was +279.0 ps and hold slack +1.9 ps. It has not been run again. |
-| gsb_probe_chk | layout (2 lanes) | 71,465 | Its 8 streams, 16-entry sample FIFO and per-stream counters are sized by package constants outside the configuration struct, so the layout configuration removes lanes only and leaves the unit far past 40,000 cells. |
+| gsb_probe_chk | layout (2 lanes, 2 streams, 2 pending frames per port, 4 samples) | 34,836 | Not run for lack of machine time. The 30 counters at full width take 11,441 cells in the register block. |
 | gsb_dma | full | 28,513 | Not run for lack of machine time. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
@@ -306,10 +307,8 @@ flow's own synthesis.
 
 | Item | Reason |
 |---|---|
-| Probe checker under its synthesis margin | `make synth UNIT=gsb_probe_chk` gives +411 ps, under the 420 ps margin, on the combinational path from `pdesc` to `pdesc_ready`, with the SDC's 30% budget outside the unit on both sides. In the assembled top the same path has +947 ps, because `pdesc` leaves the classifier from flops. |
 | Correlator not laid out | Each bank's response FIFO (`u_out` in `gsb_corr_bank`, 16 entries of 321 bits, 5,136 bits) is held in flops. It is larger than the bank queues named above and over the 4,096-bit limit of the layout flow, which stops in synthesis. It must move to a RAM macro or be split. |
-| Probe checker not reducible for layout | The stream count, sample FIFO depth and stream counters of `gsb_probe_chk` follow package constants rather than the configuration struct, so the unit is 71,465 cells even with 2 lanes and has not been laid out. |
-| Units not laid out | `gsb_sample_router`, `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_port` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
+| Units not laid out | `gsb_sample_router`, `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, `gsb_port` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. The shared `top_small` build takes about 700 s CPU, because Verilator compiles the design once per instance and each of the three harnesses holds its own `gsb_top`. |
@@ -319,4 +318,4 @@ flow's own synthesis.
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| System test not run on a netlist | The gate-level configuration (`GSB_CFG_GATE`) synthesizes to 691,237 cells: 70,800 in each of the two ports, 224,855 in the correlator, 157,079 in the classifier, 60,155 in the probe checker and 107,635 in the other units. Neither simulator fits it in 6 GB. Verilator stops at the cap in the first pass of its hierarchical build, and stops there on the correlator netlist alone after 495 s. Icarus needs 8.1 GB to build it and passes the reset check from X in both orders when given that memory. A 58,568-cell trial port netlist took 1.7 GB in Verilator and 0.7 GB in Icarus, which points to about 20 GB and 8.4 GB for the whole netlist. The design's own checks keep the configuration from going further. The correlator bank requires four ways, the classifier takes rules in multiples of 16, and a 4-entry record clock-crossing FIFO overflowed in the RTL run of `basic` (assertion `a_no_push_when_full`), because the receive path assumes room for about eight queued entries. Most of the remaining cells are set by field widths (the 128-byte window, 64-bit keys, the 64-bit parallel FCS). `make netlist_test` therefore fails, and `basic` has run at this configuration on RTL only. |
+| System test not run on a netlist | The gate-level configuration (`GSB_CFG_GATE`) synthesized to 691,237 cells, before its probe checker was cut to 2 streams: 70,800 in each of the two ports, 224,855 in the correlator, 157,079 in the classifier, 60,155 in the probe checker and 107,635 in the other units. Neither simulator fits it in 6 GB. Verilator stops at the cap in the first pass of its hierarchical build, and stops there on the correlator netlist alone after 495 s. Icarus needs 8.1 GB to build it and passes the reset check from X in both orders when given that memory. A 58,568-cell trial port netlist took 1.7 GB in Verilator and 0.7 GB in Icarus, which points to about 20 GB and 8.4 GB for the whole netlist. The design's own checks keep the configuration from going further. The correlator bank requires four ways, the classifier takes rules in multiples of 16, and a 4-entry record clock-crossing FIFO overflowed in the RTL run of `basic` (assertion `a_no_push_when_full`), because the receive path assumes room for about eight queued entries. Most of the remaining cells are set by field widths (the 128-byte window, 64-bit keys, the 64-bit parallel FCS). `make netlist_test` therefore fails, and `basic` has run at this configuration on RTL only. |
