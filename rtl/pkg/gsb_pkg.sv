@@ -117,7 +117,7 @@ package gsb_pkg;
     dma_outstanding:    32,
     dma_stage_records:  64,
     probe_streams:      2,
-    probe_pend_depth:   2,
+    probe_pend_depth:   4,
     probe_sample_depth: 4
   };
 

@@ -295,7 +295,7 @@ flow's own synthesis.
 | Unit | Configuration | Cells | Reason |
 |---|---|---|---|
 | gsb_sample_router | layout (4 histograms, 2 probe lanes, 4-entry input FIFOs) | 22,811 | The detailed router was stopped by the out-of-memory killer of the shared machine (7.6 GB peak), 90% into its first pass with 3,053 violations open. After global routing, setup slack was +279.0 ps and hold slack +1.9 ps. It has not been run again. |
-| gsb_probe_chk | layout (2 lanes, 2 streams, 2 pending frames per port, 4 samples) | 34,836 | Not run for lack of machine time. The 30 counters at full width take 11,441 cells in the register block. |
+| gsb_probe_chk | layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples) | 34,836 (measured with 2 pending frames per port) | Not run for lack of machine time. The pending depth stays at 4, because the unit bench deadlocks at 2 when a port holds more open frames than that. The 30 counters at full width take 11,441 cells in the register block. |
 | gsb_dma | full | 28,513 | Not run for lack of machine time. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
