@@ -94,6 +94,9 @@ module gsb_tb_harness
   logic [    AXI_ID_W-1:0] m_axi_bid;
   logic [             1:0] m_axi_bresp;
 
+  // In the shared reduced build tb_top_small holds the one design, and the
+  // dut references below resolve upward to it.
+`ifndef GSB_SHARED_DUT
   // A gate-level netlist has no parameters
 `ifdef GSB_NETLIST
   gsb_top dut (
@@ -147,6 +150,7 @@ module gsb_tb_harness
       .pps_in        (ctl.pps_in),
       .pps_out       (ctl.pps_out)
   );
+`endif
 
   // --------------------------------------------------------------------------
   // AXI4 memory model

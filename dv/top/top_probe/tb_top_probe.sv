@@ -110,54 +110,8 @@ module tb_top_probe (
     initial xgmii_vif[p] = u_if;
   end
 
-  gsb_top #(
-      .CFG(CFG)
-  ) dut (
-      .clk_core      (clk_core),
-      .rst_core_n    (rst_core_n),
-      .clk_port      (clk_port),
-      .rst_port_n    (rst_port_n),
-      .xgmii_rxd     (xgmii_rxd),
-      .xgmii_rxc     (xgmii_rxc),
-      .xgmii_txd     (xgmii_txd),
-      .xgmii_txc     (xgmii_txc),
-      .s_axil_awvalid(axil.awvalid),
-      .s_axil_awready(axil.awready),
-      .s_axil_awaddr (axil.awaddr),
-      .s_axil_wvalid (axil.wvalid),
-      .s_axil_wready (axil.wready),
-      .s_axil_wdata  (axil.wdata),
-      .s_axil_wstrb  (4'hF),
-      .s_axil_bvalid (axil.bvalid),
-      .s_axil_bready (axil.bready),
-      .s_axil_bresp  (axil.bresp),
-      .s_axil_arvalid(axil.arvalid),
-      .s_axil_arready(axil.arready),
-      .s_axil_araddr (axil.araddr),
-      .s_axil_rvalid (axil.rvalid),
-      .s_axil_rready (axil.rready),
-      .s_axil_rdata  (axil.rdata),
-      .s_axil_rresp  (axil.rresp),
-      .m_axi_awvalid (axi.awvalid),
-      .m_axi_awready (axi.awready),
-      .m_axi_awid    (axi.awid),
-      .m_axi_awaddr  (axi.awaddr),
-      .m_axi_awlen   (axi.awlen),
-      .m_axi_awsize  (axi.awsize),
-      .m_axi_awburst (axi.awburst),
-      .m_axi_wvalid  (axi.wvalid),
-      .m_axi_wready  (axi.wready),
-      .m_axi_wdata   (axi.wdata),
-      .m_axi_wstrb   (axi.wstrb),
-      .m_axi_wlast   (axi.wlast),
-      .m_axi_bvalid  (axi.bvalid),
-      .m_axi_bready  (axi.bready),
-      .m_axi_bid     (axi.bid),
-      .m_axi_bresp   (axi.bresp),
-      .irq           (irq),
-      .pps_in        (1'b0),
-      .pps_out       (pps_out)
-  );
+  // The design is placed in tb_top_small, which connects it to this
+  // harness while the harness is enabled.
 
   localparam logic [19:0] A_PGEN = 20'h70000;
   localparam logic [19:0] A_PCHK = 20'hA0000;

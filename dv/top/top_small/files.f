@@ -1,3 +1,4 @@
++define+GSB_SHARED_DUT
 -f rtl/gsb.f
 +incdir+dv/top/env
 dv/top/env/gsb_tb_if.sv

@@ -2,11 +2,11 @@
 // tb_cls_barrier.sv : commit barrier, arrival orders and ports in reset
 // ============================================================================
 
-module tb_cls_barrier;
+module tb_cls_barrier (
+    input bit enable
+);
   import gsb_pkg::*;
   import tb_cls_model_pkg::*;
-
-  tb_cls_env u_env ();
 
   task automatic new_rule_set(input int c);
     for (int i = 0; i < u_env.NR; i++) u_env.write_rule(i, u_env.random_rule(c % 2 == 0));
@@ -17,6 +17,7 @@ module tb_cls_barrier;
 
   initial begin
     int rounds;
+    wait (enable);
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 18;
     begin
       int seed;
@@ -97,6 +98,7 @@ module tb_cls_barrier;
   end
 
   initial begin
+    wait (enable);
     repeat (400000) @(posedge u_env.clk);
     $display("TEST FAILED");
     $fatal(1, "watchdog");

@@ -2,11 +2,11 @@
 // tb_cls_barrier_queue.sv : queued commit barriers completed in order
 // ============================================================================
 
-module tb_cls_barrier_queue;
+module tb_cls_barrier_queue (
+    input bit enable
+);
   import gsb_pkg::*;
   import tb_cls_model_pkg::*;
-
-  tb_cls_env u_env ();
 
   localparam int QUEUE_DEPTH = 4;
 
@@ -30,7 +30,7 @@ module tb_cls_barrier_queue;
   bit reset_q[MAX_PORTS];
   longint last_done = -100;
 
-  always @(posedge u_env.clk) begin
+  always @(posedge u_env.clk iff enable) begin
     if (u_env.rst_n) begin
       if (u_env.pend_gen.size() > max_queued) max_queued = u_env.pend_gen.size();
       if (u_env.barrier_done) begin
@@ -90,6 +90,7 @@ module tb_cls_barrier_queue;
 
   initial begin
     int rounds;
+    wait (enable);
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 24;
     begin
       int seed;
@@ -173,6 +174,7 @@ module tb_cls_barrier_queue;
   end
 
   initial begin
+    wait (enable);
     repeat (600000) @(posedge u_env.clk);
     $display("TEST FAILED");
     $fatal(1, "watchdog");

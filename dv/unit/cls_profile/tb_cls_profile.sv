@@ -2,11 +2,11 @@
 // tb_cls_profile.sv : profile field ranges, demotion and key hash
 // ============================================================================
 
-module tb_cls_profile;
+module tb_cls_profile (
+    input bit enable
+);
   import gsb_pkg::*;
   import tb_cls_model_pkg::*;
-
-  tb_cls_env u_env ();
 
   typedef struct {
     int  tcp_doff;   // 0 for UDP
@@ -76,6 +76,7 @@ module tb_cls_profile;
     int            expected_demotes;
     int            value;
     int            frames_per_case;
+    wait (enable);
 
     if (!$value$plusargs("frames=%d", frames_per_case)) frames_per_case = 40;
     begin
@@ -142,6 +143,7 @@ module tb_cls_profile;
   end
 
   initial begin
+    wait (enable);
     repeat (200000) @(posedge u_env.clk);
     $display("TEST FAILED");
     $fatal(1, "watchdog");

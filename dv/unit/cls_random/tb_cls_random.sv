@@ -2,16 +2,17 @@
 // tb_cls_random.sv : random frames, rules, commits and backpressure
 // ============================================================================
 
-module tb_cls_random;
+module tb_cls_random (
+    input bit enable
+);
   import gsb_pkg::*;
   import tb_cls_model_pkg::*;
-
-  tb_cls_env u_env ();
 
   initial begin
     int frames;
     int commits;
     int seed;
+    wait (enable);
 
     if (!$value$plusargs("commits=%d", commits)) commits = 4;
     if (!$value$plusargs("cycles=%d", frames)) frames = 4000;
@@ -37,6 +38,7 @@ module tb_cls_random;
   end
 
   initial begin
+    wait (enable);
     repeat (400000) @(posedge u_env.clk);
     $display("TEST FAILED");
     $fatal(1, "watchdog");

@@ -2,11 +2,11 @@
 // tb_cls_rate.sv : classifier throughput, arbitration and verdict waits
 // ============================================================================
 
-module tb_cls_rate;
+module tb_cls_rate (
+    input bit enable
+);
   import gsb_pkg::*;
   import tb_cls_model_pkg::*;
-
-  tb_cls_env u_env ();
 
 `ifdef CLS_FULL
   localparam int NP = GSB_CFG_FULL.num_ports;
@@ -60,7 +60,7 @@ module tb_cls_rate;
     if (waited > max_verdict_wait) max_verdict_wait = waited;
   endfunction
 
-  always @(posedge u_env.clk) begin
+  always @(posedge u_env.clk iff enable) begin
     if (u_env.rst_n) begin
       bit offered;
       bit taken;
@@ -126,6 +126,7 @@ module tb_cls_rate;
     int cycles;
     int commits;
     int seed;
+    wait (enable);
 
     window_wait_max  = NP;
     barrier_done_max = 16;
@@ -170,6 +171,7 @@ module tb_cls_rate;
   end
 
   initial begin
+    wait (enable);
     repeat (400000) @(posedge u_env.clk);
     $display("TEST FAILED");
     $fatal(1, "watchdog");

@@ -2,16 +2,17 @@
 // tb_cls_verdict.sv : verdict order under backpressure and port resets
 // ============================================================================
 
-module tb_cls_verdict;
+module tb_cls_verdict (
+    input bit enable
+);
   import gsb_pkg::*;
   import tb_cls_model_pkg::*;
-
-  tb_cls_env u_env ();
 
   initial begin
     int cycles;
     int resets;
     int seed;
+    wait (enable);
 
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("seed=%d", seed)) seed = 7;
@@ -91,6 +92,7 @@ module tb_cls_verdict;
   end
 
   initial begin
+    wait (enable);
     repeat (600000) @(posedge u_env.clk);
     $display("TEST FAILED");
     $fatal(1, "watchdog");

@@ -98,9 +98,16 @@ end `.ci/run` prints the wall-clock and CPU seconds of each phase and of the
 whole run.
 
 The system, probe and DMA testbenches share one build of the reduced design
-(`top_small`), in which `+bench=<test>` enables one harness and leaves the
-others idle. The five port tests share one build (`port_env`). A test whose
-`files.f` is the single line `-f <dir>/files.f` runs on the build of `<dir>`.
+(`top_small`), which holds one `gsb_top` beside the three harnesses.
+`+bench=<test>` enables one harness, a multiplexer in `tb_top_small` takes
+the clocks, resets and inputs of the design from that harness, and the design
+outputs go to all three. The idle harnesses keep their clocks stopped and
+start no test. The six classifier tests at the reduced size (`cls_barrier`,
+`cls_barrier_queue`, `cls_profile`, `cls_random`, `cls_rate` and
+`cls_verdict`) share one build (`cls_model`) with one classifier and one
+environment in the same way, and the five port tests share one build
+(`port_env`). A test whose `files.f` is the single line `-f <dir>/files.f`
+runs on the build of `<dir>`.
 A run that uses 300 s of CPU time (`TEST_TIMEOUT`), or four times that in
 wall-clock time, is stopped and fails. The CPU-time limit does not depend on
 the load of the machine, and the cycle watchdog of each testbench stays the
@@ -310,7 +317,7 @@ flow's own synthesis.
 | Units not laid out | `gsb_sample_router`, `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_port` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
-| CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. The shared `top_small` build takes about 700 s CPU, because Verilator compiles the design once per instance and each of the three harnesses holds its own `gsb_top`. |
+| CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. |
 | DMA burst limit not stressed above 32 | No run offers the DMA more than 32 bursts at once, because the write channel limits the peak runs, so a burst limit set a few bursts too high would pass every test. The top-level assertion on outstanding bursts would catch it only under such traffic. |
 | Address bits 1:0 | Blocks differ on an access with address bits 1:0 set: some answer it as the aligned word, others with SLVERR. The specification states this, and software must use aligned addresses. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
