@@ -12,7 +12,6 @@ module tb_top_probe (
   import gsb_tb_pkg::*;
   import gsb_tb_io_pkg::*;
 
-  localparam gsb_cfg_t CFG = GSB_CFG_SMALL;
   localparam int NP = 8;
   localparam int RINGS = 4;
 
