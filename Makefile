@@ -193,6 +193,10 @@ synth: $(SYNTH_NETLISTS)
 	  { echo "synth $(UNIT): a unit netlist is missing, see $(SYNTH_DIR)/sta.log"; exit 1; }
 	@cat $(SYNTH_DIR)/design_size.txt
 	@cat $(SYNTH_DIR)/timing_summary.txt
+	@grep -q "^crossing_wns -*[0-9]\|^crossing_wns none: one clock" $(SYNTH_DIR)/timing_summary.txt || \
+	  { echo "synth $(UNIT): clock-domain crossings not timed, see $(SYNTH_DIR)/crossings.txt"; exit 1; }
+	@grep -q "^crossing_flagged 0$$" $(SYNTH_DIR)/timing_summary.txt || \
+	  { echo "synth $(UNIT): flagged clock-domain crossings, see $(SYNTH_DIR)/crossings.txt"; exit 1; }
 	@$(if $(SYNTH_BLACKBOX_$(UNIT)),grep -q "^boundary_wns -*[0-9]" $(SYNTH_DIR)/timing_summary.txt || \
 	  { echo "synth $(UNIT): no unit boundary timed (see $(SYNTH_DIR)/sta.log)"; exit 1; },true)
 	@awk '$$1 == "setup_wns" { met = ($$2 != "none:" && $$2 + 0 >= 0) } END { exit !met }' \

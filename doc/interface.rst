@@ -49,6 +49,33 @@ clk_port[i]   390.625 MHz  2.560 ns   XGMII receive and transmit of port i,
                                       its time replica
 ============  ===========  =========  =========================================
 
+Clock-domain crossings
+----------------------
+
+Besides the three asynchronous FIFOs of each port, only single status bits
+(replica lock, SYNC seen) and the port settings cross between domains, each
+through a synchronizer of two flops. The port settings (receive and transmit
+enable, maximum length, probe EtherType) may change only while the receiver
+is disabled. A FIFO passes its gray-coded pointers through synchronizers and
+is read by the other domain directly from its storage.
+
+The crossings are timed against the constraints below. A crossing that
+misses them is corrected in the RTL.
+
+==============================  ==============================================
+Path                            Constraint
+==============================  ==============================================
+any path from one clock domain  data path at most one period of the faster
+to another                      clock (2.083 ns between the core and a
+                                port), with no credit for clock latency or
+                                skew
+same paths, hold                not checked
+synchronizer input              driven by a flop of the launching domain
+                                through buffers and inverters only
+other crossing                  starts at the storage of an asynchronous
+                                FIFO
+==============================  ==============================================
+
 Top-level ports
 ---------------
 

@@ -216,6 +216,22 @@ foreach unit [lsort -command {apply {{a b} {string compare [get_full_name $a] [g
       $bits $logic {*}$columns]
   }
 }
+
+# ----------------------------------------------------------------------------
+# Crossings between clock domains
+# ----------------------------------------------------------------------------
+# Taken from the crossing pass of sta.tcl, which runs before this file
+puts $report ""
+puts $report "Clock-domain crossings not launched by a flop, reaching a synchronizer through"
+puts $report "logic, or neither a synchronizer input nor an asynchronous FIFO read"
+puts $report "(launch, capture, slack, path, reason):"
+if {[llength $crossing_flagged] == 0} {
+  puts $report "none"
+} else {
+  foreach line $crossing_flagged {
+    puts $report $line
+  }
+}
 close $report
 
 # ----------------------------------------------------------------------------

@@ -33,22 +33,23 @@ if {[llength $port_clock_ports] == 1} {
 }
 
 # ----------------------------------------------------------------------------
-# Clock groups
+# Clock-domain crossings
 # ----------------------------------------------------------------------------
-# The core and every port clock come from independent oscillators. Data
-# crosses only through gsb_async_fifo and gsb_sync, whose first stage is a
-# metastability flop, so no path between two domains has a setup or hold
-# relation to time.
-if {[llength $port_clocks] > 0} {
-  set group_args {}
-  if {[llength $core_clock_port] > 0} {
-    lappend group_args -group [get_clocks clk_core]
-  }
-  foreach clock $port_clocks {
-    lappend group_args -group [get_clocks $clock]
-  }
-  if {[llength $group_args] > 2} {
-    set_clock_groups -name core_and_ports -asynchronous {*}$group_args
+# The core and every port clock come from independent oscillators, and data
+# crosses only through gsb_async_fifo and gsb_sync. Each path between two
+# domains must arrive within one period of the faster clock, counted on the
+# data path alone, so that the gray-code pointer bits reach their
+# synchronizer in the same cycle and FIFO storage is read settled. Hold
+# between domains has no meaning and is not checked.
+set all_design_clocks [all_clocks]
+foreach launch $all_design_clocks {
+  foreach capture $all_design_clocks {
+    if {[get_name $launch] eq [get_name $capture]} {
+      continue
+    }
+    set crossing_limit [expr {min([get_property $launch period], [get_property $capture period])}]
+    set_max_delay -ignore_clock_latency -from $launch -to $capture $crossing_limit
+    set_false_path -hold -from $launch -to $capture
   }
 }
 

@@ -40,6 +40,8 @@ set sta_recovery_removal_checks_enabled 0
 # ----------------------------------------------------------------------------
 # Paths through a block port go to their own groups, so the clock groups
 # hold the paths inside the block (macro pins stay in the clock groups).
+# Crossings inside the block fall in the group of their maximum delay
+# exception (path delay).
 set inputs    [all_inputs -no_clocks]
 set outputs   [all_outputs]
 set launches  [all_registers -clock_pins]
@@ -62,21 +64,18 @@ puts $summary "design $top, ASAP7 RVT SS corner, ideal clocks, no wire load"
 puts $summary [format "%-12s %10s %10s %10s" group wns_ps tns_ps failing]
 set worst_all ""
 foreach group [lsort [sta::path_group_names]] {
-  if {[llength $group] > 1} {
-    continue
-  }
-  set paths [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
+  set paths [find_timing_paths -path_delay max -path_group [list $group] -group_path_count 1]
   if {[llength $paths] == 0} {
     continue
   }
   set worst [[lindex $paths 0] slack]
-  set failing [find_timing_paths -path_delay max -path_group $group \
+  set failing [find_timing_paths -path_delay max -path_group [list $group] \
     -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
   set total 0.0
   foreach path $failing {
     set total [expr {$total + [$path slack]}]
   }
-  puts $summary [format "%-12s %10s %10s %10d" $group [sta::format_time $worst 1] \
+  puts $summary [format "%-12s %10s %10s %10d" [string map {" " _} $group] [sta::format_time $worst 1] \
     [sta::format_time $total 1] [llength $failing]]
   if {$worst_all eq "" || $worst < $worst_all} {
     set worst_all $worst
@@ -106,6 +105,23 @@ foreach path [find_timing_paths -path_delay max -group_path_count 100000 -endpoi
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 close $pairs
+
+# ----------------------------------------------------------------------------
+# Clock-domain crossings
+# ----------------------------------------------------------------------------
+set crossing_file $out_dir/crossings.txt
+source [file join [file dirname [info script]] crossings.tcl]
+
+set summary [open $out_dir/timing_summary.txt a]
+if {[llength $crossing_clocks] < 2} {
+  puts $summary "crossing_wns none: one clock"
+} elseif {$crossing_worst eq ""} {
+  puts $summary "crossing_wns none: no path between [llength $crossing_clocks] clocks"
+} else {
+  puts $summary "crossing_wns [format %.1f $crossing_worst] $crossing_worst_path"
+}
+puts $summary "crossing_flagged [llength $crossing_flagged]"
+close $summary
 
 # ----------------------------------------------------------------------------
 # Design size

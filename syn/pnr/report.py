@@ -57,6 +57,32 @@ def worst_path(body, path, kind):
     return min(paths)
 
 
+def clock_count(results):
+    # The flow writes the SDC it timed beside the final database
+    for name in ("6_final.sdc", "6_1_fill.sdc"):
+        path = results / name
+        if path.is_file():
+            return len(re.findall(r"^create_clock\b", path.read_text(errors="replace"), re.MULTILINE))
+    raise ReportError(f"missing report {results / '6_final.sdc'}")
+
+
+def worst_crossing(body, path):
+    # Crossings are the only paths under a maximum delay exception, which
+    # places them in the path group "path delay"
+    paths = []
+    for chunk in body.split("Startpoint:")[1:]:
+        if re.search(r"^Path Group: path delay$", chunk, re.MULTILINE) is None:
+            continue
+        corner = re.search(r"^Corner: (\S+)$", chunk, re.MULTILINE)
+        slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$", chunk, re.MULTILINE)
+        if corner is None or slack is None:
+            raise ReportError(f"{path}: cannot parse a crossing path")
+        paths.append((float(slack.group(1)), corner.group(1)))
+    if not paths:
+        raise ReportError(f"{path}: two or more clocks but no crossing path reported")
+    return min(paths)
+
+
 def elapsed_seconds(log_dir):
     total = 0.0
     logs = sorted(log_dir.glob("*.log"))
@@ -79,6 +105,7 @@ def elapsed_seconds(log_dir):
 def unit_result(work):
     unit = work.name
     reports = work / "reports" / PLATFORM / unit / VARIANT
+    results = work / "results" / PLATFORM / unit / VARIANT
     logs = work / "logs" / PLATFORM / unit / VARIANT
 
     # Timing after fill with global-route parasitics
@@ -92,6 +119,10 @@ def unit_result(work):
         section(finish, "finish report_checks -path_delay max", finish_path), finish_path, "setup")
     hold_slack, hold_corner = worst_path(
         section(finish, "finish report_checks -path_delay min", finish_path), finish_path, "hold")
+    crossing, crossing_corner = None, None
+    if clock_count(results) > 1:
+        crossing, crossing_corner = worst_crossing(
+            section(finish, "finish report_checks -path_delay max", finish_path), finish_path)
     setup_count = number(section(finish, "finish setup_violation_count", finish_path),
                          r"^setup violation count (\d+)$", finish_path, "setup violations")
     hold_count = number(section(finish, "finish hold_violation_count", finish_path),
@@ -124,6 +155,8 @@ def unit_result(work):
     failures = []
     if min(worst, setup_slack) < 0 or tns < 0 or setup_count > 0:
         failures.append(f"setup {setup_slack:.1f} ps at {setup_corner}")
+    if crossing is not None and crossing < 0:
+        failures.append(f"crossing {crossing:.1f} ps at {crossing_corner}")
     if hold_slack < 0 or hold_count > 0:
         failures.append(f"hold {hold_slack:.1f} ps at {hold_corner}")
     if drc > 0:
@@ -138,6 +171,8 @@ def unit_result(work):
         "wns": min(worst, setup_slack),
         "setup_corner": setup_corner,
         "tns": tns,
+        "crossing": crossing,
+        "crossing_corner": crossing_corner,
         "hold": hold_slack,
         "hold_corner": hold_corner,
         "drc": drc,
@@ -151,7 +186,8 @@ def unit_result(work):
 # ----------------------------------------------------------------------------
 def main(work_dirs):
     header = (f"{'unit':<18} {'cells':>7} {'macros':>6} {'core um2':>9} {'util':>5} "
-              f"{'setup WS':>12} {'TNS':>8} {'hold WS':>12} {'DRC':>4} {'min':>5}  result")
+              f"{'setup WS':>12} {'TNS':>8} {'crossing WS':>12} {'hold WS':>12} {'DRC':>4} "
+              f"{'min':>5}  result")
     print(header)
     print("-" * len(header))
     failed = False
@@ -164,10 +200,14 @@ def main(work_dirs):
             failed = True
             continue
         verdict = "pass" if not r["failures"] else "FAIL " + ", ".join(r["failures"])
+        if r["crossing"] is None:
+            crossing = f"{'none':>8} {'':<3}"
+        else:
+            crossing = f"{r['crossing']:>8.1f} {r['crossing_corner']:<3}"
         failed |= bool(r["failures"])
         print(f"{r['unit']:<18} {r['cells']:>7} {r['macros']:>6} {r['core_area']:>9.0f} "
               f"{r['utilization'] * 100:>4.0f}% {r['wns']:>8.1f} {r['setup_corner']:<3} "
-              f"{r['tns']:>8.1f} {r['hold']:>8.1f} {r['hold_corner']:<3} {r['drc']:>4} "
+              f"{r['tns']:>8.1f} {crossing} {r['hold']:>8.1f} {r['hold_corner']:<3} {r['drc']:>4} "
               f"{r['minutes']:>5.0f}  {verdict}")
     return 1 if failed else 0
 
