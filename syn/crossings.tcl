@@ -2,8 +2,8 @@
 # crossings.tcl : slack and structure of the clock-domain crossings
 # ============================================================================
 # Sourced by sta.tcl with the design linked and timed. The caller sets
-# crossing_file to the report path and reads crossing_worst,
-# crossing_worst_path and crossing_flagged afterwards.
+# crossing_file to the report path and reads crossing_clocks,
+# crossing_worst, crossing_worst_path and crossing_flagged afterwards.
 
 proc gsb_crossing_kind {pin} {
   if {[get_property $pin is_port]} {
@@ -20,8 +20,8 @@ proc gsb_crossing_kind {pin} {
   return $ref
 }
 
-# Logic cells between the launching flop and the endpoint, buffers and
-# inverters left out
+# Logic cells between the launching flop and the endpoint, with buffers,
+# inverters and the launching flop itself left out
 proc gsb_crossing_logic {path_end} {
   set cells {}
   set points [get_property $path_end points]
@@ -31,7 +31,7 @@ proc gsb_crossing_logic {path_end} {
       continue
     }
     set kind [gsb_crossing_kind $pin]
-    if {$kind ne "buffer"} {
+    if {$kind ne "buffer" && $kind ne "flop"} {
       set name [get_full_name [get_cells -of_objects $pin]]
       if {[lsearch -exact $cells $name] < 0} {
         lappend cells $name

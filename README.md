@@ -163,6 +163,7 @@ unless they are in `top_full`.
 | Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Run with the reset step's own `iverilog` and `vvp` commands under a 14 GB limit, because the build does not fit the 6 GB cap used for the full target | `make netlist_test` (reset step) |
 | Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB | `make netlist_test` |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
+| Clock-domain crossings of one port, ASAP7 slow corner | no negative slack, none flagged | +1,066 ps worst (time/control FIFO storage to the port's generation register), 4,207 crossing endpoints, none flagged | `make synth UNIT=gsb_port` (estimate: ideal clocks, no wires) |
 | Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +531 ps (inside a unit), +674 ps between units, port clocks +1,176 ps | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
 
 The synthesis figures of each unit at full size are listed below. Area is
@@ -184,6 +185,19 @@ cells.
 | gsb_probe_chk | 122,398 | 17,949 | 22,590 | none | +411 |
 | gsb_dma | 25,076 | 3,922 | 5,473 | 8 fakeregfile_128x64 | +604 |
 | gsb_top, assembled | 2,318,711 | 357,592 | 510,844 | 64 fakeram7_256x256, 340 fakeregfile_128x64 | core +531, port clocks +1,176 |
+
+The SDC times every path between two clock domains against a maximum delay
+of one period of the faster clock, counted on the data path alone, and leaves
+hold between domains unchecked. Every `make synth` run writes `crossings.txt`
+beside its timing summary, with the crossing endpoints and worst slack of each
+pair of clocks and the worst crossing path in full. A crossing is flagged when
+it is not launched by a flop, when it reaches a synchronizer (`gsb_sync`)
+through logic, or when it is neither a synchronizer input nor a read of
+asynchronous FIFO storage. A flagged crossing, or a design with two clocks and
+no timed crossing, fails the target, and for `gsb_top` the flagged crossings
+are also listed in `boundary.txt`. Only the worst path to each endpoint is
+classified, so a second path to an endpoint that already has a worse one is
+not checked.
 
 `make synth UNIT=gsb_top` synthesizes each unit in its own Yosys run, keeps
 its netlist, and reuses it while the unit's sources and the synthesis script
@@ -274,7 +288,11 @@ detailed router reports no DRC violation and no setup or hold slack is
 negative at either corner. `syn/pnr/report.py` reads the flow's reports and
 fails on a missing report or section, a line it cannot parse, or a violation.
 The flow reports the worst slack over both corners, so the slack columns give
-that worst figure and name the corner that sets it.
+that worst figure and name the corner that sets it. `report.py` also prints
+the worst crossing slack, taken from the path group of the crossing exception
+(`path delay`) in the flow's final report, and prints none for a unit with one
+clock. Only `gsb_port` has two clocks, and it has not been laid out, so no
+crossing slack after layout has been measured.
 
 The units laid out by `make pnr` are listed below. Each ran with four cores on
 a machine shared with other builds, and the run time is the sum of the flow
