@@ -66,16 +66,21 @@ puts $crossing_report ""
 puts $crossing_report [format "%-12s %-12s %9s %9s %9s %9s %9s" \
   launch capture endpoints sync fifo_read flagged worst]
 
+# One search per launching clock, split by capturing clock afterwards,
+# because each search walks every endpoint of the design.
 foreach launch $crossing_clocks {
-  foreach capture $crossing_clocks {
-    if {$launch eq $capture} {
-      continue
-    }
-    set path_ends [find_timing_paths -path_delay max -from [get_clocks $launch] \
-      -to [get_clocks $capture] -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
-    if {[llength $path_ends] == 0} {
-      continue
-    }
+  set others [lsearch -all -inline -not -exact $crossing_clocks $launch]
+  if {[llength $others] == 0} {
+    continue
+  }
+  array unset by_capture
+  foreach path_end [find_timing_paths -path_delay max -from [get_clocks $launch] \
+    -to [get_clocks $others] -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack] {
+    lappend by_capture([get_name [get_property $path_end endpoint_clock]]) $path_end
+  }
+
+  foreach capture [lsort [array names by_capture]] {
+    set path_ends $by_capture($capture)
     set sync_count 0
     set read_count 0
     set flag_count 0
@@ -106,6 +111,7 @@ foreach launch $crossing_clocks {
           [get_property $path_end slack] $start_name $end_name $reason]
       }
     }
+
     set worst [lindex $path_ends 0]
     set slack [get_property $worst slack]
     if {$crossing_worst eq "" || $slack < $crossing_worst} {
