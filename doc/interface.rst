@@ -53,11 +53,12 @@ Clock-domain crossings
 ----------------------
 
 Besides the three asynchronous FIFOs of each port, only single status bits
-(replica lock, SYNC seen) and the port settings cross between domains, each
-through a synchronizer of two flops. The port settings (receive and transmit
-enable, maximum length, probe EtherType) may change only while the receiver
-is disabled. A FIFO passes its gray-coded pointers through synchronizers and
-is read by the other domain directly from its storage.
+(replica lock, SYNC seen) and the port's static settings cross between
+domains, each bit through a synchronizer of two flops. The settings bits are
+not sampled together, which is safe because static settings are changed only
+while their function is disabled (see Configuration, commit and
+generations). A FIFO passes its gray-coded pointers through synchronizers
+and is read by the other domain directly from its storage.
 
 The crossings are timed against the constraints below. A crossing that
 misses them is corrected in the RTL.
