@@ -163,7 +163,7 @@ unless they are in `top_full`.
 | Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Run with the reset step's own `iverilog` and `vvp` commands under a 14 GB limit, because the build does not fit the 6 GB cap used for the full target | `make netlist_test` (reset step) |
 | Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB | `make netlist_test` |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
-| Clock-domain crossings of one port, ASAP7 slow corner | no negative slack, none flagged | +1,066 ps worst (time/control FIFO storage to the port's generation register), 4,207 crossing endpoints, none flagged | `make synth UNIT=gsb_port` (estimate: ideal clocks, no wires) |
+| Clock-domain crossings of each port, ASAP7 slow corner | no negative slack, none flagged | +1,066 ps worst in port 0 and +1,103 to +1,147 ps in ports 1 to 7 (time/control FIFO storage to the port's generation register), 4,207 crossing endpoints per port, none flagged | `make synth UNIT=gsb_port` and `UNIT=gsb_port_1` to `gsb_port_7` (estimate: ideal clocks, no wires) |
 | Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +531 ps (inside a unit), +674 ps between units, port clocks +1,176 ps | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
 
 The synthesis figures of each unit at full size are listed below. Area is
@@ -197,7 +197,9 @@ asynchronous FIFO storage. A flagged crossing, or a design with two clocks and
 no timed crossing, fails the target, and for `gsb_top` the flagged crossings
 are also listed in `boundary.txt`. Only the worst path to each endpoint is
 classified, so a second path to an endpoint that already has a worse one is
-not checked.
+not checked. Every crossing lies inside a port, and the assembled top has not
+been timed with these constraints. The whole-design figures below were
+measured when the SDC still cut every path between clock domains.
 
 `make synth UNIT=gsb_top` synthesizes each unit in its own Yosys run, keeps
 its netlist, and reuses it while the unit's sources and the synthesis script
