@@ -79,9 +79,18 @@ pps_out                1      out     PPS output, core clock
 The AXI4-Lite slave has the five channels with their handshakes and
 ``awaddr``, ``wdata``, ``wstrb``, ``bresp``, ``araddr``, ``rdata`` and
 ``rresp``. It has no ``*prot`` signals and ignores ``wstrb``, so every access
-is a full 32-bit word. Address bits 1:0 must be zero. An access with either
-bit set is answered as the access to the aligned word in some blocks and with
-SLVERR in others. One read and one write can be outstanding at a time.
+is a full 32-bit word. One read and one write can be outstanding at a time.
+
+An access with address bit 0 or 1 set is unaligned. The slave takes its
+address, and for a write its data, with the normal handshakes and answers it
+with SLVERR. It is decoded in the slave alone and never reaches a block, so
+the rule is the same at every address, in the mapped and the unmapped blocks
+alike. An unaligned access changes no register, counter or status bit
+(ERROR_STATUS and MAP_DIRTY included), starts no commit, and has no read side
+effect such as a clear-on-read or a FIFO pop. An unaligned read returns zero
+in ``rdata``. An unaligned write with address bit 15 set is held while shadow
+writes are held (section 5), as every write to a shadow address is, and is
+then answered with SLVERR.
 
 The AXI4 master has the write address, write data and write response channels
 only, with ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
@@ -760,12 +769,14 @@ error           an error counter moved (stale PENDING, ingress overrun,
 Register map
 ============
 
-Every register is 32 bits wide, and unused bits read as zero. An access to
-an unmapped block returns DECERR. An access to an offset that the block's
-register table does not list, or a write to a read-only register, returns
-SLVERR and changes nothing. A read of a write-only register or field returns
-zero. The register offsets in the following sections are relative to the
-base of their block, and the blocks are listed below.
+Every register is 32 bits wide, and unused bits read as zero. Unaligned
+accesses are answered as section 2.2 states. An aligned access to an unmapped
+block returns DECERR. An access to an offset that the block's register table
+does not list, or a write to a read-only register, returns SLVERR and changes
+nothing. Every read answered with SLVERR or DECERR returns zero. A read of a
+write-only register or field returns zero. The register offsets in the
+following sections are relative to the base of their block, and the blocks are
+listed below.
 
 ============  =====================  ======================================
 Base          Block                  Contents

@@ -10,7 +10,8 @@ The control unit terminates the AXI4-Lite slave and owns block ``BLK_CONTROL``
 address bit 15 set returns SLVERR.
 
 Accesses to other blocks are forwarded on the internal register bus. The
-responses seen on AXI4-Lite are listed below.
+responses seen on AXI4-Lite are listed below, and the first row that applies
+gives the response.
 
 .. list-table::
    :header-rows: 1
@@ -18,6 +19,8 @@ responses seen on AXI4-Lite are listed below.
 
    * - Access
      - Response
+   * - Address bit 0 or 1 set, in any block
+     - SLVERR from the slave, and no ERROR_STATUS bit is set
    * - Block 0xC to 0xF
      - DECERR, and ``DECODE`` is set in ERROR_STATUS
    * - Block 0x2, port field (address bits [12:10]) not below the port count
