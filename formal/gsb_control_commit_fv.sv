@@ -190,4 +190,25 @@ module gsb_control_commit_fv
   c_request_at_pulse :
   cover property (@(posedge clk) rst_n && commit.valid && u_ctrl.commit_request);
 
+  // --------------------------------------------------------------------------
+  // Unaligned accesses
+  // --------------------------------------------------------------------------
+
+  logic unaligned_request;
+
+  always_comb begin
+    unaligned_request = 1'b0;
+    for (int i = 0; i < REGP_COUNT; i++) begin
+      unaligned_request |= reg_req[i].valid && (reg_req[i].addr[1:0] != 2'b00);
+    end
+  end
+
+  a_units_aligned :
+  assert property (@(posedge clk) !rst_n || !unaligned_request);
+
+  // Unaligned shadow write answered after a hold
+  c_unaligned_after_hold :
+  cover property (@(posedge clk) rst_n && held_seen_q && bvalid && (bresp == 2'b10) &&
+                  u_ctrl.u_axil_slave.addr_q[SHADOW_BIT] && (u_ctrl.u_axil_slave.addr_q[1:0] != 2'b00));
+
 endmodule

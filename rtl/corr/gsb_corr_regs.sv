@@ -233,7 +233,7 @@ module gsb_corr_regs
   logic                        error_q;
 
   assign accept = reg_req.valid && (state_q == REG_IDLE);
-  assign offset = {reg_req.addr[15:2], 2'b00};
+  assign offset = reg_req.addr[15:0];
 
   always_comb begin
     read_data    = '0;

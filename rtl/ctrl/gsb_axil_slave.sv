@@ -40,6 +40,9 @@ module gsb_axil_slave
     input  logic [REG_DATA_W-1:0] bus_rdata
 );
 
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
   logic                   aw_full_q;
   logic [AXIL_ADDR_W-1:0] aw_addr_q;
   logic                   w_full_q;
@@ -55,6 +58,10 @@ module gsb_axil_slave
   logic [ REG_DATA_W-1:0] wdata_q;
   logic [      AGE_W-1:0] age_q;
   logic                   last_write_q;
+
+  logic                   misaligned;
+  logic                   request_done;
+  logic [            1:0] request_resp;
 
   logic                   bvalid_q;
   logic [            1:0] bresp_q;
@@ -149,7 +156,7 @@ module gsb_axil_slave
         busy_q       <= 1'b1;
         write_q      <= issue_write;
         last_write_q <= issue_write;
-      end else if (bus_done) begin
+      end else if (request_done) begin
         busy_q <= 1'b0;
       end
     end
@@ -167,11 +174,25 @@ module gsb_axil_slave
     end
   end
 
-  assign bus_valid = busy_q;
+  // --------------------------------------------------------------------------
+  // Unaligned accesses
+  // --------------------------------------------------------------------------
+
+  // Answered here with SLVERR and never put on the register bus, so no block
+  // decodes address bits 1:0
+  assign misaligned = addr_q[1:0] != 2'b00;
+  assign request_done = busy_q && (misaligned || bus_done);
+  assign request_resp = misaligned ? RESP_SLVERR : bus_resp;
+
+  // --------------------------------------------------------------------------
+  // Register bus
+  // --------------------------------------------------------------------------
+
+  assign bus_valid = busy_q && !misaligned;
   assign bus_write = write_q;
-  assign bus_addr  = addr_q;
+  assign bus_addr = addr_q;
   assign bus_wdata = wdata_q;
-  assign bus_age   = age_q;
+  assign bus_age = age_q;
 
   // --------------------------------------------------------------------------
   // Responses
@@ -184,16 +205,16 @@ module gsb_axil_slave
       rvalid_q <= 1'b0;
       rresp_q  <= '0;
     end else begin
-      if (busy_q && bus_done && write_q) begin
+      if (request_done && write_q) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= bus_resp;
+        bresp_q  <= request_resp;
       end else if (s_axil_bready) begin
         bvalid_q <= 1'b0;
       end
 
-      if (busy_q && bus_done && !write_q) begin
+      if (request_done && !write_q) begin
         rvalid_q <= 1'b1;
-        rresp_q  <= bus_resp;
+        rresp_q  <= request_resp;
       end else if (s_axil_rready) begin
         rvalid_q <= 1'b0;
       end
@@ -201,8 +222,9 @@ module gsb_axil_slave
   end
 
   always_ff @(posedge clk) begin
-    if (busy_q && bus_done && !write_q) begin
-      rdata_q <= bus_rdata;
+    // Every error read returns zero
+    if (request_done && !write_q) begin
+      rdata_q <= (request_resp == RESP_OKAY) ? bus_rdata : '0;
     end
   end
 
@@ -216,11 +238,11 @@ module gsb_axil_slave
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_done_only_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) bus_done |-> busy_q);
+  a_done_only_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_done |-> bus_valid);
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_q && !bus_done |=> busy_q && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q && !request_done |=> busy_q && $stable(
       addr_q
   ) && $stable(
       write_q
@@ -245,6 +267,27 @@ module gsb_axil_slave
   a_no_held_shadow_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_write |-> !(hold_shadow && aw_addr_q[SHADOW_BIT]));
+
+  a_error_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && (s_axil_rresp != RESP_OKAY) |-> s_axil_rdata == '0);
+
+  a_misaligned_write_slverr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q && misaligned && write_q |=> s_axil_bvalid && (s_axil_bresp == RESP_SLVERR));
+
+  a_misaligned_read_slverr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q && misaligned && !write_q |=> s_axil_rvalid && (s_axil_rresp == RESP_SLVERR));
+
+  // No register strobe or read side effect from an unaligned access
+  a_bus_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_valid |-> bus_addr[1:0] == 2'b00);
+`endif
+
+`ifdef FORMAL
+  a_bus_aligned_formal :
+  assert property (@(posedge clk) !rst_n || !bus_valid || (bus_addr[1:0] == 2'b00));
 `endif
 
 endmodule

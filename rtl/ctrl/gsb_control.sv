@@ -106,7 +106,6 @@ module gsb_control
 
   gsb_block_e                    block;
   logic         [  OFFSET_W-1:0] offset;
-  logic         [  OFFSET_W-1:0] register_offset;
   logic         [    PORT_W-1:0] port_index;
   target_kind_e                  target_kind;
   logic         [  TARGET_W-1:0] target;
@@ -179,12 +178,9 @@ module gsb_control
   // Block decode
   // --------------------------------------------------------------------------
 
-  assign block           = gsb_block_e'(bus_addr[BLK_LSB+:BLK_W]);
-  assign offset          = bus_addr[OFFSET_W-1:0];
-  assign port_index      = bus_addr[PORT_REG_LSB+:PORT_W];
-
-  // Byte offset bits [1:0] are ignored
-  assign register_offset = {offset[OFFSET_W-1:2], 2'b00};
+  assign block      = gsb_block_e'(bus_addr[BLK_LSB+:BLK_W]);
+  assign offset     = bus_addr[OFFSET_W-1:0];
+  assign port_index = bus_addr[PORT_REG_LSB+:PORT_W];
 
   always_comb begin
     target_kind = TARGET_DECERR;
@@ -299,7 +295,7 @@ module gsb_control
     if (offset[SHADOW_BIT]) begin
       local_error = 1'b1;
     end else begin
-      unique case (register_offset)
+      unique case (offset)
         REG_ID: begin
           local_rdata = ID_VALUE;
           local_error = bus_write;
@@ -353,15 +349,15 @@ module gsb_control
 
   assign local_write = bus_valid && bus_write && (target_kind == TARGET_LOCAL) && !local_error;
 
-  assign commit_request = local_write && (register_offset == REG_COMMIT) && bus_wdata[0];
+  assign commit_request = local_write && (offset == REG_COMMIT) && bus_wdata[0];
   assign commit_overrun = bus_valid && bus_write && (target_kind == TARGET_LOCAL) && !offset[SHADOW_BIT] &&
-      (register_offset == REG_COMMIT) && bus_wdata[0] && queued;
-  assign clear = local_write && (register_offset == REG_CONTROL) && bus_wdata[0];
+      (offset == REG_COMMIT) && bus_wdata[0] && queued;
+  assign clear = local_write && (offset == REG_CONTROL) && bus_wdata[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scratch_q <= '0;
-    end else if (local_write && (register_offset == REG_SCRATCH)) begin
+    end else if (local_write && (offset == REG_SCRATCH)) begin
       scratch_q <= bus_wdata;
     end
   end
@@ -388,7 +384,7 @@ module gsb_control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_q <= '0;
-    end else if (local_write && (register_offset == REG_ERROR_STATUS)) begin
+    end else if (local_write && (offset == REG_ERROR_STATUS)) begin
       error_q <= (error_q & ~bus_wdata[ERR_W-1:0]) | error_events;
     end else begin
       error_q <= error_q | error_events;
@@ -440,9 +436,9 @@ module gsb_control
       .clk              (clk),
       .rst_n            (rst_n),
       .events           (irq_events),
-      .status_clear     (local_write && (register_offset == REG_IRQ_STATUS)),
+      .status_clear     (local_write && (offset == REG_IRQ_STATUS)),
       .status_clear_mask(bus_wdata[IRQ_W-1:0]),
-      .enable_write     (local_write && (register_offset == REG_IRQ_ENABLE)),
+      .enable_write     (local_write && (offset == REG_IRQ_ENABLE)),
       .enable_wdata     (bus_wdata[IRQ_W-1:0]),
       .status           (irq_status),
       .enable           (irq_enable),

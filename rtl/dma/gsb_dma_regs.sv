@@ -76,7 +76,7 @@ module gsb_dma_regs
   assign write       = access && reg_req.write;
   assign read        = access && !reg_req.write;
   assign wdata       = reg_req.wdata;
-  assign word_offset = {reg_req.addr[DMA_WORD_W-1:2], 2'b00};
+  assign word_offset = reg_req.addr[DMA_WORD_W-1:0];
   assign page        = reg_req.addr[DMA_PAGE_LSB+:DMA_PAGE_W];
   assign global_page = !reg_req.addr[SHADOW_BIT] && (page == '0);
   assign ring_page   = !reg_req.addr[SHADOW_BIT] && (page != '0) && (int'(page) <= NUM_RINGS);

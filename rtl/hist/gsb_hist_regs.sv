@@ -116,16 +116,14 @@ module gsb_hist_regs
   logic          is_stats;
   logic          is_map;
   logic          is_fraction;
-  logic          aligned;
 
   assign offset = reg_req.addr[15:0];
-  assign aligned = reg_req.addr[1:0] == 2'b00;
   assign in_bins       = (reg_req.addr[REG_ADDR_W-1:BLK_LSB] == BLK_HIST_BINS)
                       || (reg_req.addr[REG_ADDR_W-1:BLK_LSB] == BLK_HIST_BIN2);
   assign in_block = reg_req.addr[REG_ADDR_W-1:BLK_LSB] == BLK_HIST;
   assign bin_hist = HW'(reg_req.addr[BLK_LSB:BIN_LSB+BIN_STRIDE_W]);
   assign bin_index = BW'(reg_req.addr[BIN_LSB+BIN_STRIDE_W-1:BIN_LSB]);
-  assign bin_mapped    = in_bins && aligned
+  assign bin_mapped    = in_bins
                       && (32'(reg_req.addr[BLK_LSB:BIN_LSB+BIN_STRIDE_W]) < NUM_HISTS)
                       && (32'(reg_req.addr[BIN_LSB+BIN_STRIDE_W-1:BIN_LSB]) < NUM_BINS);
   assign page_hist = HW'(offset[8:4]);
@@ -138,13 +136,11 @@ module gsb_hist_regs
   assign is_interval0 = in_block && (offset == OFS_BANK0_INTERVAL);
   assign is_interval1 = in_block && (offset == OFS_BANK1_INTERVAL);
   assign is_frozen_interval = in_block && (offset == OFS_FROZEN_INTERVAL);
-  assign is_result          = in_block && aligned && (offset[15:9] == PAGE_RESULT)
-                           && (32'(offset[8:4]) < NUM_HISTS);
-  assign is_stats           = in_block && aligned && (offset[15:11] == PAGE_STATS)
+  assign is_result = in_block && (offset[15:9] == PAGE_RESULT) && (32'(offset[8:4]) < NUM_HISTS);
+  assign is_stats           = in_block && (offset[15:11] == PAGE_STATS)
                            && (32'(offset[10:6]) < NUM_HISTS) && (stats_field <= STAT_SUMSQ_2);
-  assign is_map             = in_block && aligned && (offset[15:8] == PAGE_MAP)
-                           && (32'(offset[7:3]) < NUM_HISTS);
-  assign is_fraction = in_block && aligned && (offset[15:4] == PAGE_FRACTION);
+  assign is_map = in_block && (offset[15:8] == PAGE_MAP) && (32'(offset[7:3]) < NUM_HISTS);
+  assign is_fraction = in_block && (offset[15:4] == PAGE_FRACTION);
 
   // --------------------------------------------------------------------------
   // Shadow and slots

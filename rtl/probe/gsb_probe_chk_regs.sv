@@ -200,7 +200,7 @@ module gsb_probe_chk_regs
   // comes two cycles after acceptance.
   assign access = reg_req.valid && !pending_q && !rsp_q.ready;
   assign write = reg_req.write;
-  assign offset = {reg_req.addr[PCHK_OFFSET_W-1:2], 2'b00};
+  assign offset = reg_req.addr[PCHK_OFFSET_W-1:0];
   assign high_word = offset[2];
   assign index_sel = offset[5:3];
   assign stream_sel = STREAM_SEL_W'((offset - PCHK_STREAM_CNT_BASE) >> PCHK_BLOCK_STRIDE_LSB);

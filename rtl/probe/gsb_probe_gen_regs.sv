@@ -123,7 +123,7 @@ module gsb_probe_gen_regs
   logic                         field_ok;
 
   assign access   = reg_req.valid && !pending_q && !rsp_q.ready;
-  assign offset   = {reg_req.addr[PGEN_OFFSET_W-1:2], 2'b00};
+  assign offset   = reg_req.addr[PGEN_OFFSET_W-1:0];
   assign lane_sel = offset[PGEN_LANE_LSB+:LANE_SEL_W];
   assign lane_ok  = 32'(lane_sel) < NUM_LANES;
   assign field_ok = offset[2+:PGEN_FIELD_SEL_W] <= FIELD_SRC_MAC_HI;

@@ -85,7 +85,7 @@ module gsb_router_regs
   // new only while no response is being given.
   assign access      = reg_req.valid && !rsp_q.ready;
   assign write       = reg_req.write;
-  assign word_offset = {reg_req.addr[ROUTER_OFFSET_W-1:2], 2'b00};
+  assign word_offset = reg_req.addr[ROUTER_OFFSET_W-1:0];
   assign source_sel  = word_offset[2+:SOURCE_SEL_W];
   assign ring_sel    = word_offset[2+:RING_SEL_W];
   assign slot_sel    = word_offset[ROUTER_SLOT_STRIDE_LSB+:SLOT_W];

@@ -23,11 +23,17 @@ module tb_ctrl_regs;
     axi_read(address, data, resp);
     check(resp == expected_resp, $sformatf(
           "read %05h resp %0d, expected %0d", address, resp, expected_resp));
-    if (expected_resp == OKAY) begin
-      check(data == expected, $sformatf(
-            "read %05h data %08h, expected %08h", address, data, expected));
-    end
+    // Every error read returns zero
+    if (expected_resp != OKAY) expected = '0;
+    check(data == expected, $sformatf(
+          "read %05h data %08h, expected %08h", address, data, expected));
   endtask
+
+  function automatic int stub_total();
+    int total = 0;
+    foreach (stub_count[p]) total += stub_count[p];
+    return total;
+  endfunction
 
   task automatic expect_write(logic [19:0] address, logic [31:0] data, logic [1:0] expected_resp);
     logic [1:0] resp;
@@ -60,6 +66,7 @@ module tb_ctrl_regs;
     logic [31:0] data;
     logic [1:0] resp;
     logic [31:0] scratch;
+    logic [31:0] status;
     int start;
     logic [19:0] read_only[9] = '{
         20'h00000,
@@ -159,6 +166,42 @@ module tb_ctrl_regs;
     expect_read(20'h00034, 32'h2, OKAY);
     expect_write(20'h00034, 32'h2, OKAY);
 
+    // Unaligned accesses in every block, mapped or not, reach no unit and
+    // change nothing
+    expect_write(20'h00038, 32'h1357_9BDF, OKAY);
+    expect_write(20'h00030, 32'h0, OKAY);
+    expect_write(20'h0002C, 32'hFFFF_FFFF, OKAY);
+    axi_read(REG_COMMIT_STATUS, status, resp);
+    for (int block = 0; block < 16; block++) begin
+      for (int low = 1; low < 4; low++) begin
+        logic [19:0] address;
+        int          count_before;
+        address = {4'(block), 16'($urandom) & 16'hFFFC} | 20'(low);
+        count_before = stub_total();
+        expect_read(address, 32'h0, SLVERR);
+        expect_write(address, 32'hFFFF_FFFF, SLVERR);
+        check(stub_total() == count_before, $sformatf("unaligned %05h reached a unit", address));
+      end
+    end
+    foreach (read_only[i]) begin
+      expect_write(read_only[i] | 20'h2, 32'hFFFF_FFFF, SLVERR);
+    end
+    expect_write(REG_COMMIT | 20'h1, 32'h1, SLVERR);
+    expect_write(REG_CONTROL | 20'h3, 32'h1, SLVERR);
+    expect_write(REG_SCRATCH | 20'h2, 32'h0, SLVERR);
+    expect_write(20'h00030 | 20'h1, 32'hFFFF_FFFF, SLVERR);
+    expect_read(REG_ERROR_STATUS | 20'h1, 32'h0, SLVERR);
+    repeat (4) @(negedge clk);
+    check(!commit.valid && !barrier_pending && !irq, "unaligned COMMIT write acted");
+    expect_read(REG_COMMIT_STATUS, status, OKAY);
+    expect_read(REG_GENERATION, 32'h0, OKAY);
+    expect_read(REG_COMMIT_COUNT, 32'h0, OKAY);
+    expect_read(REG_SCRATCH, 32'h1357_9BDF, OKAY);
+    expect_read(REG_ERROR_STATUS, 32'h0, OKAY);
+    expect_read(20'h0002C, 32'h0, OKAY);
+    expect_read(20'h00030, 32'h0, OKAY);
+    expect_write(REG_SCRATCH, scratch, OKAY);
+
     // Slow unit inside the limit, then a unit that never answers
     stub_delay[REGP_CLASSIFY] = 200;
     expect_read(20'h30100, stub_default(REGP_CLASSIFY, 20'h30100), OKAY);
@@ -233,6 +276,36 @@ module tb_ctrl_regs;
     repeat (2) @(negedge clk);
     check(!barrier_pending, "barrier still pending");
     expect_read(20'h0002C, 32'h40, OKAY);
+
+    // An unaligned shadow write is held like any shadow write, then refused
+    begin
+      int count_before;
+      int answered_at;
+      count_before = stub_total();
+      answered_at  = 0;
+      expect_write(REG_COMMIT, 32'h1, OKAY);
+      repeat (4) @(negedge clk);
+      check(barrier_pending, "no barrier pending after the second commit");
+      fork
+        begin
+          logic [1:0] held_resp;
+          axi_write(20'h5_8001, 32'hFFFF_FFFF, held_resp);
+          answered_at = cycle;
+          check(held_resp == SLVERR, "held unaligned shadow write not refused");
+        end
+        begin
+          repeat (30) @(negedge clk);
+          check(answered_at == 0, "unaligned shadow write answered while held");
+          barrier_done = 1'b1;
+          @(negedge clk);
+          barrier_done = 1'b0;
+        end
+      join
+      check(stub_total() == count_before, "held unaligned shadow write reached a unit");
+      // Nothing queued or pending, and MAP_DIRTY still clear
+      expect_read(REG_COMMIT_STATUS, 32'h0, OKAY);
+      expect_write(20'h0002C, 32'h40, OKAY);
+    end
 
     // Reset in the middle of a slow read, then a read in the first cycle after release
     expect_write(20'h00038, 32'hCAFE_F00D, OKAY);

@@ -312,7 +312,6 @@ flow's own synthesis.
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. The shared `top_small` build takes about 700 s CPU, because Verilator compiles the design once per instance and each of the three harnesses holds its own `gsb_top`. |
 | DMA burst limit not stressed above 32 | No run offers the DMA more than 32 bursts at once, because the write channel limits the peak runs, so a burst limit set a few bursts too high would pass every test. The top-level assertion on outstanding bursts would catch it only under such traffic. |
-| Address bits 1:0 | Blocks differ on an access with address bits 1:0 set: some answer it as the aligned word, others with SLVERR. The specification states this, and software must use aligned addresses. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
