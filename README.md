@@ -221,7 +221,7 @@ parentheses, and each cover task reaches every cover point.
 | Proof | Property | Engine | Size | Depth | Proof time | Cover time |
 |---|---|---|---|---|---|---|
 | `commit_ctrl` | a commit never takes a settings slot with items in flight, drain floor | smtbmc yices, k-induction | `gsb_commit` | unbounded | 2 s (1 s) | 1 s (1 s) |
-| `control_commit` | one commit per COMMIT write answered OKAY, a second one while queued answered SLVERR and dropped, no shadow write on the register bus from the queueing of a commit to its barrier, map swap carried by the next commit | smtbmc yices, k-induction | `gsb_control` with its AXI4-Lite slave, commit queue and interrupts | unbounded | 1 s (1 s) | 3 s (3 s) |
+| `control_commit` | one commit per COMMIT write answered OKAY, a second one while queued answered SLVERR and dropped, no shadow write on the register bus from the queueing of a commit to its barrier, map swap carried by the next commit, no unaligned request reaching a unit | smtbmc yices, k-induction | `gsb_control` with its AXI4-Lite slave, commit queue and interrupts | unbounded | 1 s (1 s) | 3 s (3 s) |
 | `commit_router` | a sample is binned and filtered with the maps of its own generation | smtbmc bitwuzla | reduced router, 2-entry sample FIFO, one probe lane | 16 | 249 s (118 s) | 24 s (11 s) |
 | `corr_no_duplicate` | no two VALID live entries of one key, group and generation after a write-back | abc bmc3 (cover by btormc) | one bank, 4 buckets a half, 1 or 2 ways, 1 stash entry, 1-entry queue, 3 ticks in flight over 4 keys | 29 (1 way), 33 (2 ways) | 71 s (50 s), 166 s (128 s) | 62 s (44 s), 134 s (149 s) |
 | `hist_no_lost_increment` | no lost histogram increment through forwarding and a bank swap | abc pdr | 2 banks of 2 words, 2-bit counts | unbounded | 1,231 s (314 s) | 2 s (0 s) |
