@@ -246,7 +246,7 @@ parentheses, and each cover task reaches every cover point.
 | Proof | Property | Engine | Size | Depth | Proof time | Cover time |
 |---|---|---|---|---|---|---|
 | `commit_ctrl` | a commit never takes a settings slot with items in flight, drain floor | smtbmc yices, k-induction | `gsb_commit` | unbounded | 2 s (1 s) | 1 s (1 s) |
-| `control_commit` | one commit per COMMIT write answered OKAY, a second one while queued answered SLVERR and dropped, no shadow write on the register bus from the queueing of a commit to its barrier, map swap carried by the next commit | smtbmc yices, k-induction | `gsb_control` with its AXI4-Lite slave, commit queue and interrupts | unbounded | 1 s (1 s) | 3 s (3 s) |
+| `control_commit` | one commit per COMMIT write answered OKAY, a second one while queued answered SLVERR and dropped, no shadow write on the register bus from the queueing of a commit to its barrier, map swap carried by the next commit, no unaligned request reaching a unit | smtbmc yices, k-induction | `gsb_control` with its AXI4-Lite slave, commit queue and interrupts | unbounded | 1 s (1 s) | 3 s (3 s) |
 | `commit_router` | a sample is binned and filtered with the maps of its own generation | smtbmc bitwuzla | reduced router, 2-entry sample FIFO, one probe lane | 16 | 249 s (118 s) | 24 s (11 s) |
 | `corr_no_duplicate` | no two VALID live entries of one key, group and generation after a write-back | abc bmc3 (cover by btormc) | one bank, 4 buckets a half, 1 or 2 ways, 1 stash entry, 1-entry queue, 3 ticks in flight over 4 keys | 29 (1 way), 33 (2 ways) | 71 s (50 s), 166 s (128 s) | 62 s (44 s), 134 s (149 s) |
 | `hist_no_lost_increment` | no lost histogram increment through forwarding and a bank swap | abc pdr | 2 banks of 2 words, 2-bit counts | unbounded | 1,231 s (314 s) | 2 s (0 s) |
@@ -341,7 +341,6 @@ flow's own synthesis.
 | CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. |
 | Two sweep cover bins after the shared build | Since `top_small` holds one `gsb_top` behind the input multiplexer of `tb_top_small`, the `top_sys` runs `sweep_race` and `sweep_wide` no longer reach bins `late[1]` and `late[2]` of `cg_sweep` (125 of 127 bins over `top_sys`, `top_probe` and `top_dma`), and in `sweep_race` port 4 now gets its descriptor first instead of port 5, at every reset seed tried. Every run passes. The likely cause, not confirmed, is that the environment releases the resets with blocking assignments just after a core clock edge, a race that the extra delta cycle of the multiplexer resolves the other way. Whether the `top_full` run reaches these bins was not measured. |
 | DMA burst limit not stressed above 32 | No run offers the DMA more than 32 bursts at once, because the write channel limits the peak runs, so a burst limit set a few bursts too high would pass every test. The top-level assertion on outstanding bursts would catch it only under such traffic. |
-| Address bits 1:0 | Blocks differ on an access with address bits 1:0 set: some answer it as the aligned word, others with SLVERR. The specification states this, and software must use aligned addresses. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
