@@ -584,6 +584,58 @@ VALID candidate emits a sample and sets matched. Under first-match only the
 first order commit that finds the tick unmatched emits a sample, and "first"
 means the first order commit to reach the table.
 
+Bank pipeline and result queue
+------------------------------
+
+Each bank issues at most one operation per core cycle, taken from its queue
+or, once every 64 core cycles, from the sweeper. An operation is issued when
+no operation in the pipeline uses either of its buckets, no write-back holds
+the sub-array it reads, and a result credit is free. It then passes P = L + 4
+stages up to its write-back, where L is the number of levels of the
+four-input selection tree over the 2W + S slots of a bucket pair and the
+stash (W ways a half, S stash entries). Lookups and order commits leave a
+result in the bank's result queue. The merge takes one result per core cycle
+from the four banks in round-robin order, and takes a result that carries a
+sample only while the sample FIFO has room for it.
+
+Every issued operation holds one credit of the result queue from its issue
+until the merge takes its result, or until its write-back when it gives no
+result. An operation is issued only while a credit is free, so the result
+queue never overflows, whatever the merge does. A credit is held for P + 1
+issue cycles when the merge takes the result as soon as it is queued, and
+for one more cycle for every cycle the result waits at the head of the queue.
+The depth D of the result queue is therefore P + 2 + (B - 1), where B is
+the number of banks. With P + 2 entries a bank issues every cycle
+while its results are taken at once. The B - 1 further entries cover the
+longest wait of a result at the head while the merge serves the other banks,
+one result each, so the bank keeps issuing through that wait. A result that
+waits for room in the sample FIFO follows the back-pressure of the sample
+router, which has no bound. The bank then stops issuing when its credits run
+out, and its queue and the intake hold the operations behind it, as for a
+full bank queue. A bank therefore issues one operation per core cycle while
+its results are taken as they arrive, except in the cycles taken by sweeps.
+
+The rule gives the sizes below.
+
+==========================  ==============  ==============
+Quantity                    Full size       Reduced size
+==========================  ==============  ==============
+ways a half W               4               4
+stash entries S             16              4
+selection tree levels L     3               2
+pipeline stages P           7               6
+result queue depth D        12              11
+result entry width          176 bits        176 bits
+result queue per bank       2,112 bits      1,936 bits
+==========================  ==============  ==============
+
+A result entry holds the operation kind, port, group, generation and tag,
+the SOF timestamp, the ring index and retry slot, the wait and sample flags,
+and the stored tick as the selection tree saw it. It does not carry the key,
+the deadline or the group settings, which no consumer of a result reads. The
+operation's t16 time is taken from the SOF timestamp, and a waited-for tick
+is the port and tag of the stored tick, so neither is carried twice.
+
 Rings, waiting and flush tokens
 -------------------------------
 

@@ -48,7 +48,11 @@ module gsb_corr_bank
   localparam int unsigned DECIDE = LEVELS + 2;
   localparam int unsigned WRITE = LEVELS + 3;
   localparam int unsigned QW = $clog2(CFG.bank_queue_depth + 1);
-  localparam int unsigned OUT_DEPTH = 16;
+  // Results hold a credit from issue to pop (DEPTH stages, the push register
+  // and the pick cycle) and may wait NB - 1 picks while the merge serves the
+  // other banks, so issue runs every cycle through that wait.
+  localparam int unsigned MERGE_WAIT = CFG.table_banks - 1;
+  localparam int unsigned OUT_DEPTH = DEPTH + 2 + MERGE_WAIT;
   localparam int unsigned OW = $clog2(OUT_DEPTH + 1);
   localparam int unsigned SORT_W = REL_W + 1;
   localparam int unsigned SWEEP_W = $clog2(SAMPLE_PERIOD);
@@ -562,6 +566,13 @@ module gsb_corr_bank
 
   a_out_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) wb_rsp_push_q |-> !out_full);
+
+  a_out_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(out_count) + 32'(in_flight)) <= OUT_DEPTH);
+
+  a_out_depth_covers_loop :
+  assert property (@(posedge clk) OUT_DEPTH >= DEPTH + 2);
 
   a_no_op_during_clear :
   assert property (@(posedge clk) disable iff (!rst_n) init_q |-> !issue);

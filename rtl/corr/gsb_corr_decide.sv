@@ -53,7 +53,7 @@ module gsb_corr_decide
     write_b        = '0;
     alloc          = 1'b0;
     rsp            = '0;
-    rsp.req        = req;
+    rsp.req        = rsp_req_of(req);
     rsp.tick       = win_tick;
     rsp_push       = 1'b0;
     events         = '0;
@@ -172,8 +172,6 @@ module gsb_corr_decide
 
       default: ;
     endcase
-    rsp.wait_port = win_tick.port;
-    rsp.wait_tag  = win_tick.tag;
 
     // Way targets of the slot writes
     for (int i = 0; i < NW; i++) begin

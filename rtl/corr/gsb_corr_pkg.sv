@@ -58,13 +58,30 @@ package gsb_corr_pkg;
     logic [TAG_W-1:0]        tag;
   } corr_tick_t;
 
+  // Operation fields that a result carries to the rings and the sample. The
+  // key, deadline, settings and tick time stay behind, because no consumer
+  // reads them and the tick time is a part of ts.u.
   typedef struct packed {
-    corr_req_t         req;
-    logic              wait_valid;
-    logic [PORT_W-1:0] wait_port;
-    logic [TAG_W-1:0]  wait_tag;
-    logic              sample_valid;
-    corr_tick_t        tick;
+    gsb_op_e            op;
+    logic [PORT_W-1:0]  port;
+    logic [GROUP_W-1:0] group;
+    logic [GEN_W-1:0]   gen;
+    logic [TAG_W-1:0]   tag;
+  } corr_rsp_op_t;
+
+  typedef struct packed {
+    corr_rsp_op_t          op;
+    gsb_ts_t               ts;
+    logic [RING_IDX_W-1:0] ring_index;
+    logic [RETRY_W-1:0]    retry_slot;
+  } corr_rsp_req_t;
+
+  // A waited-for tick is tick.port and tick.tag
+  typedef struct packed {
+    corr_rsp_req_t req;
+    logic          wait_valid;
+    logic          sample_valid;
+    corr_tick_t    tick;
   } corr_rsp_t;
 
   // Conditional write of one stash entry, applied only if the entry still
@@ -119,6 +136,19 @@ package gsb_corr_pkg;
     logic [DEADLINE_W-1:0] diff;
     diff = x - deadline;
     return !diff[DEADLINE_W-1];
+  endfunction
+
+  function automatic corr_rsp_req_t rsp_req_of(corr_req_t req);
+    corr_rsp_req_t result;
+    result.op.op      = req.op.op;
+    result.op.port    = req.op.port;
+    result.op.group   = req.op.group;
+    result.op.gen     = req.op.gen;
+    result.op.tag     = req.op.tag;
+    result.ts         = req.ts;
+    result.ring_index = req.ring_index;
+    result.retry_slot = req.retry_slot;
+    return result;
   endfunction
 
   function automatic int unsigned tree_count(int unsigned n, int unsigned level);

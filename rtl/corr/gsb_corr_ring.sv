@@ -225,7 +225,7 @@ module gsb_corr_ring
       .rdata(head_wait),
       .wen  (lookup_valid),
       .waddr(lookup_rsp.req.ring_index[RIW-1:0]),
-      .wdata({lookup_rsp.wait_valid, lookup_rsp.wait_port, lookup_rsp.wait_tag})
+      .wdata({lookup_rsp.wait_valid, lookup_rsp.tick.port, lookup_rsp.tick.tag})
   );
 
   // --------------------------------------------------------------------------
@@ -409,8 +409,8 @@ module gsb_corr_ring
     for (int s = 0; s < RETRY_SLOTS; s++) begin
       if (slot_take && (free_slot == RETRY_W'(s))) slot_req_q[s] <= head_req;
       if (commit_valid && commit_rsp.wait_valid && (commit_rsp.req.retry_slot == RETRY_W'(s))) begin
-        slot_port_q[s] <= commit_rsp.wait_port;
-        slot_tag_q[s]  <= commit_rsp.wait_tag;
+        slot_port_q[s] <= commit_rsp.tick.port;
+        slot_tag_q[s]  <= commit_rsp.tick.tag;
       end
     end
   end

@@ -451,7 +451,7 @@ module gsb_correlator
 
   // Latency modulo 2^31, sign-extended
   logic [ENTRY_TIME_W-1:0] latency;
-  assign latency = merged_rsp.req.op.time16[ENTRY_TIME_W-1:0] - merged_rsp.tick.tick_time;
+  assign latency = ENTRY_TIME_W'(time16(merged_rsp.req.ts.u)) - merged_rsp.tick.tick_time;
 
   always_comb begin
     sample              = '0;

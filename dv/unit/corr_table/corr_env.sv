@@ -1006,7 +1006,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 25;
+  localparam int NUM_CASES = 26;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1034,7 +1034,8 @@ module corr_env
         "stash survivor",
         "wait record per port",
         "counter high word",
-        "commits between copies"
+        "commits between copies",
+        "burst"
     };
     return names[c];
   endfunction
@@ -1513,6 +1514,57 @@ module corr_env
   endtask
 
   // --------------------------------------------------------------------------
+  // Back-to-back lookups into one bank
+  // --------------------------------------------------------------------------
+
+  // Order descriptors arrive one per cycle, all in bank 0 and each in buckets
+  // of its own, so the bank must issue one lookup per cycle and pass every
+  // result on, or its queue fills and the intake stalls. Only the sweeps take
+  // issue slots, a few in the whole burst, which the queue absorbs.
+  task automatic burst_traffic(int count, int group);
+    longint unsigned start_cycle;
+    longint unsigned sof16;
+    int stalls;
+    bit [7:0] tags[$];
+    int ports[$];
+
+    reg_write(R_CONTROL, 32'd1);
+    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+
+    sof16 = now16;
+    stalls = 0;
+    @(posedge clk);
+    start_cycle = cycle;
+    for (int i = 0; i < count; i++) begin
+      bit [63:0] k;
+      int port;
+      bit [7:0] tag;
+      k = (64'(i + 1) << 22) | (64'((3 * i + 1) % BPH) << 12) | (64'(i % BPH) << 2);
+      port = i % NP;
+      tag = tag_next[port];
+      tag_next[port]++;
+      drive_desc(1, port, tag, k, group, sof16, 0, 1);
+      @(posedge clk);
+      while (!desc_ready) begin
+        stalls++;
+        @(posedge clk);
+      end
+      void'(model_desc(1, port, tag, k, group, sof16, 0, 1));
+      tags.push_back(tag);
+      ports.push_back(port);
+    end
+    desc_valid <= 1'b0;
+    $display("burst: %0d lookups into bank 0 in %0d cycles, %0d descriptor stall cycles", count,
+             cycle - start_cycle, stalls);
+    if (stalls != 0) fail($sformatf("burst: %0d descriptor stall cycles, want 0", stalls));
+
+    back_to_back = 1;
+    foreach (tags[i]) send_verdict(ports[i], tags[i], 1);
+    back_to_back = 0;
+    settle();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Core reset in mid-traffic
   // --------------------------------------------------------------------------
 
@@ -1656,6 +1708,8 @@ module corr_env
       for (int c = first; c <= last; c++) plan.push_back(c);
     end else if (test == "stream") begin
       plan.push_back(14);
+    end else if (test == "burst") begin
+      plan.push_back(25);
     end else if (test == "reset") begin
       // stream aborted by a core reset, then a directed case on the fresh core
       abort_after = 3000;
@@ -1674,6 +1728,11 @@ module corr_env
         if (!$value$plusargs("per_port=%d", per_port)) per_port = 1000;
         stream_traffic(per_port, group, 3 * US16);
         if (abort_stream) continue;
+      end else if (c == 25) begin
+        int count, group;
+        if (!$value$plusargs("group=%d", group)) group = 0;
+        if (!$value$plusargs("count=%d", count)) count = 256;
+        burst_traffic(count, group);
       end else if (c == 23) begin
         counter_high_word();
       end else if (c == 16) begin
