@@ -153,6 +153,7 @@ unless they are in `top_full`.
 | Eight ports of 64-byte frames at line rate | nothing lost | 0 table full, 0 ingress overruns, stash peak 0, bank use 0.31 to 0.33 | `make test`, `top_sys` run `worst` (14 us, 10 us age limit) |
 | Longest reachable assembler waits at line rate, 64-byte and 9,216-byte frames | nothing lost | 0 overruns, 0 cut frames, record FIFO peak 29 of 128 | `make test`, `top_sys` runs `ingress_64`, `ingress_jumbo` |
 | Full-size table at full rate, 100 us age limit | nothing lost | 0 table full, stash peak 0, 0.28 to 0.30 operations per cycle per bank | `make test`, `corr_full` run `stream` |
+| Lookups into one bank at one per core cycle, results taken as they arrive | one operation per cycle per bank, no intake stall | 256 lookups in 256 cycles, 0 stall cycles, at full and reduced size | `make test`, `corr_table` and `corr_full` run `burst` |
 | Full-size top level, eight ports of 64-byte frames, four distinct tick feeds, 100 us age limit | nothing lost | 35,712 frames in 120 us, 14,884 distinct ticks within one age limit, 0 table full, stash peak 0, bank use 0.319 to 0.325 | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 32 bursts outstanding at peak | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
@@ -176,7 +177,7 @@ cells.
 | gsb_port (one of eight) | 84,974 | 13,069 | 17,875 | 2 fakeregfile_128x64 | core +735, port clock +1,282 |
 | gsb_time_base | 37,946 | 5,876 | 8,389 | none | +583 |
 | gsb_classifier | 832,049 | 130,250 | 200,646 | 10 fakeregfile_128x64 | +501 |
-| gsb_correlator | 440,815 | 69,205 | 100,673 | 64 fakeram7_256x256, 40 fakeregfile_128x64 | +531 |
+| gsb_correlator | 426,525 | 67,169 | 97,901 | 64 fakeram7_256x256, 40 fakeregfile_128x64 | +496 |
 | gsb_control | 2,459 | 352 | 380 | none | +762 |
 | gsb_sample_router | 42,000 | 6,440 | 9,067 | none | +476 |
 | gsb_hist | 84,124 | 11,595 | 11,977 | 266 fakeregfile_128x64 | +654 |
@@ -195,9 +196,10 @@ every path between units is timed. The run also writes
 output bus driven by logic and every input bus that passes through logic
 before its first flop, with the latest arrival, the latest accepted arrival
 and the worst slack. The whole-design run measured the figures below, on the
-RTL before the port carried generation markers on probe words. That change
-was synthesized for `gsb_port` alone (the row above), not in the assembled
-top.
+RTL before the port carried generation markers on probe words and before
+the correlator's result queues were resized. Those changes were synthesized
+for `gsb_port` and `gsb_correlator` alone (the rows above), not in the
+assembled top.
 
 | Quantity | Measured |
 |---|---|
@@ -209,10 +211,11 @@ top.
 
 Every array over 4,096 bits is in macros except the classifier's rule
 tables and their shadow copies (163,840 flops), which the architecture
-places in flops, and the response FIFO of each correlator bank (16 entries
-of 321 bits, 5,136 bits), which is listed as a known issue. The largest
-other flop arrays are the correlator's bank queues (3,280 bits each) and the
-port's record clock-crossing FIFO (3,200 bits).
+places in flops. The largest other flop arrays are the correlator's bank
+queues (16 entries of 252 bits, 4,032 bits each), the port's record clock-crossing FIFO (3,200 bits)
+and the result queue of each correlator bank (12 entries of 176 bits, 2,112
+bits). The Interface Specification sizes that queue in its section on the
+bank pipeline and result queue.
 
 The proofs run by `make formal` are listed below. Times are wall clock on the
 shared 8-core machine at a load average of 19 to 24, with CPU time in
@@ -297,7 +300,7 @@ flow's own synthesis.
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
 | gsb_port | full | 90,474 | No configuration field brings it under 40,000 cells. Its three clock-crossing FIFOs alone take 43,217 cells. |
-| gsb_correlator | layout | none | The flow stops in synthesis at every configuration, because the response FIFO of each bank (`u_out` in `gsb_corr_bank`, 16 entries of 321 bits, 5,136 bits) is in flops and over the flow's 4,096-bit memory limit. |
+| gsb_correlator | layout | 325,987 | Past the size the flow handles on this machine, even at the layout configuration. The flow's synthesis passes, with 1,936 bits in each bank's result queue and 4,032 bits in each bank queue as the largest inferred memories, and took 35 min on 4 cores of the shared machine. Of the cells, 21,376 are in each bank queue and 10,535 in each result queue, because ASAP7 flops have no enable pin. |
 | gsb_classifier | layout (16 rules, 2 ports) | 174,106 | Past the size the flow handles on this machine, even at the layout configuration. |
 
 ## Known issues
@@ -305,9 +308,8 @@ flow's own synthesis.
 | Item | Reason |
 |---|---|
 | Probe checker under its synthesis margin | `make synth UNIT=gsb_probe_chk` gives +411 ps, under the 420 ps margin, on the combinational path from `pdesc` to `pdesc_ready`, with the SDC's 30% budget outside the unit on both sides. In the assembled top the same path has +947 ps, because `pdesc` leaves the classifier from flops. |
-| Correlator not laid out | Each bank's response FIFO (`u_out` in `gsb_corr_bank`, 16 entries of 321 bits, 5,136 bits) is held in flops. It is larger than the bank queues named above and over the 4,096-bit limit of the layout flow, which stops in synthesis. It must move to a RAM macro or be split. |
 | Probe checker not reducible for layout | The stream count, sample FIFO depth and stream counters of `gsb_probe_chk` follow package constants rather than the configuration struct, so the unit is 71,465 cells even with 2 lanes and has not been laid out. |
-| Units not laid out | `gsb_sample_router`, `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_port` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
+| Units not laid out | `gsb_sample_router`, `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_port`, `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. The shared `top_small` build takes about 700 s CPU, because Verilator compiles the design once per instance and each of the three harnesses holds its own `gsb_top`. |
