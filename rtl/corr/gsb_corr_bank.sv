@@ -48,9 +48,9 @@ module gsb_corr_bank
   localparam int unsigned DECIDE = LEVELS + 2;
   localparam int unsigned WRITE = LEVELS + 3;
   localparam int unsigned QW = $clog2(CFG.bank_queue_depth + 1);
-  // Results hold a credit from issue to pop (DEPTH stages, the push register
-  // and the pick cycle) and may wait NB - 1 picks while the merge serves the
-  // other banks, so issue runs every cycle through that wait.
+  // A result holds its credit from issue to pop (DEPTH stages, the push
+  // register and the pick cycle) and may wait one pick for each other bank,
+  // so the bank still issues every cycle through that wait.
   localparam int unsigned MERGE_WAIT = CFG.table_banks - 1;
   localparam int unsigned OUT_DEPTH = DEPTH + 2 + MERGE_WAIT;
   localparam int unsigned OW = $clog2(OUT_DEPTH + 1);
