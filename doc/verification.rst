@@ -54,6 +54,7 @@ gsb_coverage         cover points of section 3
 gsb_top_test         traffic patterns and scenarios
 gsb_ingress_test     record buffering at the longest legal waits
 gsb_stress_test      table overflow, stash reclaim and header shapes
+gsb_access_test      register access rules
 ===================  =======================================================
 
 The internal channels are sampled to compare each descriptor, verdict, sample
@@ -123,6 +124,8 @@ sweep_wide     the sweep race with the four orders of each trial aimed from
 pps_epoch      ``pps_in`` detected from one cycle before a step's apply
                cycle to two cycles after it, over four forward and four
                backward steps, with CAP_U, CAP_W and CAP_EPOCH
+unaligned      one write and one read with address bits 1:0 set in every
+               block, each port included, after traffic and a bank swap
 =============  =============================================================
 
 The ``table_full`` run uses the key hash being linear over GF(2). The
@@ -139,6 +142,23 @@ ticks get no order, and the two of them that were stored must count in
 EXPIRED after their deadline, the
 guard and one whole sweep, after which more ticks of the same pair must
 again fill exactly 12 entries.
+
+The ``unaligned`` run holds every block to the rule of the interface
+specification (Top-level ports) that an access with address bit 0 or 1 set is
+answered SLVERR, returns zero read data and changes nothing. Each write must
+get SLVERR and leave the aligned word as it read before. Every write targets a
+writable register whose value differs from the data written, except in the
+histogram bins, which are read-only, and at COMMIT, where GENERATION is read
+back instead and no commit may follow. Each read must get SLVERR with zero
+data, and its aligned word must read non-zero beforehand, so that a read
+answered as the aligned word would show. A second unaligned read of
+``U_NS_LO`` must leave the time snapshot taken before it. All three values of
+bits 1:0 are used for reads and for writes, and one write and one read go to
+each of two unmapped blocks, which must also answer SLVERR. ERROR_STATUS and
+IRQ_STATUS are cleared first. Every readable register that holds still
+without traffic, the two status registers included, is then read before and
+after the accesses and must not change. The time snapshot, CYCLES, BANK_OPS
+and the correlator's IDLE bit are left out, because they move on their own.
 
 ``dv/top/seeds.sh N`` runs N further seeds of the random run and prints PASS
 or FAIL for each.
@@ -328,7 +348,10 @@ gsb_io_model         bit-serial PRBS, the probe frame check, the sequence
 The memory checks every burst for INCR bursts of 16-byte beats, at most 16
 beats, no 4 KB or 256-byte crossing, whole strobes, ``wlast`` on the last
 beat only, no data beat ahead of its address, stable payload while stalled,
-at most 32 bursts outstanding and no valid during reset. It is reset with the
+at most 32 bursts outstanding and no valid during reset. The outstanding
+count is address handshakes minus write responses, and the response of an
+edge is taken before its address handshake, because the record DMA counts a
+burst from its choice and a burst accepted in that edge was chosen before. It is reset with the
 core, as the record DMA section requires.
 
 The cross-connect takes the transmit SOF time as the port clock edge that
@@ -392,6 +415,13 @@ top_dma/peak               seven order ports at 0.49 records per core cycle,
                            1 us response latency, no record dropped
 top_dma/overload           the same at 0.54 records per cycle, records
                            written and dropped reported
+top_dma/burst_limit        the peak traffic with every write response 2 us
+                           (960 core cycles) after its last beat, so the
+                           limit of 32 outstanding bursts binds: the count
+                           at the AXI4 ports reaches 32 and never 33, every
+                           written record is checked in ring order, and the
+                           drops equal the records offered minus those
+                           written, all at the staging
 top_dma/full_commit        a commit while ring 0 is full, exact DROP_FULL,
                            then the host drains the ring
 top_dma/threshold          three threshold changes by commit
@@ -442,14 +472,16 @@ cg_burst.cp_end             a burst up to the 256-byte boundary, and a    top_dm
 cg_irq.cp_cause             moderation event by IRQ_COUNT and by          top_dma/moderation
                             IRQ_TIMEOUT
 cg_commit.cp_ring_full      a commit while a ring is full                 top_dma/full_commit
+cg_limit.cp_peak            32 bursts outstanding at the AXI4 ports       top_dma/burst_limit
 ==========================  ============================================  =====================
 
 The probe testbench constructs ``gsb_probe_coverage`` and samples it after
 its counter checks. The DMA testbench samples ``cg_ring`` for each ring once
 its WRITTEN count equals the records the host checked and its drops equal
 the samples without a record, ``cg_commit`` once DROP_FULL and the commit
-latency of the full ring are checked, and ``cg_irq`` once a moderation event
-is seen on ``irq`` at the predicted cycle. ``cg_burst`` and ``cg_response``
+latency of the full ring are checked, ``cg_irq`` once a moderation event
+is seen on ``irq`` at the predicted cycle, and ``cg_limit`` once the peak
+outstanding count of a run is found equal to the limit. ``cg_burst`` and ``cg_response``
 are sampled on every address and response handshake of ``m_axi_*``, which
 the memory model checks as it takes them. The errors run does not sample
 ``cg_ring``, because it compares only the counters of ring 1 after each

@@ -48,6 +48,7 @@ class gsb_axi_mem;
   gsb_axi_burst answering;
   int outstanding;
   int outstanding_peak;
+  longint cycles_at_limit;
   int violations;
   int abandoned;
   int serial;
@@ -233,11 +234,14 @@ class gsb_axi_mem;
       if (w_stall && vif.wvalid === 1'b1 && {vif.wdata, vif.wlast, vif.wstrb} !== w_prev)
         violation("write data changed while stalled");
 
-      // Handshakes of this edge, address first
-      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) take_address();
-      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) take_beat();
+      // Handshakes of this edge. The response is taken ahead of the address,
+      // so a burst accepted in the cycle of another's response does not count
+      // one over the outstanding limit.
       if (vif.bvalid === 1'b1 && vif.bready === 1'b1 && answering != null) finish_response();
       else if (vif.bvalid === 1'b1 && answering == null) violation("response without a burst");
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) take_address();
+      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) take_beat();
+      if (outstanding == MAX_OUTSTANDING) cycles_at_limit++;
 
       aw_stall = vif.awvalid === 1'b1 && vif.awready !== 1'b1;
       w_stall  = vif.wvalid === 1'b1 && vif.wready !== 1'b1;

@@ -70,6 +70,7 @@ class gsb_dma_coverage;
   bit     flushed;
   bit     irq_by_count;
   bit     full_at_commit;
+  int     outstanding_peak;
 
   // Record counters of one ring
   covergroup cg_ring;
@@ -97,12 +98,18 @@ class gsb_dma_coverage;
     cp_ring_full: coverpoint full_at_commit {bins ring_full = {1};}
   endgroup
 
+  // Bursts outstanding at the AXI4 ports, sampled at the end of a run
+  covergroup cg_limit;
+    cp_peak: coverpoint outstanding_peak {bins at_limit = {32};}
+  endgroup
+
   function new();
     cg_ring     = new();
     cg_response = new();
     cg_burst    = new();
     cg_irq      = new();
     cg_commit   = new();
+    cg_limit    = new();
   endfunction
 
   function void sample_ring(longint ring_written, longint ring_drop_full,
@@ -131,5 +138,10 @@ class gsb_dma_coverage;
   function void sample_commit_ring_full(bit full);
     full_at_commit = full;
     cg_commit.sample();
+  endfunction
+
+  function void sample_limit(int peak);
+    outstanding_peak = peak;
+    cg_limit.sample();
   endfunction
 endclass

@@ -273,7 +273,7 @@ module gsb_tb_harness
   // --------------------------------------------------------------------------
 
   gsb_env         env;
-  gsb_stress_test test;
+  gsb_access_test test;
   string          test_name;
   string          dump_path;
   int             seed;

@@ -22,5 +22,6 @@ package gsb_top_env_pkg;
   `include "gsb_tb_tests.sv"
   `include "gsb_tb_ingress.sv"
   `include "gsb_tb_stress.sv"
+  `include "gsb_tb_access.sv"
 
 endpackage

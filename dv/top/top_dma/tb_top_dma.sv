@@ -1111,7 +1111,7 @@ module tb_top_dma (
     // Seven order ports against one tick port, all-match, at the given length.
     // The orders of one tick are spread over 900 ns so that the orders in
     // flight at any time hit different keys and banks.
-    task automatic peak(int order_length, realtime duration);
+    task automatic peak(int order_length, realtime duration, int tail_cycles = 3000);
       realtime frame_ns = real'(order_length + 20) * 0.32 * 1.0002;
       int      count = int'(duration / frame_ns);
       realtime t0 = $realtime + 300.0;
@@ -1123,7 +1123,7 @@ module tb_top_dma (
       foreach (ports[i]) delays.push_back(2000.0 + real'(i) * 150.0);
       for (int i = 0; i < count; i++) pair(2, 0, ports, t0 + i * frame_ns, delays, order_length);
       wait_sent();
-      repeat (3000) @(posedge clk_core);
+      repeat (tail_cycles) @(posedge clk_core);
       host_stop();
       $display(
           "peak: %0d order frames of %0d bytes on 7 ports, %0.3f samples per core cycle offered",
@@ -1174,6 +1174,39 @@ module tb_top_dma (
       read_counts(1, c);
       $display("overload: %0d records written, %0d dropped (full %0d, staging %0d)", c.written,
                c.full + c.staging, c.full, c.staging);
+    endtask
+
+    // Write responses 2 us after the last beat. Covering that at the peak
+    // rate would take about 60 bursts, so the limit of 32 binds and the
+    // staging drops the rest.
+    task automatic scenario_burst_limit();
+      localparam int BURST_LIMIT = 32;
+      int           response_cycles = int'(2000.0 / CORE_PERIOD);
+      ring_counts_t c;
+      bring_up();
+      mem.latency_min = response_cycles;
+      mem.latency_max = response_cycles;
+      mem.reorder = 0;
+      ring_setup(1, 12, 64);
+      host_poll  = 20;
+      host_batch = 8;
+      host_start();
+      peak(72, 12000.0, 3000 + 2 * response_cycles);
+      check_accounts('{-1, 0, -1, -1});
+      read_counts(1, c);
+      $display("burst_limit: response latency %0d cycles, peak outstanding %0d, %0d cycles at %0d",
+               response_cycles, mem.outstanding_peak, mem.cycles_at_limit, BURST_LIMIT);
+      $display("burst_limit: ring 1 written %0d, dropped %0d (full %0d, staging %0d, stopped %0d)",
+               c.written, c.full + c.staging + c.stopped, c.full, c.staging, c.stopped);
+      if (mem.outstanding_peak > BURST_LIMIT)
+        fail($sformatf("%0d bursts outstanding at the AXI4 ports, limit %0d", mem.outstanding_peak,
+                       BURST_LIMIT));
+      else if (mem.outstanding_peak < BURST_LIMIT)
+        fail($sformatf("at most %0d bursts outstanding, so the limit of %0d never bound",
+                       mem.outstanding_peak, BURST_LIMIT));
+      else dma_cov.sample_limit(mem.outstanding_peak);
+      if (c.staging == 0) fail("no record dropped at the staging with the burst limit binding");
+      if (c.stopped != 0) fail($sformatf("%0d records counted as stopped", c.stopped));
     endtask
 
     // A commit while ring 0 is full; then the host drains it
@@ -1537,6 +1570,7 @@ module tb_top_dma (
       "basic":       test.scenario_basic();
       "peak":        test.scenario_peak();
       "overload":    test.scenario_overload();
+      "burst_limit": test.scenario_burst_limit();
       "full_commit": test.scenario_full_commit();
       "threshold":   test.scenario_threshold();
       "errors":      test.scenario_errors();
