@@ -300,12 +300,14 @@ page is ``v_covergroup``. Points with a ``bin_type`` of ``ignore`` or
 count is not zero. The RTL's own cover properties are not cover points of
 this plan.
 
-Over the 26 runs of ``dv/top/top_sys/runs`` with their fixed seeds, 102 of
-the 103 bins are hit (``make coverage TESTS=top_sys``), and with the eight
-runs of ``dv/top/top_probe/runs`` added, 115 of 116 (``make coverage
-TESTS="top_sys top_probe"``). Over every top-level test (``top_sys``,
-``top_probe``, ``top_dma``, ``top_full`` and ``top_env``) 126 of the 127 bins
-are hit. The bin that no run hits is listed below with its reason.
+Over the 26 runs of ``dv/top/top_sys/runs`` ahead of ``unaligned``, with
+their fixed seeds, 102 of the 103 bins are hit (``make coverage
+TESTS=top_sys``), and with the eight runs of ``dv/top/top_probe/runs``
+added, 115 of 116 (``make coverage TESTS="top_sys top_probe"``). Over every
+top-level test (``top_sys``, ``top_probe``, ``top_dma``, ``top_full`` and
+``top_env``) 126 of the 127 bins are hit. These totals were measured before
+the ``cg_limit`` bin of the DMA cover points was added. The bin that no run
+hits is listed below with its reason.
 
 =========================  ====================================================
 Bin                        Reason
@@ -487,7 +489,8 @@ the memory model checks as it takes them. The errors run does not sample
 ``cg_ring``, because it compares only the counters of ring 1 after each
 error. The overload run drops records only at the staging, because its ring of
 4,096 records never fills, so DROP_FULL is hit by the full_commit run alone.
-All 11 DMA bins are hit by the eight top_dma runs.
+The 11 DMA bins other than ``cg_limit`` are hit by the eight top_dma runs
+ahead of ``burst_limit``, which hits ``cg_limit``.
 
 The moderation model counts the records of each OKAY response, taken from
 the ``awlen`` of the oldest burst of that ID, and places an event at the

@@ -155,9 +155,10 @@ unless they are in `top_full`.
 | Full-size table at full rate, 100 us age limit | nothing lost | 0 table full, stash peak 0, 0.28 to 0.30 operations per cycle per bank | `make test`, `corr_full` run `stream` |
 | Full-size top level, eight ports of 64-byte frames, four distinct tick feeds, 100 us age limit | nothing lost | 35,712 frames in 120 us, 14,884 distinct ticks within one age limit, 0 table full, stash peak 0, bank use 0.319 to 0.325 | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 32 bursts outstanding at peak | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
+| DMA at one record every two cycles, 2 us memory latency | at most 32 bursts outstanding, every drop counted | 32 bursts outstanding at the AXI4 ports for 4,400 cycles, never 33; 1,630 of 2,856 records written in ring order, 1,226 counted in DROP_STAGING | `make test`, `top_dma` run `burst_limit` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.2% (every unit at least 97.0% and 93.3%) | `make coverage` |
-| Test-plan cover points over `make test` | every bin | 127 of 127 bins hit, none excluded | `make coverage` |
+| Test-plan cover points over `make test` | every bin | 127 of 127 bins hit, none excluded, measured before the `cg_limit` bin was added (the `top_dma` run `burst_limit` hits it) | `make coverage` |
 | System test `basic` on RTL at `GSB_CFG_GATE` | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 158 s on one job in 1.3 GB, run 11 s | `make netlist_test` |
 | System test `basic` on the `GSB_CFG_GATE` netlist (691,237 cells, 9 min to synthesize on 2 cores, at most 1.0 GB per unit) | passes with the RTL totals | not run: the Verilator build stopped at the 6 GB cap after 47 s, in its first pass over the whole netlist | `make netlist_test` |
 | Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Run with the reset step's own `iverilog` and `vvp` commands under a 14 GB limit, because the build does not fit the 6 GB cap used for the full target | `make netlist_test` (reset step) |
@@ -311,7 +312,6 @@ flow's own synthesis.
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. The shared `top_small` build takes about 700 s CPU, because Verilator compiles the design once per instance and each of the three harnesses holds its own `gsb_top`. |
-| DMA burst limit not stressed above 32 | No run offers the DMA more than 32 bursts at once, because the write channel limits the peak runs, so a burst limit set a few bursts too high would pass every test. The top-level assertion on outstanding bursts would catch it only under such traffic. |
 | Address bits 1:0 | Blocks differ on an access with address bits 1:0 set: some answer it as the aligned word, others with SLVERR. The specification states this, and software must use aligned addresses. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
