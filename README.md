@@ -154,7 +154,7 @@ unless they are in `top_full`.
 | Longest reachable assembler waits at line rate, 64-byte and 9,216-byte frames | nothing lost | 0 overruns, 0 cut frames, record FIFO peak 29 of 128 | `make test`, `top_sys` runs `ingress_64`, `ingress_jumbo` |
 | Full-size table at full rate, 100 us age limit | nothing lost | 0 table full, stash peak 0, 0.28 to 0.30 operations per cycle per bank | `make test`, `corr_full` run `stream` |
 | Full-size top level, eight ports of 64-byte frames, four distinct tick feeds, 100 us age limit | nothing lost | 35,712 frames in 120 us, 14,884 distinct ticks within one age limit, 0 table full, stash peak 0, bank use 0.319 to 0.325 | `make full_long` |
-| DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 32 bursts outstanding at peak | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
+| DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 31 bursts outstanding at peak (address and response handshakes of one edge counted together) | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
 | DMA at one record every two cycles, 2 us memory latency | at most 32 bursts outstanding, every drop counted | 32 bursts outstanding at the AXI4 ports for 4,400 cycles, never 33; 1,630 of 2,856 records written in ring order, 1,226 counted in DROP_STAGING | `make test`, `top_dma` run `burst_limit` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.2% (every unit at least 97.0% and 93.3%) | `make coverage` |
