@@ -360,6 +360,8 @@ class gsb_access_test extends gsb_stress_test;
     env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_QUANTILE_RESULT(0, 0)), quantile);
     if (!quantile[31]) env.fail("histogram 0 has no valid quantile, so no frozen bin is known");
     bin = 20'(GSB_HIST_BIN_LO(0, GSB_HIST_QUANTILE_BIN(quantile)));
+
+    // Status flags clear before the accesses
     env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_ERROR_STATUS), 32'hFFFF_FFFF);
     env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_STATUS), 32'hFFFF_FFFF);
     snapshot(before_values);
