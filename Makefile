@@ -178,8 +178,9 @@ full_long:
 	    +verilator+coverage+file+$(BUILD)/test/top_full/long.dat | tee $$log; \
 	  grep -q "TEST PASSED" $$log && ! grep -q -E "TEST FAILED|%Error|%Fatal" $$log
 
-# Gate-level netlist at GSB_CFG_GATE: reset release from X in Icarus and system
-# test basic in Verilator, outside CI. NETLIST_MEM_GB caps each tool.
+# Gate-level runs outside CI: reset release from X of the GSB_CFG_GATE netlist
+# in Icarus, then each unit netlist in the RTL top level in Verilator.
+# NETLIST_STEPS picks steps, NETLIST_MEM_GB caps each unit build and run.
 netlist_test:
 	dv/gate/run.sh
 

@@ -94,14 +94,9 @@ module gsb_tb_harness
   logic [    AXI_ID_W-1:0] m_axi_bid;
   logic [             1:0] m_axi_bresp;
 
-  // A gate-level netlist has no parameters
-`ifdef GSB_NETLIST
-  gsb_top dut (
-`else
   gsb_top #(
       .CFG(CFG)
   ) dut (
-`endif
       .clk_core      (clk_core),
       .rst_core_n    (ctl.rst_core_n),
       .clk_port      (clk_port),
@@ -213,12 +208,12 @@ module gsb_tb_harness
   // --------------------------------------------------------------------------
 
   // Sweep position of each bank. The testbench uses it only to place frames
-  // and to sample cover points, never to decide a check. A gate-level netlist
-  // keeps no unit internals, so there the position reads as zero.
+  // and to sample cover points, never to decide a check. A correlator netlist
+  // keeps no internals, so there the position reads as zero.
   int sweep_bucket[4];
   int sweep_timer [4];
   for (genvar b = 0; b < 4; b++) begin : g_sweep_probe
-`ifdef GSB_NETLIST
+`ifdef GSB_NETLIST_CORRELATOR
     assign sweep_bucket[b] = 0;
     assign sweep_timer[b]  = 0;
 `else

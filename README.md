@@ -115,7 +115,7 @@ These targets run outside CI:
 | `make full_long` | full-size worst case over more than one 100 us age limit, four distinct tick feeds |
 | `make model` | Murphi models of the correlator protocol and bank pipeline (needs the `rumur` package) |
 | `make synth UNIT=<module>` | Yosys and OpenSTA timing of one unit on the ASAP7 slow corner, or of `gsb_top` assembled from the unit netlists (needs the OpenROAD flow platform files) |
-| `make netlist_test` | ASAP7 netlist of the gate-level configuration (`GSB_CFG_GATE`), synthesized one unit at a time, then reset release from X in Icarus on the whole netlist and on the units that drive the control outputs, and the system test `basic` in Verilator on the RTL and on the netlist at that configuration (needs the OpenROAD flow platform files, `NETLIST_MEM_GB=<n>` caps the memory of each tool) |
+| `make netlist_test` | ASAP7 netlists synthesized one unit at a time, reset release from X in Icarus on the whole `GSB_CFG_GATE` netlist and on the units that drive the control outputs, then each unit netlist in turn inside the RTL top level in Verilator, with the `basic` run of the testbench that exercises it (needs the OpenROAD flow platform files; `NETLIST_STEPS` selects steps, `NETLIST_MEM_GB` caps each unit build and run, 16 GB unless given) |
 | `make pnr UNIT=<module>` | layout of one unit on the OpenROAD flow scripts (`FLOW_HOME`), then its row of the layout table |
 | `make pnr` | layout of every unit one after another, then the layout table |
 
@@ -125,15 +125,25 @@ and histogram sizes of the reduced configuration, all at the field widths of
 the full design. The top-level testbench follows the configured port count. A
 frame meant for an absent port p is sent on port p modulo the port count, the
 port register loops cover the present ports only, and the XGMII lanes of
-absent ports stay idle and are checked for idle on transmit. The netlist run
-passes only if it prints the same checked totals as the RTL run.
+absent ports stay idle and are checked for idle on transmit.
 
-The netlist keeps one module per unit, so the testbench still observes the
-descriptor, verdict, sample, histogram and commit channels at `gsb_top`, and
-every scoreboard check of `basic` applies. Built with `GSB_NETLIST`, the
-testbench drops the sweep-position probes inside the correlator, which only
-place frames and sample cover points. The RTL assertions are not in the
-netlist and do not run.
+The whole netlist is too large for either simulator in the machine's memory,
+so `make netlist_test` runs one unit netlist at a time inside the RTL design.
+Each build takes the synthesized unit behind a shell in `dv/gate/shell` that
+carries the unit's RTL ports and parameters, leaves that unit's RTL file out,
+and keeps every other unit in RTL with its assertions on. The port build
+replaces port 0 only, and the other ports run the port RTL. The system
+testbench runs `basic` at `GSB_CFG_GATE` for the control, time base, port,
+classifier, correlator, sample router and histogram netlists. The probe and
+DMA testbenches are written for the reduced configuration with eight ports,
+so the probe generator, probe checker and DMA are synthesized at
+`GSB_CFG_SMALL` and run the probe run `latency` (the probe testbench has no
+`basic`) and the DMA run `basic`. A unit passes only if its run passes and
+prints the same checked totals as the same run on RTL. A build defines
+`GSB_NETLIST_<UNIT>` for its unit, and the system testbench drops the
+sweep-position probes inside the correlator only in the correlator build,
+because they read correlator internals. They only place frames and sample
+cover points.
 
 ## Measured results
 
