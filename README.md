@@ -127,8 +127,9 @@ frame meant for an absent port p is sent on port p modulo the port count, the
 port register loops cover the present ports only, and the XGMII lanes of
 absent ports stay idle and are checked for idle on transmit.
 
-The whole netlist is too large for either simulator in the machine's memory,
-so `make netlist_test` runs one unit netlist at a time inside the RTL design.
+The whole `GSB_CFG_GATE` netlist (691,237 cells) does not fit a Verilator
+build in the machine's memory, so `make netlist_test` runs one unit netlist at
+a time inside the RTL design.
 Each build takes the synthesized unit behind a shell in `dv/gate/shell` that
 carries the unit's RTL ports and parameters, leaves that unit's RTL file out,
 and keeps every other unit in RTL with its assertions on. The port build
@@ -144,6 +145,14 @@ prints the same checked totals as the same run on RTL. A build defines
 sweep-position probes inside the correlator only in the correlator build,
 because they read correlator internals. They only place frames and sample
 cover points.
+
+Verilator takes the platform's combinational cell models and the project's
+own models of the two flops that synthesis uses (`dv/gate/asap7_flops.sv`).
+The platform models build each flop from a UDP table, and Verilator updated
+such a flop before the RTL flops on the same clock edge had sampled it. With
+them the control netlist answered an AXI4-Lite read one cycle early as seen by
+the RTL top level, and assertion `a_lite_read_answered` stopped the run. The
+reset check from X in Icarus keeps all five platform model files.
 
 ## Measured results
 
@@ -168,12 +177,39 @@ unless they are in `top_full`.
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.2% (every unit at least 97.0% and 93.3%) | `make coverage` |
 | Test-plan cover points over `make test` | every bin | 127 of 127 bins hit, none excluded | `make coverage` |
-| System test `basic` on RTL at `GSB_CFG_GATE` | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 158 s on one job in 1.3 GB, run 11 s | `make netlist_test` |
-| System test `basic` on the `GSB_CFG_GATE` netlist (691,237 cells, 9 min to synthesize on 2 cores, at most 1.0 GB per unit) | passes with the RTL totals | not run: the Verilator build stopped at the 6 GB cap after 47 s, in its first pass over the whole netlist | `make netlist_test` |
-| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Run with the reset step's own `iverilog` and `vvp` commands under a 14 GB limit, because the build does not fit the 6 GB cap used for the full target | `make netlist_test` (reset step) |
-| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB | `make netlist_test` |
+| System test `basic` on RTL at `GSB_CFG_GATE`, reference of the unit netlists | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 674 s in 1.0 GB, run 35 s | `make netlist_test` |
+| Each unit netlist inside the RTL top level | passes with the totals of the same run on RTL | see the gate-level table below | `make netlist_test` |
+| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Measured by the earlier form of the target with the same testbench and commands, and not run again since the step took its own 14 GB cap (`NETLIST_RESET_MEM_GB`) | `make netlist_test` (step `reset`) |
+| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB. Measured by the earlier form of the target, not run again since | `make netlist_test` (step `reset`) |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 | Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +531 ps (inside a unit), +674 ps between units, port clocks +1,176 ps | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
+
+The gate-level runs of `make netlist_test` are listed below, smallest unit
+first. Each row is one Verilator build of the top-level testbench with that
+unit's netlist and every other unit in RTL, and one run. The target caps each
+at 16 GB, and these runs were made with a cap of 5 GB (6 GB for the probe
+checker). Memory is the peak of the largest process.
+The RTL references took 674 s to build and 35 s to run (system `basic`),
+1,051 s and 104 s (probe `latency`) and 1,827 s and 262 s (DMA `basic`), each
+in at most 1.3 GB. Build times were measured with two compile jobs on a
+shared machine at a load average of 20 to 40, so they are several times what
+an idle machine gives. A pass means that the run printed TEST PASSED and
+exactly the checked totals of the RTL run: the system scoreboard totals, the
+per-stream, per-lane and per-histogram probe counters, or the per-ring DMA
+counts with the NumPy recomputation of the histograms.
+
+| Unit | Configuration | Run | Cells | Build | Run | Result |
+|---|---|---|---|---|---|---|
+| gsb_control | `GSB_CFG_GATE` | system `basic` | 2,835 | 618 s, 0.95 GB | 49 s, 0.03 GB | pass |
+| gsb_sample_router | `GSB_CFG_GATE` | system `basic` | 18,578 | 948 s, 0.98 GB | 56 s, 0.03 GB | pass |
+| gsb_time_base | `GSB_CFG_GATE` | system `basic` | 20,563 | 837 s, 1.01 GB | 51 s, 0.03 GB | pass |
+| gsb_dma | `GSB_CFG_SMALL` | DMA `basic` | 25,065 | 1,352 s, 1.39 GB | 108 s, 0.03 GB | pass |
+| gsb_hist | `GSB_CFG_GATE` | system `basic` | 29,680 | 344 s, 1.03 GB | 12 s, 0.03 GB | pass |
+| gsb_probe_gen | `GSB_CFG_SMALL` | probe `latency` | 53,970 | 990 s, 1.45 GB | 41 s, 0.02 GB | pass |
+| gsb_port (port 0) | `GSB_CFG_GATE` | system `basic` | 70,897 | 1,540 s, 1.49 GB | 28 s, 0.03 GB | pass |
+| gsb_probe_chk | `GSB_CFG_SMALL` | probe `latency` | 120,449 | 1,673 s, 2.38 GB | 33 s, 0.02 GB | pass |
+| gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | not run | not run | not run for lack of machine time |
+| gsb_correlator | `GSB_CFG_GATE` | system `basic` | 224,855 | not run | not run | not run for lack of machine time |
 
 The synthesis figures of each unit at full size are listed below. Area is
 standard-cell area only, because the macro libraries carry none. The port
@@ -327,4 +363,4 @@ flow's own synthesis.
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| System test not run on a netlist | The gate-level configuration (`GSB_CFG_GATE`) synthesizes to 691,237 cells: 70,800 in each of the two ports, 224,855 in the correlator, 157,079 in the classifier, 60,155 in the probe checker and 107,635 in the other units. Neither simulator fits it in 6 GB. Verilator stops at the cap in the first pass of its hierarchical build, and stops there on the correlator netlist alone after 495 s. Icarus needs 8.1 GB to build it and passes the reset check from X in both orders when given that memory. A 58,568-cell trial port netlist took 1.7 GB in Verilator and 0.7 GB in Icarus, which points to about 20 GB and 8.4 GB for the whole netlist. The design's own checks keep the configuration from going further. The correlator bank requires four ways, the classifier takes rules in multiples of 16, and a 4-entry record clock-crossing FIFO overflowed in the RTL run of `basic` (assertion `a_no_push_when_full`), because the receive path assumes room for about eight queued entries. Most of the remaining cells are set by field widths (the 128-byte window, 64-bit keys, the 64-bit parallel FCS). `make netlist_test` therefore fails, and `basic` has run at this configuration on RTL only. |
+| Gate-level runs incomplete | `make netlist_test` has run eight of the ten unit netlists inside the RTL top level, and all eight pass with the RTL totals. The classifier (157,079 cells) and correlator (224,855 cells) netlists have not been run for lack of machine time, and the reset step from X has not been run since the unit runs were added, so the target has not yet passed as a whole. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
