@@ -129,8 +129,7 @@ absent ports stay idle and are checked for idle on transmit.
 
 The whole `GSB_CFG_GATE` netlist (691,237 cells) does not fit a Verilator
 build in the machine's memory, so `make netlist_test` runs one unit netlist at
-a time inside the RTL design.
-Each build takes the synthesized unit behind a shell in `dv/gate/shell` that
+a time inside the RTL design. Each build takes the synthesized unit behind a shell in `dv/gate/shell` that
 carries the unit's RTL ports and parameters, leaves that unit's RTL file out,
 and keeps every other unit in RTL with its assertions on. The port build
 replaces port 0 only, and the other ports run the port RTL. The system
@@ -179,8 +178,8 @@ unless they are in `top_full`.
 | Test-plan cover points over `make test` | every bin | 127 of 127 bins hit, none excluded | `make coverage` |
 | System test `basic` on RTL at `GSB_CFG_GATE`, reference of the unit netlists | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 674 s in 1.0 GB, run 35 s | `make netlist_test` |
 | Each unit netlist inside the RTL top level | passes with the totals of the same run on RTL | see the gate-level table below | `make netlist_test` |
-| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Measured by the earlier form of the target with the same testbench and commands, and not run again since the step took its own 14 GB cap (`NETLIST_RESET_MEM_GB`) | `make netlist_test` (step `reset`) |
-| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB. Measured by the earlier form of the target, not run again since | `make netlist_test` (step `reset`) |
+| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Measured with the step's own `iverilog` and `vvp` commands under a 14 GB limit before the unit runs were added, and not run since. The step now sets that limit itself (`NETLIST_RESET_MEM_GB`, 14 GB unless given) | `make netlist_test` (step `reset`) |
+| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB. Measured before the unit runs were added, and not run since | `make netlist_test` (step `reset`) |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 | Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +531 ps (inside a unit), +674 ps between units, port clocks +1,176 ps | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
 
@@ -188,8 +187,7 @@ The gate-level runs of `make netlist_test` are listed below, smallest unit
 first. Each row is one Verilator build of the top-level testbench with that
 unit's netlist and every other unit in RTL, and one run. The target caps each
 at 16 GB, and these runs were made with a cap of 5 GB (6 GB for the probe
-checker). Memory is the peak of the largest process.
-The RTL references took 674 s to build and 35 s to run (system `basic`),
+checker). Memory is the peak of the largest process. The RTL references took 674 s to build and 35 s to run (system `basic`),
 1,051 s and 104 s (probe `latency`) and 1,827 s and 262 s (DMA `basic`), each
 in at most 1.3 GB. Build times were measured with two compile jobs on a
 shared machine at a load average of 20 to 40, so they are several times what
