@@ -206,7 +206,7 @@ counts with the NumPy recomputation of the histograms.
 | gsb_probe_gen | `GSB_CFG_SMALL` | probe `latency` | 53,970 | 990 s, 1.45 GB | 41 s, 0.02 GB | pass |
 | gsb_port (port 0) | `GSB_CFG_GATE` | system `basic` | 70,897 | 1,540 s, 1.49 GB | 28 s, 0.03 GB | pass |
 | gsb_probe_chk | `GSB_CFG_SMALL` | probe `latency` | 120,449 | 1,673 s, 2.38 GB | 33 s, 0.02 GB | pass |
-| gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | not run | not run | not run for lack of machine time |
+| gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | stopped after 1,474 s: the Verilator pass finished in 3.1 GB, 6 of 235 C++ files compiled | not run | not run for lack of machine time |
 | gsb_correlator | `GSB_CFG_GATE` | system `basic` | 224,855 | not run | not run | not run for lack of machine time |
 
 The synthesis figures of each unit at full size are listed below. Area is
@@ -361,4 +361,4 @@ flow's own synthesis.
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| Gate-level runs incomplete | `make netlist_test` has run eight of the ten unit netlists inside the RTL top level, and all eight pass with the RTL totals. The classifier (157,079 cells) and correlator (224,855 cells) netlists have not been run for lack of machine time, and the reset step from X has not been run since the unit runs were added, so the target has not yet passed as a whole. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
+| Gate-level runs incomplete | `make netlist_test` has run eight of the ten unit netlists inside the RTL top level, and all eight pass with the RTL totals. The classifier (157,079 cells) and correlator (224,855 cells) netlists have not been run for lack of machine time (the classifier build was stopped in its C++ compile after its Verilator pass had finished in 3.1 GB), and the reset step from X has not been run since the unit runs were added, so the target has not yet passed as a whole. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
