@@ -122,7 +122,7 @@ These targets run outside CI:
 | `make full_long` | full-size worst case over more than one 100 us age limit, four distinct tick feeds |
 | `make model` | Murphi models of the correlator protocol and bank pipeline (needs the `rumur` package) |
 | `make synth UNIT=<module>` | Yosys and OpenSTA timing of one unit on the ASAP7 slow corner, or of `gsb_top` assembled from the unit netlists (needs the OpenROAD flow platform files) |
-| `make netlist_test` | ASAP7 netlist of the gate-level configuration (`GSB_CFG_GATE`), synthesized one unit at a time, then reset release from X in Icarus on the whole netlist and on the units that drive the control outputs, and the system test `basic` in Verilator on the RTL and on the netlist at that configuration (needs the OpenROAD flow platform files, `NETLIST_MEM_GB=<n>` caps the memory of each tool) |
+| `make netlist_test` | ASAP7 netlists synthesized one unit at a time, reset release from X in Icarus on the whole `GSB_CFG_GATE` netlist and on the units that drive the control outputs, then each unit netlist in turn inside the RTL top level in Verilator, with the `basic` run of the testbench that exercises it (needs the OpenROAD flow platform files; `NETLIST_STEPS` selects steps, `NETLIST_MEM_GB` caps each unit build and run, 16 GB unless given) |
 | `make pnr UNIT=<module>` | layout of one unit on the OpenROAD flow scripts (`FLOW_HOME`), then its row of the layout table |
 | `make pnr` | layout of every unit one after another, then the layout table |
 
@@ -132,15 +132,33 @@ and histogram sizes of the reduced configuration, all at the field widths of
 the full design. The top-level testbench follows the configured port count. A
 frame meant for an absent port p is sent on port p modulo the port count, the
 port register loops cover the present ports only, and the XGMII lanes of
-absent ports stay idle and are checked for idle on transmit. The netlist run
-passes only if it prints the same checked totals as the RTL run.
+absent ports stay idle and are checked for idle on transmit.
 
-The netlist keeps one module per unit, so the testbench still observes the
-descriptor, verdict, sample, histogram and commit channels at `gsb_top`, and
-every scoreboard check of `basic` applies. Built with `GSB_NETLIST`, the
-testbench drops the sweep-position probes inside the correlator, which only
-place frames and sample cover points. The RTL assertions are not in the
-netlist and do not run.
+The whole `GSB_CFG_GATE` netlist (691,237 cells) does not fit a Verilator
+build in the machine's memory, so `make netlist_test` runs one unit netlist at
+a time inside the RTL design. Each build takes the synthesized unit behind a shell in `dv/gate/shell` that
+carries the unit's RTL ports and parameters, leaves that unit's RTL file out,
+and keeps every other unit in RTL with its assertions on. The port build
+replaces port 0 only, and the other ports run the port RTL. The system
+testbench runs `basic` at `GSB_CFG_GATE` for the control, time base, port,
+classifier, correlator, sample router and histogram netlists. The probe and
+DMA testbenches are written for the reduced configuration with eight ports,
+so the probe generator, probe checker and DMA are synthesized at
+`GSB_CFG_SMALL` and run the probe run `latency` (the probe testbench has no
+`basic`) and the DMA run `basic`. A unit passes only if its run passes and
+prints the same checked totals as the same run on RTL. A build defines
+`GSB_NETLIST_<UNIT>` for its unit, and the system testbench drops the
+sweep-position probes inside the correlator only in the correlator build,
+because they read correlator internals. They only place frames and sample
+cover points.
+
+Verilator takes the platform's combinational cell models and the project's
+own models of the two flops that synthesis uses (`dv/gate/asap7_flops.sv`).
+The platform models build each flop from a UDP table, and Verilator updated
+such a flop before the RTL flops on the same clock edge had sampled it. With
+them the control netlist answered an AXI4-Lite read one cycle early as seen by
+the RTL top level, and assertion `a_lite_read_answered` stopped the run. The
+reset check from X in Icarus keeps all five platform model files.
 
 ## Measured results
 
@@ -168,13 +186,39 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.2% (every unit at least 97.0% and 93.3%) | `make coverage` |
 | Test-plan cover points over `make test` | every bin | 127 of 127 bins hit, none excluded, measured before the `cg_limit` bin was added (the `top_dma` run `burst_limit` hits it) | `make coverage` |
-| System test `basic` on RTL at `GSB_CFG_GATE` | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 158 s on one job in 1.3 GB, run 11 s | `make netlist_test` |
-| System test `basic` on the `GSB_CFG_GATE` netlist (691,237 cells, 9 min to synthesize on 2 cores, at most 1.0 GB per unit) | passes with the RTL totals | not run: the Verilator build stopped at the 6 GB cap after 47 s, in its first pass over the whole netlist | `make netlist_test` |
-| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Run with the reset step's own `iverilog` and `vvp` commands under a 14 GB limit, because the build does not fit the 6 GB cap used for the full target | `make netlist_test` (reset step) |
-| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB | `make netlist_test` |
+| System test `basic` on RTL at `GSB_CFG_GATE`, reference of the unit netlists | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 674 s in 1.0 GB, run 35 s | `make netlist_test` |
+| Each unit netlist inside the RTL top level | passes with the totals of the same run on RTL | see the gate-level table below | `make netlist_test` |
+| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Measured with the step's own `iverilog` and `vvp` commands under a 14 GB limit before the unit runs were added, and not run since. The step now sets that limit itself (`NETLIST_RESET_MEM_GB`, 14 GB unless given) | `make netlist_test` (step `reset`) |
+| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB. Measured before the unit runs were added, and not run since | `make netlist_test` (step `reset`) |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 | Clock-domain crossings of each port, ASAP7 slow corner | no negative slack, none flagged | +1,066 ps worst in port 0 and +1,103 to +1,147 ps in ports 1 to 7 (time/control FIFO storage to the port's generation register), 4,207 crossing endpoints per port, none flagged | `make synth UNIT=gsb_port` and `UNIT=gsb_port_1` to `gsb_port_7` (estimate: ideal clocks, no wires) |
 | Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +531 ps (inside a unit), +674 ps between units, port clocks +1,176 ps | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
+
+The gate-level runs of `make netlist_test` are listed below, smallest unit
+first. Each row is one Verilator build of the top-level testbench with that
+unit's netlist and every other unit in RTL, and one run. The target caps each
+at 16 GB, and these runs were made with a cap of 5 GB (6 GB for the probe
+checker). Memory is the peak of the largest process. The RTL references took 674 s to build and 35 s to run (system `basic`),
+1,051 s and 104 s (probe `latency`) and 1,827 s and 262 s (DMA `basic`), each
+in at most 1.3 GB. Build times were measured with two compile jobs on a
+shared machine at a load average of 20 to 40, so they are several times what
+an idle machine gives. A pass means that the run printed TEST PASSED and
+exactly the checked totals of the RTL run: the system scoreboard totals, the
+per-stream, per-lane and per-histogram probe counters, or the per-ring DMA
+counts with the NumPy recomputation of the histograms.
+
+| Unit | Configuration | Run | Cells | Build | Run | Result |
+|---|---|---|---|---|---|---|
+| gsb_control | `GSB_CFG_GATE` | system `basic` | 2,835 | 618 s, 0.95 GB | 49 s, 0.03 GB | pass |
+| gsb_sample_router | `GSB_CFG_GATE` | system `basic` | 18,578 | 948 s, 0.98 GB | 56 s, 0.03 GB | pass |
+| gsb_time_base | `GSB_CFG_GATE` | system `basic` | 20,563 | 837 s, 1.01 GB | 51 s, 0.03 GB | pass |
+| gsb_dma | `GSB_CFG_SMALL` | DMA `basic` | 25,065 | 1,352 s, 1.39 GB | 108 s, 0.03 GB | pass |
+| gsb_hist | `GSB_CFG_GATE` | system `basic` | 29,680 | 344 s, 1.03 GB | 12 s, 0.03 GB | pass |
+| gsb_probe_gen | `GSB_CFG_SMALL` | probe `latency` | 53,970 | 990 s, 1.45 GB | 41 s, 0.02 GB | pass |
+| gsb_port (port 0) | `GSB_CFG_GATE` | system `basic` | 70,897 | 1,540 s, 1.49 GB | 28 s, 0.03 GB | pass |
+| gsb_probe_chk | `GSB_CFG_SMALL` | probe `latency` | 120,449 | 1,673 s, 2.38 GB | 33 s, 0.02 GB | pass |
+| gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | stopped after 1,474 s: the Verilator pass finished in 3.1 GB, 6 of 235 C++ files compiled | not run | not run for lack of machine time |
+| gsb_correlator | `GSB_CFG_GATE` | system `basic` | 224,855 | not run | not run | not run for lack of machine time |
 
 The synthesis figures of each unit at full size are listed below. Area is
 standard-cell area only, because the macro libraries carry none. The port
@@ -347,4 +391,4 @@ flow's own synthesis.
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| System test not run on a netlist | The gate-level configuration (`GSB_CFG_GATE`) synthesized to 691,237 cells, before its probe checker was cut to 2 streams: 70,800 in each of the two ports, 224,855 in the correlator, 157,079 in the classifier, 60,155 in the probe checker and 107,635 in the other units. Neither simulator fits it in 6 GB. Verilator stops at the cap in the first pass of its hierarchical build, and stops there on the correlator netlist alone after 495 s. Icarus needs 8.1 GB to build it and passes the reset check from X in both orders when given that memory. A 58,568-cell trial port netlist took 1.7 GB in Verilator and 0.7 GB in Icarus, which points to about 20 GB and 8.4 GB for the whole netlist. The design's own checks keep the configuration from going further. The correlator bank requires four ways, the classifier takes rules in multiples of 16, and a 4-entry record clock-crossing FIFO overflowed in the RTL run of `basic` (assertion `a_no_push_when_full`), because the receive path assumes room for about eight queued entries. Most of the remaining cells are set by field widths (the 128-byte window, 64-bit keys, the 64-bit parallel FCS). `make netlist_test` therefore fails, and `basic` has run at this configuration on RTL only. |
+| Gate-level runs incomplete | `make netlist_test` has run eight of the ten unit netlists inside the RTL top level, and all eight pass with the RTL totals. The classifier (157,079 cells) and correlator (224,855 cells) netlists have not been run for lack of machine time (the classifier build was stopped in its C++ compile after its Verilator pass had finished in 3.1 GB), and the reset step from X has not been run since the unit runs were added, so the target has not yet passed as a whole. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
