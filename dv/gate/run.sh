@@ -58,8 +58,8 @@ add_unit gsb_dma           dma   GSB_CFG_SMALL gsb_dma           rtl/dma/gsb_dma
 # between the RTL and the netlist run)
 declare -A bench_top bench_run bench_totals
 bench_top[sys]=tb_top_sys
-bench_top[probe]=tb_gate_probe
-bench_top[dma]=tb_gate_dma
+bench_top[probe]=tb_top_small
+bench_top[dma]=tb_top_small
 bench_run[sys]="dv/top/top_sys/runs basic"
 bench_run[probe]="dv/top/top_probe/runs latency"
 bench_run[dma]="dv/top/top_dma/runs basic"
@@ -262,8 +262,10 @@ bench_files() {
     dv/top/env/gsb_tb_io_pkg.sv dv/top/env/gsb_regs_pkg.sv dv/top/env/gsb_top_env_pkg.sv
   case $1 in
     sys) printf '%s\n' dv/top/env/gsb_tb_harness.sv dv/top/top_sys/tb_top_sys.sv ;;
-    probe) printf '%s\n' dv/top/top_probe/tb_top_probe.sv dv/gate/tb_gate_probe.sv ;;
-    dma) printf '%s\n' dv/top/top_dma/tb_top_dma.sv dv/gate/tb_gate_dma.sv ;;
+    probe | dma)
+      printf '%s\n' +define+GSB_SHARED_DUT dv/top/env/gsb_tb_harness.sv \
+        dv/top/top_probe/tb_top_probe.sv dv/top/top_dma/tb_top_dma.sv dv/top/top_small/tb_top_small.sv
+      ;;
   esac
 }
 
@@ -277,6 +279,7 @@ bench_run() {
   local dir=$1 name=$2 bench=$3 sim=$4 runs run args rc
   read -r runs run <<<"${bench_run[$bench]}"
   args=$(run_args "$runs" "$run" "$dir")
+  [[ $bench != sys ]] && args+=" +bench=top_$bench"
   [[ -n $args ]] || { fail "no run $run in $runs"; return 1; }
   # shellcheck disable=SC2086
   step "$dir" "$name" "$mem_gb" "$sim" +verilator+rand+reset+2 $args
