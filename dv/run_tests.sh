@@ -4,6 +4,7 @@
 # ============================================================================
 # Usage: dv/run_tests.sh [test ...]          build and run (default: all)
 #        dv/run_tests.sh --list [test ...]   print "<dir> <run>" per run
+# A test given as <test>/<run> runs that one run only.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -142,10 +143,19 @@ is_test() {
 }
 
 dirs=()
+declare -A only_run=()
 if [[ $# -gt 0 ]]; then
   for name in "$@"; do
+    only=
+    if [[ $name == */* ]]; then
+      only=${name#*/}
+      name=${name%%/*}
+    fi
     for d in dv/unit/"$name" dv/top/"$name"; do
-      [[ -f $d/files.f ]] && is_test "$d" && dirs+=("$d")
+      if [[ -f $d/files.f ]] && is_test "$d"; then
+        dirs+=("$d")
+        [[ -n $only ]] && only_run[$d]=$only
+      fi
     done
   done
 else
@@ -159,11 +169,22 @@ runlist=$(mktemp)
 trap 'rm -f "$runlist"' EXIT
 for d in "${dirs[@]}"; do
   if [[ -f $d/runs ]]; then
-    grep -v -E '^\s*(#|$)' "$d/runs" | sed "s|^|$d |" >>"$runlist"
+    grep -v -E '^\s*(#|$)' "$d/runs" | sed "s|^|$d |" >"$runlist.dir"
   else
-    echo "$d $(basename "$d")" >>"$runlist"
+    echo "$d $(basename "$d")" >"$runlist.dir"
   fi
+  if [[ -n ${only_run[$d]:-} ]]; then
+    awk -v run="${only_run[$d]}" '$2 == run' "$runlist.dir" >"$runlist.one"
+    if [[ ! -s $runlist.one ]]; then
+      echo "no run ${only_run[$d]} in $d"
+      rm -f "$runlist.dir" "$runlist.one"
+      exit 1
+    fi
+    mv "$runlist.one" "$runlist.dir"
+  fi
+  cat "$runlist.dir" >>"$runlist"
 done
+rm -f "$runlist.dir"
 if [[ $list_only == 1 ]]; then
   cut -d' ' -f1,2 "$runlist"
   exit 0

@@ -8,6 +8,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 table=dv/mutants/mutants.tsv
+first_runs=dv/mutants/first_runs.txt
 waived=dv/mutants/waived.txt
 out=build/mutants
 
@@ -18,7 +19,7 @@ export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 # rebuilds only its own build, shared or not, and takes its job slots from the
 # pool of the caller.
 run_test() {
-  local copy=$1 test=$2 log=$1/run.$2.log
+  local copy=$1 test=$2 log=$1/run.${2//\//.}.log
   (cd "$copy" && FIRST_FAILURE=1 dv/run_tests.sh "$test") >"$log" 2>&1
   # A timeout is no kill, only a failure the testbench reports itself
   if grep -q -E '^FAIL [^ ]+ build$' "$log"; then
@@ -70,8 +71,22 @@ run_one() {
     'NR == n { print ENVIRON["MUTANT_LINE"]; next } { print }' \
     "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
 
+  # The run that killed the mutant before goes first and alone, whether of
+  # the named test or of an added mutant test of its unit. Anything but a
+  # kill or a build error falls back to the whole test, so the verdict is
+  # that of the whole test.
   start=$SECONDS
-  verdict=$(run_test "$copy" "$test")
+  first=$(awk -v id="$id" '$1 == id { print $2 }' "$first_runs" 2>/dev/null)
+  verdict=
+  if [[ -n $first && (${first%%/*} == "$test" || ${first%%/*} == "${test%%_*}"_mut_*) ]]; then
+    verdict=$(run_test "$copy" "$first")
+    if [[ $verdict == KILLED ]]; then
+      test=$first
+    elif [[ $verdict != BUILD-ERROR ]]; then
+      verdict=
+    fi
+  fi
+  [[ -z $verdict ]] && verdict=$(run_test "$copy" "$test")
   if [[ $verdict == SURVIVED ]]; then
     for extra in "$copy"/dv/unit/"${test%%_*}"_mut_*/; do
       [[ -f $extra/files.f ]] || continue
@@ -86,7 +101,7 @@ run_one() {
   echo "$id $verdict $test $((SECONDS - start))s $file:$line"
 }
 export -f run_test run_one
-export table out
+export table first_runs out
 
 ids=("$@")
 if [[ ${#ids[@]} -eq 0 ]]; then
