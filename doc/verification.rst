@@ -236,7 +236,10 @@ orders of each trial over the eight cycles from four before the sweep cycle
 to three after it, each offset twice in every four trials. The descriptor
 latency of each order port is measured once, and an order's descriptor moves
 by about one core cycle with the phase of its port clock, so each offset also
-reaches the timer values next to it.
+reaches the timer values next to it. Both runs measure the latency with one
+order per port, 200 ns apart. Orders that arrive together are taken by the
+classifier one per cycle, and the wait would otherwise be counted in the
+latency of every port but the first.
 
 The ``pps_epoch`` run places a ``pps_in`` edge so that it is detected in the
 cycle before a step's apply cycle, in the apply cycle, or one or two cycles

@@ -31,6 +31,7 @@ listed = subprocess.run(["dv/run_tests.sh", "--list", *sys.argv[1:]], capture_ou
 if listed.returncode != 0 or not listed.stdout.strip():
     fail("no runs listed")
 runs = [line.split() for line in listed.stdout.splitlines()]
+whole_suite = len(sys.argv) == 1
 
 known = set()
 if os.path.exists(KNOWN):
@@ -171,10 +172,14 @@ for unit in sorted(key for key in table if key != "total") + ["total"]:
     print(f"{unit:<10} {line_hit:>7}/{line_total:<7} {percent(line_hit, line_total):>7.1f}"
           f" {branch_hit:>7}/{branch_total:<7} {percent(branch_hit, branch_total):>7.1f}")
 total = table["total"]
+missed = []
 for kind in ("line", "branch"):
     value = percent(*total[kind])
     verdict = "met" if value >= TARGET else "MISSED"
     print(f"{kind} coverage {value:.1f}% against the {TARGET:.0f}% target: {verdict}")
+    # A subset of the tests is not held to the target of the whole suite
+    if value < TARGET and whole_suite:
+        missed.append(f"{kind} coverage {value:.1f}%")
 print(f"excluded: {excluded_points['line']} line and {excluded_points['branch']} branch points")
 for run in skipped:
     print(f"no data: {run} (known failure)")
@@ -207,6 +212,16 @@ for entry in exclusions:
     if entry["used"] == 0 and (top_level or entry["file"] != "cover"):
         print(f"warning: exclusion matches nothing: {entry['file']} | {entry['text']}")
 
+# Unhit bins, each failing unless it is a known failure
+for name, count in sorted(counted.items()):
+    if count > 0:
+        continue
+    if f"cover/{name}" in known:
+        print(f"unhit bin {name} (known failure)")
+    else:
+        print(f"unhit bin {name}")
+        missed.append(f"bin {name} not hit")
+
 # Lists for inspection
 with open(f"{OUT}/uncovered.txt", "w") as out:
     out.write("\n".join(uncovered) + "\n")
@@ -214,3 +229,8 @@ with open(f"{OUT}/cover_bins.txt", "w") as out:
     for name, count in sorted(bins.items()):
         out.write(f"{count:>10} {name}\n")
 print(f"uncovered points in {OUT}/uncovered.txt, cover bins in {OUT}/cover_bins.txt")
+
+# Verdict
+if missed:
+    fail(f"{len(missed)} misses: {', '.join(missed)}")
+print("coverage: every target met")

@@ -363,9 +363,11 @@ class gsb_stress_test extends gsb_ingress_test;
     env.bring_up(age);
     env.clear_counters();
 
-    // Descriptor latency of a 64-byte order on each order port
+    // Descriptor latency of a 64-byte order on each order port, one port at
+    // a time so that no order waits behind another for the classifier
     for (int p = 4; p < 8; p++)
-      env.send(p, env.make_frame("order_v4", 990000 + p), $realtime + 100.0);
+      env.send(p, env.make_frame("order_v4", 990000 + p),
+               $realtime + 100.0 + 200.0 * real'(p - 4));
     env.wait_sent();
     repeat (200) @(posedge env.ctl.clk_core);
     for (int p = 4; p < 8; p++) begin

@@ -1132,10 +1132,12 @@ class gsb_top_test;
     env.bring_up(age);
     env.clear_counters();
 
-    // Descriptor latency of a 64-byte order on each order port
+    // Descriptor latency of a 64-byte order on each order port. The orders
+    // are sent 200 ns apart, because orders arriving together queue for the
+    // classifier and the wait would be counted as the latency of the port.
     for (int p = 4; p < 8; p++) begin
       gsb_frame f = env.make_frame("order_v4", 990000 + p);
-      env.send(p, f, $realtime + 100.0);
+      env.send(p, f, $realtime + 100.0 + 200.0 * real'(p - 4));
     end
     env.wait_sent();
     repeat (200) @(posedge env.ctl.clk_core);

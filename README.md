@@ -107,13 +107,19 @@ start no test. The six classifier tests at the reduced size (`cls_barrier`,
 `cls_verdict`) share one build (`cls_model`) with one classifier and one
 environment in the same way, and the five port tests share one build
 (`port_env`). A test whose `files.f` is the single line `-f <dir>/files.f`
-runs on the build of `<dir>`.
+runs on the build of `<dir>`, and a test given as `<test>/<run>` runs that
+run alone.
 A run that uses 300 s of CPU time (`TEST_TIMEOUT`), or four times that in
 wall-clock time, is stopped and fails. The CPU-time limit does not depend on
 the load of the machine, and the cycle watchdog of each testbench stays the
 limit its tests are written against. Every test is built with line and cover-point
 coverage of `rtl/` (testbench lines are left out), and `make coverage`
-reports the last `make test` per unit against the 90% target.
+reports the last `make test` per unit against the 90% target. It fails when
+the whole suite misses that target or when a counted cover bin is not hit,
+unless the bin is listed in `dv/known_failures.txt` as `cover/<bin name>`
+with a reason. `make mutants` first runs each mutant against the run named
+for it in `dv/mutants/first_runs.txt`, and runs the whole test unless that
+run kills the mutant.
 These targets run outside CI:
 
 | Target | What it does |
@@ -165,7 +171,7 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 32 bursts outstanding at peak | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.2% (every unit at least 97.0% and 93.3%) | `make coverage` |
-| Test-plan cover points over `make test` | every bin | 127 of 127 bins hit, none excluded | `make coverage` |
+| Test-plan cover points over `top_sys`, `top_probe` and `top_dma` | every bin | 125 of 127 bins hit, none excluded, `late[1]` and `late[2]` of `cg_sweep` listed as known failures (see known issues) | `make coverage TESTS="top_sys top_probe top_dma"` |
 | System test `basic` on RTL at `GSB_CFG_GATE` | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 158 s on one job in 1.3 GB, run 11 s | `make netlist_test` |
 | System test `basic` on the `GSB_CFG_GATE` netlist (691,237 cells, 9 min to synthesize on 2 cores, at most 1.0 GB per unit) | passes with the RTL totals | not run: the Verilator build stopped at the 6 GB cap after 47 s, in its first pass over the whole netlist | `make netlist_test` |
 | Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Run with the reset step's own `iverilog` and `vvp` commands under a 14 GB limit, because the build does not fit the 6 GB cap used for the full target | `make netlist_test` (reset step) |
@@ -319,7 +325,7 @@ flow's own synthesis.
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. |
-| Two sweep cover bins after the shared build | Since `top_small` holds one `gsb_top` behind the input multiplexer of `tb_top_small`, the `top_sys` runs `sweep_race` and `sweep_wide` no longer reach bins `late[1]` and `late[2]` of `cg_sweep` (125 of 127 bins over `top_sys`, `top_probe` and `top_dma`), and in `sweep_race` port 4 now gets its descriptor first instead of port 5, at every reset seed tried. Every run passes. The likely cause, not confirmed, is that the environment releases the resets with blocking assignments just after a core clock edge, a race that the extra delta cycle of the multiplexer resolves the other way. Whether the `top_full` run reaches these bins was not measured. |
+| Two sweep cover bins not reached | Bins `late[1]` and `late[2]` of `cg_sweep` are reached only when operations on the swept bucket pair hold the sweep issue one or two cycles past its due cycle, so that the sweeper is still on the pair at timer 1 or 2. No run aims for that hold. Earlier versions of `sweep_race` and `sweep_wide` most likely caused it by chance, because they measured the descriptor latency of the four order ports with four orders that arrived together, and the classifier queue added one to three cycles to every port but the one it took first. The order in which the classifier took them changed with unrelated timing (port 4 first after the shared build, port 5 before), and with it the placement of the orders. The runs now measure each port alone, and the two bins are listed in `dv/known_failures.txt`, so `make coverage` reports 125 of 127 bins and passes. In Verilator a reset released with a blocking assignment at a clock edge takes effect at that same edge whether or not the clock passes through a multiplexer, so the reset release is not the cause. |
 | DMA burst limit not stressed above 32 | No run offers the DMA more than 32 bursts at once, because the write channel limits the peak runs, so a burst limit set a few bursts too high would pass every test. The top-level assertion on outstanding bursts would catch it only under such traffic. |
 | Address bits 1:0 | Blocks differ on an access with address bits 1:0 set: some answer it as the aligned word, others with SLVERR. The specification states this, and software must use aligned addresses. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
