@@ -85,7 +85,7 @@ SYNTH_DIR := $(BUILD)/synth/$(UNIT)
 synth_sources = $(foreach list,$(1),$(list) $(if $(filter %.f,$(list)),$(wildcard $(dir $(list))*.sv)))
 SYNTH_SOURCES_gsb_top := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
 
-.PHONY: all test coverage lint elab model formal mutants synth pnr seeds full_long netlist_test clean
+.PHONY: all test coverage lint elab model formal mutants synth pnr pnr_synth seeds full_long netlist_test clean
 
 all: lint test elab
 
@@ -222,28 +222,51 @@ $(BUILD)/synth/%.v: $$(or $$(SYNTH_SOURCES_$$(notdir $$*)),$$(call synth_sources
 	  yosys -q -l $(@D)/synth.log -c syn/synth.tcl >/dev/null
 	@grep -m1 -E "cells *$$" $(@D)/stat.txt
 
-# Layout on the OpenROAD flow, one unit with UNIT=<module> or the release set
-PNR_UNITS := gsb_probe_chk gsb_probe_gen gsb_sample_router gsb_control gsb_dma \
-	gsb_time_base gsb_port gsb_hist gsb_correlator gsb_classifier
+# Layout on the OpenROAD flow, one unit with UNIT=<module> or the release set.
+# A unit past the flow's size at its layout configuration is laid out as its
+# sub-modules, each from the unit's file list.
+PNR_PARTS_gsb_classifier := gsb_cls_parse gsb_pnr_cls_match gsb_cls_key gsb_cls_regs gsb_cls_exit
+PNR_PARTS_gsb_port := gsb_port_rx gsb_port_tx gsb_time_replica gsb_port_rx_admit gsb_port_asm \
+	gsb_port_regs gsb_pnr_port_rec_fifo gsb_pnr_port_ptx_fifo
+PNR_SPLIT_UNITS := gsb_classifier gsb_port
+$(foreach unit,$(PNR_SPLIT_UNITS),$(foreach part,$(PNR_PARTS_$(unit)), \
+  $(eval PNR_FILES_$(part) := $(SYNTH_FILES_$(unit)))))
+PNR_FILES_gsb_pnr_cls_match += syn/pnr/gsb_pnr_cls_match.sv
+PNR_FILES_gsb_pnr_port_rec_fifo += syn/pnr/gsb_pnr_port_rec_fifo.sv
+PNR_FILES_gsb_pnr_port_ptx_fifo += syn/pnr/gsb_pnr_port_ptx_fifo.sv
+pnr_files = $(or $(PNR_FILES_$(1)),$(SYNTH_FILES_$(1)))
+
+PNR_UNITS := gsb_control gsb_probe_gen gsb_sample_router gsb_dma gsb_time_base gsb_hist \
+	gsb_probe_chk gsb_correlator $(foreach unit,$(PNR_SPLIT_UNITS),$(PNR_PARTS_$(unit)))
+PNR_LIST := $(if $(filter gsb_top,$(UNIT)),$(PNR_UNITS),$(or $(PNR_PARTS_$(UNIT)),$(UNIT)))
 PNR_CORES ?= $(shell nproc)
 PNR_RUN = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-	UNIT=$(1) PNR_FILES="$(SYNTH_FILES_$(1))" PNR_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES)
+	UNIT=$(1) PNR_FILES="$(call pnr_files,$(1))" PNR_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES)
 
 pnr:
 	@[[ -n "$(FLOW_HOME)" ]] || { echo "pnr: FLOW_HOME not set"; exit 1; }
-ifeq ($(UNIT),gsb_top)
-	@failed=0; for unit in $(PNR_UNITS); do \
+ifneq ($(words $(PNR_LIST)),1)
+	@failed=0; for unit in $(PNR_LIST); do \
 	  echo "pnr $$unit"; mkdir -p $(BUILD)/pnr/$$unit; \
 	  $(MAKE) --no-print-directory pnr UNIT=$$unit >$(BUILD)/pnr/$$unit/make.log 2>&1 || failed=1; \
 	done; \
-	python3 syn/pnr/report.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || failed=1; \
+	python3 syn/pnr/report.py $(addprefix $(BUILD)/pnr/,$(PNR_LIST)) || failed=1; \
 	[[ $$failed -eq 0 ]]
 else
-	@[[ -n "$(SYNTH_FILES_$(UNIT))" ]] || { echo "pnr: no file list for UNIT=$(UNIT)"; exit 1; }
+	@[[ -n "$(call pnr_files,$(UNIT))" ]] || { echo "pnr: no file list for UNIT=$(UNIT)"; exit 1; }
 	@mkdir -p $(BUILD)/pnr/$(UNIT)
 	$(call PNR_RUN,$(UNIT)) finish 2>&1 | tee $(BUILD)/pnr/$(UNIT)/flow.log
 	python3 syn/pnr/report.py $(BUILD)/pnr/$(UNIT)
 endif
+
+# Flow synthesis alone, then the cells of every module it keeps
+pnr_synth:
+	@[[ -n "$(FLOW_HOME)" ]] || { echo "pnr_synth: FLOW_HOME not set"; exit 1; }
+	@[[ -n "$(call pnr_files,$(UNIT))" ]] || { echo "pnr_synth: no file list for UNIT=$(UNIT)"; exit 1; }
+	@mkdir -p $(BUILD)/pnr/$(UNIT)
+	$(call PNR_RUN,$(UNIT)) synth >$(BUILD)/pnr/$(UNIT)/synth.log 2>&1
+	@awk '/^=== / { module = $$2 } / cells$$/ { print module, $$1 }' \
+	  $(BUILD)/pnr/$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -11,8 +11,16 @@
 set core_period 2083
 set port_period 2560
 
+# A sub-module of the port clock domain, laid out alone, names its clock clk
+# as a core-domain one does. Its layout configuration sets GSB_PORT_CLOCK to
+# that pin, so that it is timed at the port period.
+set port_clock_pattern clk_port*
+if {[info exists ::env(GSB_PORT_CLOCK)] && $::env(GSB_PORT_CLOCK) ne ""} {
+  set port_clock_pattern $::env(GSB_PORT_CLOCK)
+}
+
 set core_clock_port [get_ports -quiet clk_core]
-if {[llength $core_clock_port] == 0} {
+if {[llength $core_clock_port] == 0 && $port_clock_pattern ne "clk"} {
   set core_clock_port [get_ports -quiet clk]
 }
 if {[llength $core_clock_port] > 0} {
@@ -20,7 +28,7 @@ if {[llength $core_clock_port] > 0} {
 }
 
 set port_clocks {}
-set port_clock_ports [get_ports -quiet clk_port*]
+set port_clock_ports [get_ports -quiet $port_clock_pattern]
 if {[llength $port_clock_ports] == 1} {
   create_clock -name clk_port -period $port_period $port_clock_ports
   lappend port_clocks clk_port
@@ -66,13 +74,40 @@ foreach clock_port [get_ports -quiet {clk clk_core clk_port*}] {
   lappend clock_ports [get_full_name $clock_port]
 }
 
+# Port-domain pins are the XGMII buses, every pin of a block with only a port
+# clock, or the pins listed in GSB_PORT_PINS (the port side of a crossing
+# FIFO laid out alone).
+set port_pin_patterns {xgmii_*}
+if {[llength $core_clock_port] == 0 && [llength $port_clock_ports] > 0} {
+  set port_pin_patterns {*}
+}
+if {[info exists ::env(GSB_PORT_PINS)] && $::env(GSB_PORT_PINS) ne ""} {
+  set port_pin_patterns $::env(GSB_PORT_PINS)
+}
+
+proc gsb_port_pin {name patterns} {
+  regsub {\[[0-9]+\]$} $name {} bus
+  foreach pattern $patterns {
+    if {[string match $pattern $bus]} {
+      return 1
+    }
+  }
+  return 0
+}
+
 set port_inputs  {}
 set port_outputs {}
-foreach port [get_ports -quiet {xgmii_rx*}] {
-  lappend port_inputs [get_full_name $port]
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $clock_ports $name] < 0 && [gsb_port_pin $name $port_pin_patterns]} {
+    lappend port_inputs $name
+  }
 }
-foreach port [get_ports -quiet {xgmii_tx*}] {
-  lappend port_outputs [get_full_name $port]
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  if {[gsb_port_pin $name $port_pin_patterns]} {
+    lappend port_outputs $name
+  }
 }
 
 # XGMII bit b of a bus belongs to port b / (bus width / number of ports)

@@ -31,8 +31,28 @@ PNR_CFG_gsb_sample_router = GSB_CFG_LAYOUT
 PNR_CFG_gsb_hist          = GSB_CFG_LAYOUT
 PNR_CFG_gsb_correlator    = GSB_CFG_LAYOUT
 PNR_CFG_gsb_classifier    = GSB_CFG_LAYOUT
-PNR_CFG = $(or $(PNR_CFG_$(UNIT)),GSB_CFG_FULL)
-export VERILOG_TOP_PARAMS = CFG gsb_pkg::$(PNR_CFG)
+PNR_CFG_gsb_port          = GSB_CFG_LAYOUT
+
+# Sub-modules of the classifier and the port, laid out one at a time
+PNR_PARTS = gsb_cls_parse gsb_pnr_cls_match gsb_cls_key gsb_cls_regs gsb_cls_exit \
+            gsb_port_rx gsb_port_tx gsb_time_replica gsb_port_rx_admit gsb_port_asm \
+            gsb_port_regs gsb_pnr_port_rec_fifo gsb_pnr_port_ptx_fifo
+PNR_CFG = $(or $(PNR_CFG_$(UNIT)),$(if $(filter $(UNIT),$(PNR_PARTS)),GSB_CFG_LAYOUT,GSB_CFG_FULL))
+
+# Top parameters, CFG unless the sub-module takes sizes of its own. A name
+# that the top does not declare is ignored by the slang frontend.
+PNR_PARAMS_gsb_cls_key  = NUM_PROFILES gsb_pkg::$(PNR_CFG).num_profiles
+PNR_PARAMS_gsb_cls_exit = NP gsb_pkg::$(PNR_CFG).num_ports
+export VERILOG_TOP_PARAMS = $(or $(PNR_PARAMS_$(UNIT)),CFG gsb_pkg::$(PNR_CFG))
+
+# Port-domain sub-modules are timed against the port clock (see the SDC)
+PNR_PORT_CLOCK_gsb_port_rx          = clk
+PNR_PORT_CLOCK_gsb_port_tx          = clk
+PNR_PORT_CLOCK_gsb_time_replica     = clk
+PNR_PORT_PINS_gsb_pnr_port_rec_fifo = push wdata full wr_free
+PNR_PORT_PINS_gsb_pnr_port_ptx_fifo = pop valid rdata rd_count
+export GSB_PORT_CLOCK = $(PNR_PORT_CLOCK_$(UNIT))
+export GSB_PORT_PINS  = $(PNR_PORT_PINS_$(UNIT))
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -64,8 +84,15 @@ export GDS_ALLOW_EMPTY = fake.*
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-# Pin-bound units get a larger die so that every port finds a slot
-PNR_UTIL_gsb_control = 30
+# Pin-bound units get a larger die so that every port finds a slot. The
+# die edge offers about ten pin slots per micron, and these settings leave
+# a little under half of them free.
+PNR_UTIL_gsb_control       = 30
+PNR_UTIL_gsb_cls_parse     = 16
+PNR_UTIL_gsb_pnr_cls_match = 2
+PNR_UTIL_gsb_cls_key       = 25
+PNR_UTIL_gsb_cls_regs      = 9
+PNR_UTIL_gsb_port_asm      = 35
 export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2

@@ -116,8 +116,9 @@ These targets run outside CI:
 | `make model` | Murphi models of the correlator protocol and bank pipeline (needs the `rumur` package) |
 | `make synth UNIT=<module>` | Yosys and OpenSTA timing of one unit on the ASAP7 slow corner, or of `gsb_top` assembled from the unit netlists (needs the OpenROAD flow platform files) |
 | `make netlist_test` | ASAP7 netlist of the gate-level configuration (`GSB_CFG_GATE`), synthesized one unit at a time, then reset release from X in Icarus on the whole netlist and on the units that drive the control outputs, and the system test `basic` in Verilator on the RTL and on the netlist at that configuration (needs the OpenROAD flow platform files, `NETLIST_MEM_GB=<n>` caps the memory of each tool) |
-| `make pnr UNIT=<module>` | layout of one unit on the OpenROAD flow scripts (`FLOW_HOME`), then its row of the layout table |
-| `make pnr` | layout of every unit one after another, then the layout table |
+| `make pnr UNIT=<module>` | layout of one unit or sub-module on the OpenROAD flow scripts (`FLOW_HOME`), then its row of the layout table. For `gsb_classifier` and `gsb_port`, the layouts of their sub-modules one after another |
+| `make pnr` | layout of every unit and sub-module of the release set one after another, then the layout table |
+| `make pnr_synth UNIT=<module>` | the flow's synthesis step alone, then the cells of every module it keeps |
 
 The gate-level configuration (`GSB_CFG_GATE`) has two ports, two stash entries
 per bank, shallower bank, sample, time and probe queues, and the table, rule
@@ -256,14 +257,16 @@ OpenROAD flow scripts for ASAP7, from one flow configuration
 (`syn/pnr/config.mk`) and the project SDC. A unit of up to about 40,000 cells
 is laid out at its full configuration. A larger unit takes the layout
 configuration (`GSB_CFG_LAYOUT`), which has fewer copies of what is
-replicated: 2 ports and probe lanes, 16 rules, 4 histograms, 256 buckets per
-half, 4 stash entries per bank and 4-entry router input FIFOs. Every datapath,
-counter and pipeline keeps its full width and every RAM macro its full size,
-so the paths inside a lane, a histogram pipeline or a FIFO entry are those of
-the full design. The select multiplexers in front of the replicated copies are
-shallower than at full size (two 2:1 levels fewer for 8 lanes cut to 2 and for
-16 FIFO entries cut to 4), and a path through one of them is correspondingly
-shorter.
+replicated: 2 ports and probe lanes, 16 rules, 4 key profiles, 4 histograms,
+256 buckets per half, 4 stash entries per bank, 4-entry router input FIFOs,
+and port crossing FIFOs of 8 record, 4 time/control and 16 probe transmit
+entries. Every datapath, counter and pipeline keeps its full width and every
+RAM macro its full size, so the paths inside a lane, a histogram pipeline or a
+FIFO entry are those of the full design. The select multiplexers in front of
+the replicated copies are shallower than at full size (two 2:1 levels fewer
+for 8 lanes cut to 2, for 16 FIFO entries or key profiles cut to 4, and one
+fewer for 32 probe transmit entries cut to 16), and a path through one of them
+is correspondingly shorter.
 
 Each unit is timed at the slow corner (WC, 0.63 V, 100 C) and the fast corner
 (BC, 0.77 V, 25 C) together, with parasitics extracted by OpenRCX. The ports
@@ -275,6 +278,69 @@ negative at either corner. `syn/pnr/report.py` reads the flow's reports and
 fails on a missing report or section, a line it cannot parse, or a violation.
 The flow reports the worst slack over both corners, so the slack columns give
 that worst figure and name the corner that sets it.
+
+### Sub-module layouts
+
+One layout fits the shared machine up to about 55,000 cells in the flow's
+synthesis. The classifier (132,691 cells) and the port (66,170 cells) are past
+that even at the layout configuration, so each is laid out as its
+sub-modules. Every sub-module takes the unit's file list, the layout
+configuration, the flow configuration and the SDC of the units, with the same
+port budgets. `make pnr UNIT=gsb_classifier` and `make pnr UNIT=gsb_port` run
+them one after another. The cells that no sub-module layout covers are the
+unit's own glue between its sub-modules, and they are timed only by
+`make synth`.
+
+The sub-modules differ from the units in three ways:
+
+- `gsb_cls_match` and the port's crossing FIFOs take their side and entry
+  types as type parameters, which the flow's slang frontend cannot set. Each
+  is laid out through a top in `syn/pnr/` that instantiates it with the type
+  that its unit gives it. The frontend also ignores a top parameter that the
+  module does not declare, so the cells of each sub-module alone were checked
+  against its cells in the netlist of the whole unit (tables below).
+- The receive and transmit paths and the time replica of the port run on the
+  port clock but name their clock pin `clk`. The flow configuration sets
+  `GSB_PORT_CLOCK` for them, and the SDC then creates the 2,560 ps port clock
+  on that pin and times every pin against it. The crossing FIFOs carry both
+  clocks, and `GSB_PORT_PINS` names the pins of their port side.
+- A sub-module has far more pins per cell than a unit. Its die is sized by its
+  utilization so that its pins take a little over half of the pin slots of the
+  die edge (about ten per micron), which leaves the match stage at 2%.
+
+The classifier sub-modules are listed below, with their cells in the netlist
+of the whole classifier at the layout configuration
+(`make pnr_synth UNIT=gsb_classifier`) and alone (`make pnr_synth UNIT=<top>`).
+
+| Sub-module (instance) | Layout top | Cells in the unit | Share | Cells alone | Pins | Utilization |
+|---|---|---|---|---|---|---|
+| `gsb_cls_parse` (`u_parse`) | `gsb_cls_parse` | 13,043 | 9.8% | 13,147 | 2,698 | 16% |
+| `gsb_cls_match` (`u_match`) | `gsb_pnr_cls_match` | 17,104 | 12.9% | 17,104 | 8,013 | 2% |
+| `gsb_cls_key` (`u_key`) | `gsb_cls_key` | 26,788 | 20.2% | 27,037 | 2,790 | 25% |
+| `gsb_cls_regs` (`u_regs`) | `gsb_cls_regs` | 48,822 | 36.8% | 48,818 | 6,623 | 9% |
+| `gsb_cls_exit` (`u_exit`, verdict lane and both descriptor queues with their 2 macros) | `gsb_cls_exit` | 22,085 | 16.6% | 22,585 | 1,087 | 45% |
+| not covered: window arbiter, commit barrier and pipeline entry of `gsb_classifier` | none | 4,849 | 3.7% | | | |
+
+The flow merges the own logic of `gsb_cls_exit` (about 500 cells) into the
+classifier's top, so it is counted in the last row of the unit and in the
+exit's layout alone. The key profiles are cut to 4 because each profile adds
+about 2,750 cells of shadow and active registers to `gsb_cls_regs`, which is
+81,837 cells at 16 profiles.
+
+The port sub-modules are listed below in the same way
+(`make pnr_synth UNIT=gsb_port`).
+
+| Sub-module (instance) | Layout top | Clock | Cells in the unit | Share | Cells alone | Pins | Utilization |
+|---|---|---|---|---|---|---|---|
+| `gsb_port_rx` (`u_rx`, with realignment, generation marks and FCS check) | `gsb_port_rx` | port | 11,643 | 17.6% | 11,612 | 497 | 45% |
+| `gsb_port_tx` (`u_tx`, with FCS insertion) | `gsb_port_tx` | port | 7,037 | 10.6% | 7,088 | 235 | 45% |
+| `gsb_time_replica` (`u_replica`, with its time counter) | `gsb_time_replica` | port | 11,949 | 18.1% | 11,882 | 240 | 45% |
+| `gsb_port_rx_admit` (`u_admit`, with its RAM FIFO and macro) | `gsb_port_rx_admit` | core | 2,933 | 4.4% | 2,980 | 430 | 45% |
+| `gsb_port_asm` (`u_asm`) | `gsb_port_asm` | core | 11,148 | 16.8% | 10,260 | 1,638 | 35% |
+| `gsb_port_regs` (`u_regs`) | `gsb_port_regs` | core | 3,372 | 5.1% | 3,277 | 177 | 45% |
+| `gsb_async_fifo` (`u_rec_fifo`, 8 records) | `gsb_pnr_port_rec_fifo` | both | 8,599 | 13.0% | 8,553 | 416 | 45% |
+| `gsb_async_fifo` (`u_ptx_fifo`, 16 probe words) | `gsb_pnr_port_ptx_fifo` | both | 6,470 | 9.8% | 6,420 | 153 | 45% |
+| not covered: 4-entry time/control FIFO, reset and setting synchronizers, settle counter and lock status of `gsb_port` | none | both | 3,019 | 4.6% | | | |
 
 The units laid out by `make pnr` are listed below. Each ran with four cores on
 a machine shared with other builds, and the run time is the sum of the flow
