@@ -304,9 +304,10 @@ The sub-modules differ from the units in three ways:
   `GSB_PORT_CLOCK` for them, and the SDC then creates the 2,560 ps port clock
   on that pin and times every pin against it. The crossing FIFOs carry both
   clocks, and `GSB_PORT_PINS` names the pins of their port side.
-- A sub-module has far more pins per cell than a unit. Its die is sized by its
-  utilization so that its pins take a little over half of the pin slots of the
-  die edge (about ten per micron), which leaves the match stage at 2%.
+- A sub-module has far more pins per cell than a unit. Where the default
+  utilization (45%) would leave too few pin slots on the die edge (about ten
+  per micron), a lower one is set so that the pins take a little over half of
+  them, which leaves the match stage at 2%.
 
 The classifier sub-modules are listed below, with their cells in the netlist
 of the whole classifier at the layout configuration
