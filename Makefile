@@ -229,10 +229,11 @@ $(BUILD)/synth/%.v: $$(or $$(SYNTH_SOURCES_$$(notdir $$*)),$$(call synth_sources
 # Layout on the OpenROAD flow, one unit with UNIT=<module> or the release set.
 # A unit past the flow's size at its layout configuration is laid out as its
 # sub-modules, each from the unit's file list.
+PNR_PARTS_gsb_correlator := gsb_corr_bank gsb_corr_regs gsb_corr_ring
 PNR_PARTS_gsb_classifier := gsb_cls_parse gsb_pnr_cls_match gsb_cls_key gsb_cls_regs gsb_cls_exit
 PNR_PARTS_gsb_port := gsb_port_rx gsb_port_tx gsb_time_replica gsb_port_rx_admit gsb_port_asm \
 	gsb_port_regs gsb_pnr_port_rec_fifo gsb_pnr_port_ptx_fifo
-PNR_SPLIT_UNITS := gsb_classifier gsb_port
+PNR_SPLIT_UNITS := gsb_correlator gsb_classifier gsb_port
 $(foreach unit,$(PNR_SPLIT_UNITS),$(foreach part,$(PNR_PARTS_$(unit)), \
   $(eval PNR_FILES_$(part) := $(SYNTH_FILES_$(unit)))))
 PNR_FILES_gsb_pnr_cls_match += syn/pnr/gsb_pnr_cls_match.sv
@@ -241,7 +242,7 @@ PNR_FILES_gsb_pnr_port_ptx_fifo += syn/pnr/gsb_pnr_port_ptx_fifo.sv
 pnr_files = $(or $(PNR_FILES_$(1)),$(SYNTH_FILES_$(1)))
 
 PNR_UNITS := gsb_control gsb_probe_gen gsb_sample_router gsb_dma gsb_time_base gsb_hist \
-	gsb_probe_chk gsb_correlator $(foreach unit,$(PNR_SPLIT_UNITS),$(PNR_PARTS_$(unit)))
+	gsb_probe_chk $(foreach unit,$(PNR_SPLIT_UNITS),$(PNR_PARTS_$(unit)))
 PNR_LIST := $(if $(filter gsb_top,$(UNIT)),$(PNR_UNITS),$(or $(PNR_PARTS_$(UNIT)),$(UNIT)))
 PNR_CORES ?= $(shell nproc)
 PNR_RUN = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \

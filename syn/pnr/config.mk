@@ -33,8 +33,9 @@ PNR_CFG_gsb_correlator    = GSB_CFG_LAYOUT
 PNR_CFG_gsb_classifier    = GSB_CFG_LAYOUT
 PNR_CFG_gsb_port          = GSB_CFG_LAYOUT
 
-# Sub-modules of the classifier and the port, laid out one at a time
-PNR_PARTS = gsb_cls_parse gsb_pnr_cls_match gsb_cls_key gsb_cls_regs gsb_cls_exit \
+# Sub-modules of the correlator, classifier and port, laid out one at a time
+PNR_PARTS = gsb_corr_bank gsb_corr_regs gsb_corr_ring \
+            gsb_cls_parse gsb_pnr_cls_match gsb_cls_key gsb_cls_regs gsb_cls_exit \
             gsb_port_rx gsb_port_tx gsb_time_replica gsb_port_rx_admit gsb_port_asm \
             gsb_port_regs gsb_pnr_port_rec_fifo gsb_pnr_port_ptx_fifo
 PNR_CFG = $(or $(PNR_CFG_$(UNIT)),$(if $(filter $(UNIT),$(PNR_PARTS)),GSB_CFG_LAYOUT,GSB_CFG_FULL))
