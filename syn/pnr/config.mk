@@ -89,6 +89,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # die edge offers about ten pin slots per micron, and these settings leave
 # a little under half of them free.
 PNR_UTIL_gsb_control       = 30
+PNR_UTIL_gsb_corr_regs     = 40
 PNR_UTIL_gsb_cls_parse     = 16
 PNR_UTIL_gsb_pnr_cls_match = 2
 PNR_UTIL_gsb_cls_key       = 25

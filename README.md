@@ -286,8 +286,8 @@ OpenROAD flow scripts for ASAP7, from one flow configuration
 is laid out at its full configuration. A larger unit takes the layout
 configuration (`GSB_CFG_LAYOUT`), which has fewer copies of what is
 replicated: 2 ports and probe lanes, 2 probe streams, 16 rules, 4 key
-profiles, 4 histograms, 256 buckets per half, 4 stash entries per bank,
-4-entry router input FIFOs, 4 pending probe frames per port, a 4-sample probe
+profiles, 4 histograms, 256 buckets per half, 2 stash entries and a 4-entry
+operation queue per bank, 4-entry router input FIFOs, 4 pending probe frames per port, a 4-sample probe
 checker buffer, and port crossing FIFOs of 8 record, 4 time/control and 16
 probe transmit entries. Every datapath, counter and pipeline keeps its full
 width and every RAM macro its full size, so the paths inside a lane, a
@@ -315,14 +315,15 @@ crossing slack after layout has been measured.
 ### Sub-module layouts
 
 One layout fits the shared machine up to about 55,000 cells in the flow's
-synthesis. The classifier (132,691 cells) and the port (66,170 cells) are past
-that even at the layout configuration, so each is laid out as its
-sub-modules. Every sub-module takes the unit's file list, the layout
-configuration, the flow configuration and the SDC of the units, with the same
-port budgets. `make pnr UNIT=gsb_classifier` and `make pnr UNIT=gsb_port` run
-them one after another. The cells that no sub-module layout covers are the
-unit's own glue between its sub-modules, and they are timed only by
-`make synth`.
+synthesis. The correlator (244,390 cells), the classifier (132,691 cells) and
+the port (66,170 cells) are past that even at the layout configuration, so
+each is laid out as its sub-modules. Every sub-module takes the unit's file
+list, the layout configuration, the flow configuration and the SDC of the
+units, with the same port budgets. A sub-module that the unit instantiates
+several times with the same parameters is laid out once. `make pnr
+UNIT=<unit>` runs the layouts of one unit one after another. The cells that no
+sub-module layout covers are the unit's own logic between its sub-modules,
+and they are timed only by `make synth`.
 
 The sub-modules differ from the units in three ways:
 
@@ -342,9 +343,25 @@ The sub-modules differ from the units in three ways:
   per micron), a lower one is set so that the pins take a little over half of
   them, which leaves the match stage at 2%.
 
-The classifier sub-modules are listed below, with their cells in the netlist
-of the whole classifier at the layout configuration
-(`make pnr_synth UNIT=gsb_classifier`) and alone (`make pnr_synth UNIT=<top>`).
+The correlator sub-modules are listed below, with their cells in the netlist
+of the whole correlator at the layout configuration
+(`make pnr_synth UNIT=gsb_correlator`) and alone (`make pnr_synth UNIT=<top>`).
+The four banks are copies of one module, and the two rings differ only in the
+port index that each compares.
+
+| Sub-module (instance) | Layout top | Cells in the unit | Share | Cells alone | Pins | Utilization |
+|---|---|---|---|---|---|---|
+| `gsb_corr_bank` (`g_bank[0..3].u_bank`, each with its pipeline, flags, selection tree, stash, operation and result queues and 8 RAM macros) | `gsb_corr_bank` | 199,522 (49,833 to 49,943 each) | 81.6% | 50,088 | 1,062 | 45% |
+| `gsb_corr_regs` (`u_regs`) | `gsb_corr_regs` | 16,813 | 6.9% | 17,001 | 1,732 | 40% |
+| `gsb_corr_ring` (`g_ring[0..1].u_ring`, with 2 macros each) | `gsb_corr_ring` (port 0) | 15,008 (7,519 and 7,489) | 6.1% | 7,460 | 889 | 45% |
+| not covered: descriptor intake, retirement arbiter, result merge and generation tokens of `gsb_correlator` | none | 13,047 | 5.3% | | | |
+
+The bank queue is cut to 4 entries and the stash to 2 because with 16 and 4
+each bank is 69,911 to 70,308 cells (flow synthesis of the whole correlator,
+325,987 cells), past the size of one layout.
+
+The classifier sub-modules are listed below in the same way
+(`make pnr_synth UNIT=gsb_classifier`).
 
 | Sub-module (instance) | Layout top | Cells in the unit | Share | Cells alone | Pins | Utilization |
 |---|---|---|---|---|---|---|
