@@ -288,15 +288,15 @@ is laid out at its full configuration. A larger unit takes the layout
 configuration (`GSB_CFG_LAYOUT`), which has fewer copies of what is
 replicated: 2 ports and probe lanes, 2 probe streams, 16 rules, 4 key
 profiles, 4 histograms, 256 buckets per half, 2 stash entries and a 4-entry
-operation queue per bank, 4-entry router input FIFOs, 4 pending probe frames per port, a 4-sample probe
-checker buffer, and port crossing FIFOs of 8 record, 4 time/control and 16
-probe transmit entries. Every datapath, counter and pipeline keeps its full
-width and every RAM macro its full size, so the paths inside a lane, a
-histogram pipeline or a FIFO entry are those of the full design. The select
-multiplexers in front of the replicated copies are shallower than at full size
-(two 2:1 levels fewer for 8 lanes cut to 2, for 16 FIFO entries or key
-profiles cut to 4, and one fewer for 32 probe transmit entries cut to 16), and
-a path through one of them is correspondingly shorter.
+operation queue per bank, 4-entry router input FIFOs, 4 pending probe frames
+per port, a 4-sample probe checker buffer, and port crossing FIFOs of 8
+record, 4 time/control and 16 probe transmit entries. Every datapath, counter
+and pipeline keeps its full width and every RAM macro its full size, so the
+paths inside a lane, a histogram pipeline or a FIFO entry are those of the
+full design. The select multiplexers in front of the replicated copies are
+shallower than at full size (two 2:1 levels fewer for 8 lanes cut to 2, for 16
+FIFO entries or key profiles cut to 4, and one fewer for 32 probe transmit
+entries cut to 16), and a path through one of them is correspondingly shorter.
 
 Each unit is timed at the slow corner (WC, 0.63 V, 100 C) and the fast corner
 (BC, 0.77 V, 25 C) together, with parasitics extracted by OpenRCX. The ports
@@ -310,8 +310,9 @@ The flow reports the worst slack over both corners, so the slack columns give
 that worst figure and name the corner that sets it. `report.py` also prints
 the worst crossing slack, taken from the path group of the crossing exception
 (`path delay`) in the flow's final report, and prints none for a unit with one
-clock. Only `gsb_port` has two clocks, and it has not been laid out, so no
-crossing slack after layout has been measured.
+clock. Only `gsb_port` and the layouts of its two crossing FIFOs have two clocks,
+and none of them has been laid out, so no crossing slack after layout has
+been measured.
 
 ### Sub-module layouts
 
