@@ -332,6 +332,7 @@
 #define GSB_PCHK_STATUS               0x0004u
 #define GSB_PCHK_STATUS_LOCKED(v)     ((v) & 0xFFu)
 #define GSB_PCHK_STATUS_STARTED(v)    (((v) >> 8) & 0xFFu)
+#define GSB_PCHK_STATUS_STREAMS(v)    (((v) >> 16) & 0xFFu)
 #define GSB_PCHK_LOCK_RUN             0x0008u
 #define GSB_PCHK_LOCK_WINDOW          0x000Cu
 #define GSB_PCHK_LOCK_THRESHOLD       0x0010u

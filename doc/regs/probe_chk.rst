@@ -60,7 +60,8 @@ STARTED bits of such streams are ignored on write and read as 0.
      - RO
      - 0
      - [7:0] LOCKED, lane p is locked (bit p). [15:8] STARTED, stream s has
-       an expected sequence number (bit 8 + s).
+       an expected sequence number (bit 8 + s). [23:16] STREAMS, the
+       configured stream count N.
    * - 0x0008
      - LOCK_RUN
      - RW

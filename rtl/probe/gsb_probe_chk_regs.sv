@@ -244,7 +244,7 @@ module gsb_probe_chk_regs
       unique case (offset)
         PCHK_CONTROL:        plain_data = '0;
         PCHK_STATUS: begin
-          plain_data = REG_DATA_W'({8'(started), 8'(locked)});
+          plain_data = REG_DATA_W'({8'(NS), 8'(started), 8'(locked)});
           error      = write;
         end
         PCHK_LOCK_RUN:       plain_data = REG_DATA_W'(lock_run_q);

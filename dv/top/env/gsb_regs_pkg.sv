@@ -489,6 +489,9 @@ package gsb_regs_pkg;
   function automatic logic [31:0] GSB_PCHK_STATUS_STARTED(input logic [31:0] v);
     return (((v) >> 8) & 32'hFF);
   endfunction
+  function automatic logic [31:0] GSB_PCHK_STATUS_STREAMS(input logic [31:0] v);
+    return (((v) >> 16) & 32'hFF);
+  endfunction
   localparam logic [31:0] GSB_PCHK_LOCK_RUN = 32'h0008;
   localparam logic [31:0] GSB_PCHK_LOCK_WINDOW = 32'h000C;
   localparam logic [31:0] GSB_PCHK_LOCK_THRESHOLD = 32'h0010;

@@ -10,7 +10,6 @@ class gsb_access_test extends gsb_stress_test;
   localparam int SLOTS = 4;
   localparam int ROUTER_SOURCES = 24;
   localparam int RINGS = 4;
-  localparam int PROBE_STREAMS = 8;
   localparam int BANKS = 4;
 
   typedef struct {
@@ -39,7 +38,7 @@ class gsb_access_test extends gsb_stress_test;
 
   // The time snapshot, CYCLES and BANK_OPS move on their own, and the
   // correlator IDLE bit follows the sweeper.
-  function automatic void watch_all(int groups, int hists, int profiles);
+  function automatic void watch_all(int groups, int hists, int profiles, int streams);
     logic [31:0] control[13] = '{
         GSB_CTRL_ID,
         GSB_CTRL_VERSION,
@@ -203,7 +202,7 @@ class gsb_access_test extends gsb_stress_test;
     watch(GSB_BLK_PROBE_CHK, GSB_PCHK_LOCK_RUN);
     watch(GSB_BLK_PROBE_CHK, GSB_PCHK_LOCK_WINDOW);
     watch(GSB_BLK_PROBE_CHK, GSB_PCHK_LOCK_THRESHOLD);
-    for (int s = 0; s < PROBE_STREAMS; s++) begin
+    for (int s = 0; s < streams; s++) begin
       for (int k = GSB_PCHK_RECEIVED; k <= GSB_PCHK_FLUSHED; k++) begin
         watch(GSB_BLK_PROBE_CHK, GSB_PCHK_STREAM_COUNT_LO(s, k));
         watch(GSB_BLK_PROBE_CHK, GSB_PCHK_STREAM_COUNT_HI(s, k));
@@ -336,11 +335,13 @@ class gsb_access_test extends gsb_stress_test;
   task automatic scenario_unaligned();
     logic [31:0] config0 = '0;
     logic [31:0] sizes = '0;
+    logic [31:0] probe_status = '0;
     logic [31:0] quantile = '0;
     logic [19:0] bin;
     int          groups;
     int          hists;
     int          profiles;
+    int          streams;
     int          changed = 0;
 
     // Traffic, so counters, statistics and frozen bins hold values
@@ -355,8 +356,11 @@ class gsb_access_test extends gsb_stress_test;
     env.bus.rd(reg_addr(GSB_BLK_CLASSIFY, GSB_CLS_SIZES), sizes);
     groups   = int'(GSB_CTRL_CONFIG0_NUM_GROUPS(config0));
     hists    = int'(GSB_CTRL_CONFIG0_NUM_HISTS(config0));
+    env.bus.rd(reg_addr(GSB_BLK_PROBE_CHK, GSB_PCHK_STATUS), probe_status);
     profiles = int'(GSB_CLS_SIZES_NUM_PROFILES(sizes));
-    watch_all(groups, hists, profiles);
+    streams  = int'(GSB_PCHK_STATUS_STREAMS(probe_status));
+    if (!(streams inside {2, 4, 8})) env.fail($sformatf("probe checker reports %0d streams", streams));
+    watch_all(groups, hists, profiles, streams);
     env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_QUANTILE_RESULT(0, 0)), quantile);
     if (!quantile[31]) env.fail("histogram 0 has no valid quantile, so no frozen bin is known");
     bin = 20'(GSB_HIST_BIN_LO(0, GSB_HIST_QUANTILE_BIN(quantile)));

@@ -1052,6 +1052,8 @@ module tb_probe_chk
     reg_read(R_STATUS, status);
     for (int p = 0; p < 4; p++)
       check(status[p] == lane[p].locked, $sformatf("lane %0d lock status", p));
+    check(int'(status[23:16]) == CONFIGURED, $sformatf("STATUS reports %0d streams", status[23:16]));
+    check(status[31:24] == '0, "STATUS bits 31:24 read as zero");
 
     // Burst of errors across two words
     for (int s = 0; s < 4; s++) begin

@@ -329,6 +329,7 @@ int gsb_header_value(const char *name, int a, int b, int c, long long *value) {
   VALUE(GSB_PCHK_STATUS)
   MACRO(GSB_PCHK_STATUS_LOCKED, (ua))
   MACRO(GSB_PCHK_STATUS_STARTED, (ua))
+  MACRO(GSB_PCHK_STATUS_STREAMS, (ua))
   VALUE(GSB_PCHK_LOCK_RUN)
   VALUE(GSB_PCHK_LOCK_WINDOW)
   VALUE(GSB_PCHK_LOCK_THRESHOLD)

@@ -412,6 +412,7 @@ function automatic void check_tables();
   spec("GSB_PCHK_CONTROL_RESTART", 7, 0, 0, 32'h8000);
   spec_read("GSB_PCHK_STATUS_LOCKED", 0, 8);
   spec_read("GSB_PCHK_STATUS_STARTED", 8, 8);
+  spec_read("GSB_PCHK_STATUS_STREAMS", 16, 8);
   spec("GSB_PCHK_STREAM_ENABLE",   0, 0, 0, 32'h1);
   spec_write("GSB_PCHK_STREAM_PORT", 4, 3, 32'h0);
   spec_write("GSB_PCHK_STREAM_ORDER", 8, 2, 32'h0);
