@@ -199,7 +199,7 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB. Measured before the unit runs were added, and not run since | `make netlist_test` (step `reset`) |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 | Clock-domain crossings of each port, ASAP7 slow corner | no negative slack, none flagged | +1,066 ps worst in port 0 and +1,103 to +1,147 ps in ports 1 to 7 (time/control FIFO storage to the port's generation register), 4,207 crossing endpoints per port, none flagged | `make synth UNIT=gsb_port` and `UNIT=gsb_port_1` to `gsb_port_7` (estimate: ideal clocks, no wires) |
-| Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +531 ps (inside a unit), +674 ps between units, port clocks +1,176 ps | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
+| Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +523 ps (inside a unit), +710 ps between units, port clocks +1,250 ps, clock-domain crossings +1,066 ps with none flagged | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
 
 The gate-level runs of `make netlist_test` are listed below, smallest unit
 first. Each row is one Verilator build of the top-level testbench with that
@@ -245,7 +245,7 @@ cells.
 | gsb_probe_gen | 53,300 | 7,790 | 8,913 | none | +453 |
 | gsb_probe_chk | 121,704 | 17,885 | 22,598 | none | +514 |
 | gsb_dma | 25,076 | 3,922 | 5,473 | 8 fakeregfile_128x64 | +604 |
-| gsb_top, assembled | 2,318,711 | 357,592 | 510,844 | 64 fakeram7_256x256, 340 fakeregfile_128x64 | core +531, port clocks +1,176 |
+| gsb_top, assembled | 2,300,088 | 355,539 | 508,364 | 64 fakeram7_256x256, 340 fakeregfile_128x64 | core +523, port clocks +1,250, crossings +1,066 |
 
 The SDC times every path between two clock domains against a maximum delay
 of one period of the faster clock, counted on the data path alone, and leaves
@@ -258,9 +258,9 @@ asynchronous FIFO storage. A flagged crossing, or a design with two clocks and
 no timed crossing, fails the target, and for `gsb_top` the flagged crossings
 are also listed in `boundary.txt`. Only the worst path to each endpoint is
 classified, so a second path to an endpoint that already has a worse one is
-not checked. Every crossing lies inside a port, and the assembled top has not
-been timed with these constraints. The whole-design figures below were
-measured when the SDC still cut every path between clock domains.
+not checked. Every crossing lies inside a port. In the assembled top the
+worst crossing is +1,066 ps, from the time/control FIFO storage of port 0 to
+its generation register, and no crossing is flagged.
 
 `make synth UNIT=gsb_top` synthesizes each unit in its own Yosys run, keeps
 its netlist, and reuses it while the unit's sources and the synthesis script
@@ -271,20 +271,24 @@ every path between units is timed. The run also writes
 `build/synth/gsb_top/boundary.txt`, which lists for each unit instance every
 output bus driven by logic and every input bus that passes through logic
 before its first flop, with the latest arrival, the latest accepted arrival
-and the worst slack. The whole-design run measured the figures below, on the
-RTL before the port carried generation markers on probe words and before
-the probe checker formed its descriptor room a cycle early and before the
-correlator's result queues were resized. Those changes were synthesized for
-`gsb_port`, `gsb_probe_chk` and `gsb_correlator` alone (the rows above), not
-in the assembled top.
+and the worst slack. The whole-design run measured the figures below on the
+released RTL. The classifier, port and time base netlists of that run were
+synthesized from sources that differ from the released ones only in values
+of the layout configuration, which these full-size units do not read. The
+correlator, control, router, histogram, probe generator, probe checker and
+DMA netlists were synthesized again for it and have 425,168, 2,483, 41,253,
+83,842, 53,425, 119,298 and 25,113 cells, within 3% of the unit rows above,
+which come from each unit's own run before the register alignment and probe
+checker status changes.
 
 | Quantity | Measured |
 |---|---|
-| Worst setup slack inside a unit | +531 ps, in the correlator (bank stash write to the event counters) |
-| Worst setup slack between units | +674 ps, from `ptx_ready` of port 0 into the probe generator |
+| Worst setup slack inside a unit | +523 ps, in the correlator (bank stash write to the event counters) |
+| Worst setup slack between units | +710 ps, at `ptx_ready` of port 0 |
+| Worst crossing slack | +1,066 ps, 0 crossings flagged |
 | Unit buses with logic at the boundary | 224 of 287 (ASAP7 flops have no enable pin, so an input that reaches a flop through its enable multiplexer counts as logic) |
 | Peak memory | 9.0 GiB in the OpenSTA run, 3.0 GiB in the largest Yosys run (classifier) |
-| Run time | Yosys 99 min in all (classifier 37 min, correlator 22 min, each port 2.6 to 3.9 min), run two at a time here, then OpenSTA 6.9 min. With every unit netlist current, the target took 6 min 52 s and 6 min 39 s in two runs. |
+| Run time | OpenSTA 7 min 24 s. The Yosys runs took 63 min for the classifier, 30 min for the correlator, 3.6 min for a port and under 13 min for each other unit, on a shared machine |
 
 Every array over 4,096 bits is in macros except the classifier's rule
 tables and their shadow copies (163,840 flops), which the architecture
