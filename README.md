@@ -395,22 +395,28 @@ The port sub-modules are listed below in the same way
 | `gsb_async_fifo` (`u_ptx_fifo`, 16 probe words) | `gsb_pnr_port_ptx_fifo` | both | 6,470 | 9.8% | 6,420 | 153 | 45% |
 | not covered: 4-entry time/control FIFO, reset and setting synchronizers, settle counter and lock status of `gsb_port` | none | both | 3,019 | 4.6% | | | |
 
-The units laid out by `make pnr` are listed below. Each ran with four cores on
-a machine shared with other builds, and the run time is the sum of the flow
-steps. Cells are placed standard cells without fill, and the area is that of
-the core.
+The units laid out by `make pnr` are listed below. The control and probe
+generator ran with four cores and the later layouts with six
+(`PNR_CORES=6`), each on a machine shared with other builds, and the run time
+is the sum of the flow steps. Cells are placed standard cells without fill,
+and the area is that of the core.
 
 | Unit | Configuration | Cells | Core area (um2) | Utilization | Worst setup slack (ps) | Setup TNS (ps) | Worst hold slack (ps) | Router DRC | Run time (min) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | gsb_control | full | 4,796 | 1,398 | 36% | +700.3 (WC) | 0 | +11.7 (WC) | 0 | 55 | pass |
 | gsb_probe_gen | layout (2 lanes) | 19,373 | 4,826 | 48% | +577.9 (WC) | 0 | +37.1 (BC) | 0 | 125 | pass |
+| gsb_sample_router | layout (4 histograms, 2 probe lanes, 4-entry input FIFOs) | 29,912 | 6,974 | 53% | +300.9 (WC) | 0 | +22.0 (BC) | 0 | 147 | pass |
+
+The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
+wall-clock time. An earlier run of it on the same configuration was stopped by
+the out-of-memory killer of the shared machine in the first pass of the
+detailed router.
 
 The units below have not been laid out. Their cell counts are those of the
 flow's own synthesis.
 
 | Unit | Configuration | Cells | Reason |
 |---|---|---|---|
-| gsb_sample_router | layout (4 histograms, 2 probe lanes, 4-entry input FIFOs) | 22,811 | The detailed router was stopped by the out-of-memory killer of the shared machine (7.6 GB peak), 90% into its first pass with 3,053 violations open. After global routing, setup slack was +279.0 ps and hold slack +1.9 ps. It has not been run again. |
 | gsb_probe_chk | layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples) | 34,836 (measured with 2 pending frames per port) | Not run for lack of machine time. The pending depth stays at 4, because the unit bench deadlocks at 2 when a port holds more open frames than that. The 30 counters at full width take 11,441 cells in the register block. |
 | gsb_dma | full | 28,513 | Not run for lack of machine time. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
