@@ -410,7 +410,10 @@ and the area is that of the core.
 The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
 wall-clock time. An earlier run of it on the same configuration was stopped by
 the out-of-memory killer of the shared machine in the first pass of the
-detailed router.
+detailed router. The layout is of the RTL before unaligned register
+accesses moved to the AXI4-Lite slave, which changed one line of the router's
+register decode (address bits 1:0 now take part in it), and has not been
+repeated since.
 
 The units below have not been laid out. Their cell counts are those of the
 flow's own synthesis.
