@@ -424,15 +424,15 @@ flow's own synthesis.
 | gsb_dma | full | 28,513 | Not run for lack of machine time. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
-| gsb_port | full | 90,474 | No configuration field brings it under 40,000 cells. Its three clock-crossing FIFOs alone take 43,217 cells. |
-| gsb_correlator | layout | 325,987 | Past the size the flow handles on this machine, even at the layout configuration. The flow's synthesis passes, with 1,936 bits in each bank's result queue and 4,032 bits in each bank queue as the largest inferred memories, and took 35 min on 4 cores of the shared machine. Of the cells, 21,376 are in each bank queue and 10,535 in each result queue, because ASAP7 flops have no enable pin. |
-| gsb_classifier | layout (16 rules, 2 ports) | 174,106 | Past the size the flow handles on this machine, even at the layout configuration. |
+| gsb_port | layout, as 8 sub-modules (above) | 66,170 | No sub-module layout run yet, for lack of machine time. At full size the unit is 90,474 cells, 43,217 of them in its three clock-crossing FIFOs. |
+| gsb_correlator | layout, as 3 sub-modules (above) | 244,390 | No sub-module layout run yet, for lack of machine time. The flow's synthesis passes, with 1,936 bits in each bank's result queue as the largest inferred memory. |
+| gsb_classifier | layout, as 5 sub-modules (above) | 132,691 | No sub-module layout run yet, for lack of machine time. |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Units not laid out | `gsb_sample_router`, `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, `gsb_port`, `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
+| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, and the sub-modules of `gsb_port`, `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. |
