@@ -449,35 +449,44 @@ The port sub-modules are listed below in the same way
 | `gsb_async_fifo` (`u_ptx_fifo`, 16 probe words) | `gsb_pnr_port_ptx_fifo` | both | 6,470 | 9.8% | 6,420 | 153 | 45% |
 | not covered: 4-entry time/control FIFO, reset and setting synchronizers, settle counter and lock status of `gsb_port` | none | both | 3,019 | 4.6% | | | |
 
-The units laid out by `make pnr` are listed below. Each ran with four cores on
-a machine shared with other builds, and the run time is the sum of the flow
-steps. Cells are placed standard cells without fill, and the area is that of
-the core.
+The units laid out by `make pnr` are listed below. The control and probe
+generator ran with four cores and the later layouts with six
+(`PNR_CORES=6`), each on a machine shared with other builds, and the run time
+is the sum of the flow steps. Cells are placed standard cells without fill,
+and the area is that of the core.
 
 | Unit | Configuration | Cells | Core area (um2) | Utilization | Worst setup slack (ps) | Setup TNS (ps) | Worst hold slack (ps) | Router DRC | Run time (min) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | gsb_control | full | 4,796 | 1,398 | 36% | +700.3 (WC) | 0 | +11.7 (WC) | 0 | 55 | pass |
 | gsb_probe_gen | layout (2 lanes) | 19,373 | 4,826 | 48% | +577.9 (WC) | 0 | +37.1 (BC) | 0 | 125 | pass |
+| gsb_sample_router | layout (4 histograms, 2 probe lanes, 4-entry input FIFOs) | 29,912 | 6,974 | 53% | +300.9 (WC) | 0 | +22.0 (BC) | 0 | 147 | pass |
+
+The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
+wall-clock time. An earlier run of it on the same configuration was stopped by
+the out-of-memory killer of the shared machine in the first pass of the
+detailed router. The layout is of the RTL before unaligned register
+accesses moved to the AXI4-Lite slave, which changed one line of the router's
+register decode (address bits 1:0 now take part in it), and has not been
+repeated since.
 
 The units below have not been laid out. Their cell counts are those of the
 flow's own synthesis.
 
 | Unit | Configuration | Cells | Reason |
 |---|---|---|---|
-| gsb_sample_router | layout (4 histograms, 2 probe lanes, 4-entry input FIFOs) | 22,811 | The detailed router was stopped by the out-of-memory killer of the shared machine (7.6 GB peak), 90% into its first pass with 3,053 violations open. After global routing, setup slack was +279.0 ps and hold slack +1.9 ps. It has not been run again. |
 | gsb_probe_chk | layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples) | 34,836 (measured with 2 pending frames per port) | Not run for lack of machine time. The pending depth stays at 4, because the unit bench deadlocks at 2 when a port holds more open frames than that. The 30 counters at full width take 11,441 cells in the register block. |
 | gsb_dma | full | 28,513 | Not run for lack of machine time. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
-| gsb_port | full | 90,474 | No configuration field brings it under 40,000 cells. Its three clock-crossing FIFOs alone take 43,217 cells. |
-| gsb_correlator | layout | 325,987 | Past the size the flow handles on this machine, even at the layout configuration. The flow's synthesis passes, with 1,936 bits in each bank's result queue and 4,032 bits in each bank queue as the largest inferred memories, and took 35 min on 4 cores of the shared machine. Of the cells, 21,376 are in each bank queue and 10,535 in each result queue, because ASAP7 flops have no enable pin. |
-| gsb_classifier | layout (16 rules, 2 ports) | 174,106 | Past the size the flow handles on this machine, even at the layout configuration. |
+| gsb_port | layout, as 8 sub-modules (above) | 66,170 | No sub-module layout run yet, for lack of machine time. At full size the unit is 90,474 cells, 43,217 of them in its three clock-crossing FIFOs. |
+| gsb_correlator | layout, as 3 sub-modules (above) | 244,390 | No sub-module layout run yet, for lack of machine time. The flow's synthesis passes, with 1,936 bits in each bank's result queue as the largest inferred memory. |
+| gsb_classifier | layout, as 5 sub-modules (above) | 132,691 | No sub-module layout run yet, for lack of machine time. |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Units not laid out | `gsb_sample_router`, `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, `gsb_port`, `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). |
+| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, and the sub-modules of `gsb_port`, `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | CI time | The aims are under 30 minutes on 8 cores, at most 8,000 CPU seconds, and under 90 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME on 8 cores (load average 2 at the start, other jobs beside it) passed in 1,339 s wall and 8,041 s CPU, 41 s over the CPU aim: setup 1 s, lint 64 s, elab 236 s, formal 202 s wall and 528 s CPU, test 856 s wall and 4,605 s CPU (builds 2,760 s, runs 1,682 s), coverage 4 s, mutants 477 s wall and 2,602 s CPU. Confined to two cores (`taskset -c 0,1`, `nproc` 2) while other jobs loaded the machine to a load average of 19 at the start and 6 at the end, an earlier version of the suite (before the last mutant change and this release's added runs) passed in 6,051 s wall and 8,348 s CPU, over the 90-minute aim. The two-core figure has not been measured on an idle two-core machine. |
