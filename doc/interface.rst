@@ -850,7 +850,7 @@ Register map
 ============
 
 Every register is 32 bits wide, and unused bits read as zero. Unaligned
-accesses are answered as section 2.2 states. An aligned access to an unmapped
+accesses are answered as section 2.3 states. An aligned access to an unmapped
 block returns DECERR. An access to an offset that the block's register table
 does not list, or a write to a read-only register, returns SLVERR and changes
 nothing. Every read answered with SLVERR or DECERR returns zero. A read of a
@@ -900,7 +900,6 @@ time sample period                               64 core cycles
 guard before a way is reclaimed                  4,096 ns (64 units)
 order-free interval                              256 ns
 maximum age limit                                32,767 x 64 ns
-stash entries per bank                           16 (full size)
 ring entries per port                            128
 histogram bins                                   512 (0 underflow,
                                                  511 overflow)
@@ -913,6 +912,7 @@ The block is built in two sizes, selected by the ``CFG`` parameter of
 in both. The reduced size keeps the full bank count and ways, so a key's
 left bucket is the low bits of key[11:2] and its right bucket the low bits
 of key[21:12] (key[9:2] and key[19:12] at 256 buckets per half).
+The sizes of the two builds are listed below.
 
 =================================  ==============  ==============
 Quantity                           Full size       Reduced size
