@@ -160,17 +160,17 @@ without traffic, the two status registers included, is then read before and
 after the accesses and must not change. The time snapshot, CYCLES, BANK_OPS
 and the correlator's IDLE bit are left out, because they move on their own.
 
-``dv/top/seeds.sh N`` runs N further seeds of the random run and prints PASS
-or FAIL for each.
+``make seeds N=<count>`` runs further seeds of the random run and prints
+PASS or FAIL for each.
 
 The same harness also builds the full configuration (``GSB_CFG_FULL``: 32K
 table entries, 256 rules, 32 histograms) as ``dv/top/top_full``. Its run
 ``worst_short`` drives eight ports of 64-byte frames at line rate for 3 us with
-the 100 us age limit (1,563 units of 64 ns). The long case, which reaches steady
-state, runs outside CI with the same simulator:
-``build/test/top_full/obj_dir/sim +test=worst +seed=42 +age=1563
-+traffic_ns=120000 +cycles=4000000``. Both require no table-full count, no
-ingress overrun and no lost tick, order or histogram count.
+the 100 us age limit (1,563 units of 64 ns). The long case runs outside CI
+as ``make full_long`` on the same build, with 120 us of traffic from four
+distinct tick feeds, so that it reaches steady state over more than one age
+limit. Both require no table-full count, no ingress overrun and no lost
+tick, order or histogram count.
 
 Cover points
 ============
@@ -207,8 +207,9 @@ cg_corr.cp_event           expired tick, duplicate,           expiry, basic,
                            order waiting on a PENDING tick
 cg_reset.cp_domain         reset of port 0 to 7 and of the    port_reset,
                            core under traffic                 core_reset
-cg_pps.cp_pps_step         ``pps_in`` captured in the apply   pps, pps_epoch
-                           cycle of a step, old or new epoch
+cg_pps.cp_pps_step         ``pps_in`` detected in or after    pps, pps_epoch
+                           the apply cycle of a step, old or
+                           new epoch captured
 cg_step.cp_step_flag       a flagged sample after a step      step
 cg_swap.cp_split           command swap between two           swap
                            same-bin samples
@@ -263,15 +264,14 @@ latency of every port but the first.
 
 The ``pps_epoch`` run places a ``pps_in`` edge so that it is detected in the
 cycle before a step's apply cycle, in the apply cycle, or one or two cycles
-after it, twice each, over four forward and four backward steps. A capture
-detected before the apply cycle must hold the old epoch, and one whose
-captured U is at or after U_apply must hold the new epoch. An edge detected
-in the apply cycle or the cycle after it has a captured U before U_apply.
-For that edge the time base register section (the epoch in force at the
-capture) and the interface section (W of the edge) give different epochs, so
-the run accepts either, checks CAP_W against the captured U plus the offset
-of the epoch taken, and prints the epoch. The design takes the new epoch in
-both cycles.
+after it, twice each, over four forward and four backward steps. The
+captured U lies two increments before the detecting cycle, so an edge
+detected up to the cycle after the apply cycle has a captured U before
+U_apply, and one detected two cycles after it has a captured U at or after
+U_apply. CAP_EPOCH must be the epoch in force at the captured U, which is
+the old epoch in the first three cases and the new one in the last, and
+CAP_W must be the captured U plus the offset of that epoch. The edges
+detected in or after the apply cycle sample ``cg_pps``.
 
 The busy flags of ``cg_commit`` are taken from the internal channels, so a
 unit counts as busy when traffic passed its output in the 16 core cycles
@@ -303,24 +303,21 @@ page is ``v_covergroup``. Points with a ``bin_type`` of ``ignore`` or
 count is not zero. The RTL's own cover properties are not cover points of
 this plan.
 
-Over the 26 runs of ``dv/top/top_sys/runs`` ahead of ``unaligned``, with
-their fixed seeds, 102 of the 103 bins are hit (``make coverage
-TESTS=top_sys``), and with the eight runs of ``dv/top/top_probe/runs``
-added, 115 of 116 (``make coverage TESTS="top_sys top_probe"``). Over every
-top-level test (``top_sys``, ``top_probe``, ``top_dma``, ``top_full`` and
-``top_env``) 126 of the 127 bins are hit. These totals were measured before
-the ``cg_limit`` bin of the DMA cover points was added. The bin that no run
-hits is listed below with its reason.
+Over every test of ``make test``, with their fixed seeds, 126 of the 128
+bins of this plan and of the probe and DMA cover points below are hit
+(``make coverage``). The two bins that no run hits are listed below with
+their reason. Both are listed as known failures in
+``dv/known_failures.txt``, so ``make coverage`` reports them and passes.
 
 =========================  ====================================================
 Bin                        Reason
 =========================  ====================================================
-cg_pps ``old_epoch``       A capture detected in the apply cycle of a step
-                           takes the new epoch in the ``pps`` and
-                           ``pps_epoch`` runs. The old epoch follows only from
-                           the interface section's reading above, so the bin
-                           is reachable only if the specification settles on
-                           that reading.
+cg_sweep ``late[1]``       Reached only when operations on the swept bucket
+                           pair hold the sweep issue one cycle past its due
+                           cycle, so that the sweeper is still on the pair at
+                           timer 1. No run aims for that hold.
+cg_sweep ``late[2]``       The same with the sweep issue held two cycles
+                           (timer 2).
 =========================  ====================================================
 
 Probe and record DMA runs
@@ -331,8 +328,8 @@ Testbench
 
 The probe and DMA testbenches (``dv/top/top_probe`` and ``dv/top/top_dma``)
 use the same reduced top, port clocks and PCS models, and add three
-components of ``gsb_tb_io_pkg``. They observe only the top-level ports and
-the registers.
+components of ``gsb_tb_io_pkg``, listed below. They observe only the
+top-level ports and the registers.
 
 ===================  =======================================================
 Component            Contents
