@@ -15,10 +15,9 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it: operations meeting on one
 state, full queues, and errors and resets in mid-operation. A second reading
 of the plan against the requirements added six cases. Each finding below
-gives the failing case, its severity, the fix now in the specification, and
+gives the failing case, its severity, the fix or the reason for none, and
 the test or run that covers it. A test named here is in ``make test`` unless
-stated otherwise. "Not yet covered" means no test exercises the case in this
-release.
+stated otherwise, and every case has one.
 
 First review
 ============
@@ -104,7 +103,7 @@ The findings of the first review are listed below.
      - serious
      - Every operation frees reclaimable ways in its own write-back, and
        inserts treat them as empty.
-     - Unit tests ``corr_table`` and ``corr_full`` (runs ``stream``, 100 us age
+     - Unit tests ``corr_table`` and ``corr_full`` (run ``stream``, 100 us age
        limit, table full and stash peak zero). Top-level ``top_sys`` run
        ``worst`` (about 10 us age limit, reduced table).
    * - 9
