@@ -34,7 +34,7 @@ records into four host rings. The core runs at 480 MHz and each port at
                          +--------------+
 ```
 
-## Features
+## 1. Features
 
 - Eight XGMII receive ports (64 data and 8 control bits at 390.625 MHz) with
   start in any byte lane, preamble and SFD check, 64-bit parallel FCS check,
@@ -71,11 +71,15 @@ records into four host rings. The core runs at 480 MHz and each port at
   moderation.
 - AXI4-Lite slave with an interrupt, and a C register header in `sw/`.
 
-The specification is `doc/interface.rst`, the review findings with the tests
-that cover them are in `doc/design_review.rst`, and the top-level test plan
-is `doc/verification.rst`.
+The behaviour at the ports and registers is given in the Interface
+Specification (`doc/interface.rst`). The Design Review (`doc/design_review.rst`)
+lists the review findings with the tests that cover them, and the Top-Level
+Test Plan (`doc/verification.rst`) describes the top-level testbench, its runs
+and its cover points.
 
-## Layout
+## 2. Layout
+
+The repository holds the folders below.
 
 | Folder | Contents |
 |---|---|
@@ -87,7 +91,7 @@ is `doc/verification.rst`.
 | `syn/` | elaboration, synthesis and timing scripts, SDC, lint waivers |
 | `sw/` | C register header |
 
-## Running
+## 3. Running
 
 The test command is `make test`. CI runs `.ci/run`, which installs what it
 needs and runs `make lint`, `make elab`, `make formal` and `make test` side by
@@ -167,7 +171,7 @@ them the control netlist answered an AXI4-Lite read one cycle early as seen by
 the RTL top level, and assertion `a_lite_read_answered` stopped the run. The
 reset check from X in Icarus keeps all five platform model files.
 
-## Measured results
+## 4. Measured results
 
 Each figure below names the test (run by `make test`) or target that
 measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
@@ -332,7 +336,7 @@ concurrent assertions of their modules (`a_no_duplicate` of
 `gsb_corr_dup_check`, and the commit bookkeeping assertions at the end of
 `gsb_control`), so every simulation of those units checks them.
 
-## Place and route
+## 5. Place and route
 
 The whole design (about 2.3 million cells) is past what the OpenROAD flow
 handles on one machine, so `make pnr` lays it out unit by unit on the stock
@@ -368,7 +372,7 @@ clock. Only `gsb_port` and the layouts of its two crossing FIFOs have two clocks
 and none of them has been laid out, so no crossing slack after layout has
 been measured.
 
-### Sub-module layouts
+### 5.1. Sub-module layouts
 
 One layout fits the shared machine up to about 55,000 cells in the flow's
 synthesis. The correlator (244,390 cells), the classifier (132,691 cells) and
@@ -482,7 +486,9 @@ flow's own synthesis.
 | gsb_correlator | layout, as 3 sub-modules (above) | 244,390 | No sub-module layout run yet, for lack of machine time. The flow's synthesis passes, with 1,936 bits in each bank's result queue as the largest inferred memory. |
 | gsb_classifier | layout, as 5 sub-modules (above) | 132,691 | No sub-module layout run yet, for lack of machine time. |
 
-## Known issues
+## 6. Known issues
+
+The known issues of this release are listed below, each with its reason.
 
 | Item | Reason |
 |---|---|
