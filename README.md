@@ -231,7 +231,8 @@ counts with the NumPy recomputation of the histograms.
 | gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | stopped after 1,474 s: the Verilator pass finished in 3.1 GB, 6 of 235 C++ files compiled | not run | not run for lack of machine time |
 | gsb_correlator | `GSB_CFG_GATE` | system `basic` | 224,855 | not run | not run | not run for lack of machine time |
 
-The synthesis figures of each unit at full size are listed below. Area is
+The synthesis figures of each unit at full size (`make synth UNIT=<unit>`)
+are listed below. Area is
 standard-cell area only, because the macro libraries carry none. The port
 row is port 0. The other seven ports have their own netlists, because the
 port index is folded into constants, and differ from it by less than 0.5% in
@@ -474,7 +475,7 @@ register decode (address bits 1:0 now take part in it), and has not been
 repeated since.
 
 The units below have not been laid out. Their cell counts are those of the
-flow's own synthesis.
+flow's own synthesis, which `make pnr_synth UNIT=<unit>` runs alone.
 
 | Unit | Configuration | Cells | Reason |
 |---|---|---|---|
