@@ -83,7 +83,8 @@ The findings of the first review are listed below.
      - A shadow rule written between a commit's acceptance and the
        classifier's copy enters a generation it was never committed to.
      - serious
-     - Shadow writes are held from acceptance until the classifier's copy.
+     - Shadow writes are held from the queueing of the commit until the
+       classifier's copy.
      - Unit test ``ctrl_commit`` and proof ``commit_ctrl`` (shadow writes held
        until the barrier). Top-level ``top_sys`` run ``commit``.
    * - 7
