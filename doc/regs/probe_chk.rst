@@ -58,10 +58,10 @@ STARTED bits of such streams are ignored on write and read as 0.
    * - 0x0004
      - STATUS
      - RO
-     - 0
+     - N x 0x10000
      - [7:0] LOCKED, lane p is locked (bit p). [15:8] STARTED, stream s has
        an expected sequence number (bit 8 + s). [23:16] STREAMS, the
-       configured stream count N.
+       configured stream count N, a constant.
    * - 0x0008
      - LOCK_RUN
      - RW
