@@ -256,7 +256,7 @@ run named covers the case in the present design.
      - The copy check reads the first-valid generation of the stored tick's
        settings slot, which four commits could overwrite.
      - minor
-     - No fault: the earlier copy is still in flight, so its slot cannot be
+     - No fault. The earlier copy is still in flight, so its slot cannot be
        reused. An assertion checks that no commit is accepted into a busy
        slot.
      - Unit test ``corr_table`` (run ``directed_e``, commits between copies).
