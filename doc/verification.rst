@@ -419,11 +419,11 @@ top_dma/overload           the same at 0.54 records per cycle, records
                            written and dropped reported
 top_dma/burst_limit        the peak traffic with every write response 2 us
                            (960 core cycles) after its last beat, so the
-                           limit of 32 outstanding bursts binds: the count
+                           limit of 32 outstanding bursts binds. The count
                            at the AXI4 ports reaches 32 and never 33, every
                            written record is checked in ring order, and the
                            drops equal the records offered minus those
-                           written, all at the staging
+                           written, all at the staging.
 top_dma/full_commit        a commit while ring 0 is full, exact DROP_FULL,
                            then the host drains the ring
 top_dma/threshold          three threshold changes by commit
