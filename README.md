@@ -196,7 +196,7 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | DMA at one record every two cycles, 2 us memory latency | at most 32 bursts outstanding, every drop counted | 32 bursts outstanding at the AXI4 ports for 4,400 cycles, never 33; 1,630 of 2,856 records written in ring order, 1,226 counted in DROP_STAGING | `make test`, `top_dma` run `burst_limit` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.2% (every unit at least 97.0% and 93.6%) | `make coverage` |
-| Test-plan cover points over `make test` | every bin | 126 of 128 bins hit, none excluded; `late[1]` and `late[2]` of `cg_sweep` unhit and listed as known failures (see known issues) | `make coverage` |
+| Test-plan cover points over `make test` | every bin | 126 of 128 bins hit, none excluded beyond the six header shapes the parser cannot produce (`ignore_bins`); `late[1]` and `late[2]` of `cg_sweep` unhit and listed as known failures (see known issues) | `make coverage` |
 | System test `basic` on RTL at `GSB_CFG_GATE`, reference of the unit netlists | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 674 s in 1.0 GB, run 35 s | `make netlist_test` |
 | Each unit netlist inside the RTL top level | passes with the totals of the same run on RTL | see the gate-level table below | `make netlist_test` |
 | Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Measured with the step's own `iverilog` and `vvp` commands under a 14 GB limit before the unit runs were added, and not run since. The step now sets that limit itself (`NETLIST_RESET_MEM_GB`, 14 GB unless given) | `make netlist_test` (step `reset`) |
