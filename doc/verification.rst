@@ -55,6 +55,7 @@ gsb_top_test         traffic patterns and scenarios
 gsb_ingress_test     record buffering at the longest legal waits
 gsb_stress_test      table overflow, stash reclaim and header shapes
 gsb_access_test      register access rules
+gsb_regmap_test      header register addresses against the design's answers
 ===================  =======================================================
 
 The internal channels are sampled to compare each descriptor, verdict, sample
@@ -126,6 +127,9 @@ pps_epoch      ``pps_in`` detected from one cycle before a step's apply
                backward steps, with CAP_U, CAP_W and CAP_EPOCH
 unaligned      one write and one read with address bits 1:0 set in every
                block, each port included, after traffic and a bank swap
+regmap         every register address of ``sw/gsb_regs.h`` at the reduced
+               sizes answers OKAY, and the words around the registers answer
+               the error of the specification
 =============  =============================================================
 
 The ``table_full`` run uses the key hash being linear over GF(2). The
@@ -159,6 +163,44 @@ IRQ_STATUS are cleared first. Every readable register that holds still
 without traffic, the two status registers included, is then read before and
 after the accesses and must not change. The time snapshot, CYCLES, BANK_OPS
 and the correlator's IDLE bit are left out, because they move on their own.
+
+The ``regmap`` run holds the register map of the design to the C header.
+A DPI function compiled with ``sw/gsb_regs.h`` evaluates the header's address
+macros at the reduced sizes of the interface specification (8 ports, 16
+rules, 16 profiles, 16 groups, 4 histograms, 4 probe streams, 8 probe lanes
+and 4 rings), so the list of addresses is the header's own and never a copy.
+The run first requires CONFIG0, CONFIG1, the classifier's SIZES and the probe
+checker's stream count to report those sizes. Every header address must be
+aligned and given once, and an aligned read of it must answer OKAY. The
+other words are then probed, each with one read and one write of all ones:
+
+* every word of each 256-byte page that holds a header register,
+* the element one past the end of each register array in each dimension,
+  where no other register lies (rule 16, histogram 4, probe stream 4, port
+  8 at 0x22000 and so on),
+* the upper half of the control, time base, port and DMA blocks, which
+  have no shadow registers, the first, middle and last word of every block
+  and the last word of each port's 1 KiB, and the first and last word of
+  0x90000, whose bins belong to histograms 16 to 31.
+
+Each probe must get the response that the first matching row of the
+response table in the control register section gives: DECERR in blocks 0xC
+to 0xF and SLVERR elsewhere, with zero read data. After the probes of each
+block ERROR_STATUS must show UNIT_ERROR (DECODE in the unmapped blocks) and
+never TIMEOUT, because a unit that does not answer also gives SLVERR. It is
+then cleared. Finally every header register is read again and must hold the
+value of the first pass, except the time snapshot, CYCLES, BANK_OPS, the
+correlator's IDLE bit, the replica LOCKED bits, IRQ_STATUS and ERROR_STATUS,
+which move without a write. A register missing from the design fails its
+OKAY read, a register in the design at an address that the header does not
+give fails the probe of its word when it lies in a probed page or just past
+an array, and a register missing from the header stops the build of the DPI
+function. The probe set is not a sweep of the whole address space.
+
+The interface specification gives the histogram index h as 0 to 31 in the
+histogram register offsets and does not say how a reduced build answers an
+index at or above its histogram count. The run expects SLVERR there, as for
+a rule or probe stream past the configured count.
 
 ``make seeds N=<count>`` runs further seeds of the random run and prints
 PASS or FAIL for each.

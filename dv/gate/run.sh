@@ -259,7 +259,8 @@ expand_list() {
 bench_files() {
   echo "+incdir+dv/top/env"
   printf '%s\n' dv/top/env/gsb_tb_if.sv dv/top/env/gsb_io_if.sv dv/top/env/gsb_tb_pkg.sv \
-    dv/top/env/gsb_tb_io_pkg.sv dv/top/env/gsb_regs_pkg.sv dv/top/env/gsb_top_env_pkg.sv
+    dv/top/env/gsb_tb_io_pkg.sv dv/top/env/gsb_regs_pkg.sv dv/top/env/gsb_top_env_pkg.sv \
+    dv/top/env/gsb_regmap.c
   case $1 in
     sys) printf '%s\n' dv/top/env/gsb_tb_harness.sv dv/top/top_sys/tb_top_sys.sv ;;
     probe | dma)

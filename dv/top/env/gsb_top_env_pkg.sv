@@ -23,5 +23,6 @@ package gsb_top_env_pkg;
   `include "gsb_tb_ingress.sv"
   `include "gsb_tb_stress.sv"
   `include "gsb_tb_access.sv"
+  `include "gsb_tb_regmap.sv"
 
 endpackage

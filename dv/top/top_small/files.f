@@ -7,6 +7,7 @@ dv/top/env/gsb_tb_pkg.sv
 dv/top/env/gsb_tb_io_pkg.sv
 dv/top/env/gsb_regs_pkg.sv
 dv/top/env/gsb_top_env_pkg.sv
+dv/top/env/gsb_regmap.c
 dv/top/env/gsb_tb_harness.sv
 dv/top/top_sys/tb_top_sys.sv
 dv/top/top_probe/tb_top_probe.sv
