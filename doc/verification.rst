@@ -178,10 +178,11 @@ other words are then probed, each with one read and one write of all ones:
 * the element one past the end of each register array in each dimension,
   where no other register lies (rule 16, histogram 4, probe stream 4, port
   8 at 0x22000 and so on),
-* the upper half of the control, time base, port and DMA blocks, which
-  have no shadow registers, the first, middle and last word of every block
-  and the last word of each port's 1 KiB, and the first and last word of
-  0x90000, whose bins belong to histograms 16 to 31.
+* the first word of the upper half of the control, time base, port and DMA
+  blocks, which have no shadow registers, the words at offsets 0x0000,
+  0x8000 and 0xFFFC of every block where no register lies, the last word of
+  each port's 1 KiB, and the first and last word of 0x90000, whose bins
+  belong to histograms 16 to 31.
 
 Each probe must get the response that the first matching row of the
 response table in the control register section gives: DECERR in blocks 0xC

@@ -146,7 +146,7 @@ class gsb_regmap_test extends gsb_access_test;
     // Every other word of each 256-byte page that holds a register
     foreach (pages[page])
       for (int offset = 0; offset < PAGE_BYTES; offset += 4)
-        probe(page + 20'(offset), "gap in a register page");
+        probe(32'(page) + 32'(offset), "gap in a register page");
 
     // Gaps that the specification names: the upper half of each block
     // without shadow registers, the end of every block and of every port's
@@ -267,7 +267,7 @@ class gsb_regmap_test extends gsb_access_test;
 
     env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_ERROR_STATUS), 32'hFFFF_FFFF);
     env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_STATUS), 32'hFFFF_FFFF);
-    env.bus.timeout_cycles = ACCESS_TIMEOUT;
+    env.bus.timeout_cycles = longint'(ACCESS_TIMEOUT);
     start_time = $realtime;
 
     // Registers, then gaps, then registers again
