@@ -168,7 +168,7 @@ The ``regmap`` run holds the register map of the design to the C header.
 A DPI function compiled with ``sw/gsb_regs.h`` evaluates the header's address
 macros at the reduced sizes of the interface specification (8 ports, 16
 rules, 16 profiles, 16 groups, 4 histograms, 4 probe streams, 8 probe lanes
-and 4 rings), so the list of addresses is the header's own and never a copy.
+and 4 rings), so the list of addresses is the header's own rather than a copy.
 The run first requires CONFIG0, CONFIG1, the classifier's SIZES and the probe
 checker's stream count to report those sizes. Every header address must be
 aligned and given once, and an aligned read of it must answer OKAY. The
@@ -187,12 +187,13 @@ other words are then probed, each with one read and one write of all ones:
 Each probe must get the response that the first matching row of the
 response table in the control register section gives: DECERR in blocks 0xC
 to 0xF and SLVERR elsewhere, with zero read data. After the probes of each
-block ERROR_STATUS must show UNIT_ERROR (DECODE in the unmapped blocks) and
-never TIMEOUT, because a unit that does not answer also gives SLVERR. It is
-then cleared. Finally every header register is read again and must hold the
-value of the first pass, except the time snapshot, CYCLES, BANK_OPS, the
-correlator's IDLE bit, the replica LOCKED bits, IRQ_STATUS and ERROR_STATUS,
-which move without a write. A register missing from the design fails its
+block ERROR_STATUS must not show TIMEOUT, because a unit that does not answer
+also gives SLVERR, and it must show UNIT_ERROR in blocks 0x1 to 0xB and
+DECODE in the unmapped blocks. It is then cleared. Finally every header
+register outside the frozen bins, which are read-only, is read again and must
+hold the value of the first pass, except the time snapshot, CYCLES,
+BANK_OPS, the correlator's IDLE bit, the replica LOCKED bits, IRQ_STATUS and
+ERROR_STATUS, which move without a write. A register missing from the design fails its
 OKAY read, a register in the design at an address that the header does not
 give fails the probe of its word when it lies in a probed page or just past
 an array, and a register missing from the header stops the build of the DPI

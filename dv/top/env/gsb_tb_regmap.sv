@@ -62,6 +62,7 @@ class gsb_regmap_test extends gsb_access_test;
   int          slverr_probes;
   int          decerr_probes;
   int          held_registers;
+  int          second_reads;
 
   function new(gsb_env env);
     super.new(env);
@@ -168,12 +169,20 @@ class gsb_regmap_test extends gsb_access_test;
   // Passes
   // --------------------------------------------------------------------------
 
+  function automatic bit is_bin(logic [19:0] addr);
+    return addr >= 20'(GSB_BLK_HIST_BINS) && addr < 20'(GSB_BLK_PROBE_CHK);
+  endfunction
+
   // Reads every header register, which must answer OKAY. The second pass
   // compares each value with the first, except the bits that move alone.
+  // It leaves out the frozen bins, which are read-only and take two thirds
+  // of the reads.
   task automatic read_registers(bit second);
     logic [ 1:0] resp = '0;
     logic [31:0] data = '0;
     foreach (registers[i]) begin
+      if (second && is_bin(registers[i].addr)) continue;
+      if (second) second_reads++;
       env.bus.read(registers[i].addr, data, resp);
       if (resp !== RESP_OKAY)
         env.fail($sformatf("%s at 0x%05h: read answered %0d, expected OKAY", registers[i].name,
@@ -278,12 +287,14 @@ class gsb_regmap_test extends gsb_access_test;
     read_registers(1'b1);
 
     env.bus.timeout_cycles = 200000;
-    $display("regmap: %0d header registers, %0d of %0d reads answered OKAY (%0d compared under a mask)",
-             registers.size(), okay_reads, 2 * registers.size(), held_registers);
+    $display("regmap: %0d header registers, %0d of %0d reads answered OKAY, %0d read again (%0d of them compared under a mask)",
+             registers.size(), okay_reads, registers.size() + second_reads, second_reads,
+             held_registers);
     $display("regmap: %0d gap words (%0d SLVERR, %0d DECERR), %0d reads and %0d writes answered as specified",
              probes.size(), slverr_probes, decerr_probes, error_reads, error_writes);
     $display("regmap: %0d core cycles of accesses", longint'(($realtime - start_time) / CORE_PERIOD));
-    if (okay_reads != 2 * registers.size() || error_reads != probes.size() ||
+    if (second_reads == 0 || okay_reads != registers.size() + second_reads ||
+        error_reads != probes.size() ||
         error_writes != probes.size())
       env.fail("not every access was answered as specified");
   endtask
