@@ -195,7 +195,7 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 31 bursts outstanding at peak (address and response handshakes of one edge counted together) | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
 | DMA at one record every two cycles, 2 us memory latency | at most 32 bursts outstanding, every drop counted | 32 bursts outstanding at the AXI4 ports for 4,400 cycles, never 33; 1,630 of 2,856 records written in ring order, 1,226 counted in DROP_STAGING | `make test`, `top_dma` run `burst_limit` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
-| C header register addresses against the design, reduced size | every header address answers OKAY, every probed word around them the specified error | 5,606 addresses OKAY in two passes with no value change, 2,058 probed words (2,046 SLVERR, 12 DECERR) answered as specified to a read and a write, in 78,708 core cycles and 50.5 s CPU | `make test`, `top_sys` run `regmap` |
+| C header register addresses against the design, reduced size | every header address answers OKAY, every probed word around them the specified error | 5,606 addresses OKAY, the 1,510 outside the frozen bins read again with no change outside the bits that move alone, 2,058 probed words (2,046 SLVERR, 12 DECERR) answered as specified to a read and a write, in 58,228 core cycles and 48.7 s CPU | `make test`, `top_sys` run `regmap` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.2% (every unit at least 97.0% and 93.6%) | `make coverage` |
 | Test-plan cover points over `make test` | every bin | 126 of 128 bins hit, none excluded beyond the six header shapes the parser cannot produce (`ignore_bins`); `late[1]` and `late[2]` of `cg_sweep` unhit and listed as known failures (see known issues) | `make coverage` |
 | System test `basic` on RTL at `GSB_CFG_GATE`, reference of the unit netlists | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 674 s in 1.0 GB, run 35 s | `make netlist_test` |
