@@ -853,7 +853,10 @@ Every register is 32 bits wide, and unused bits read as zero. Unaligned
 accesses are answered as section 2.3 states. An aligned access to an unmapped
 block returns DECERR. An access to an offset that the block's register table
 does not list, or a write to a read-only register, returns SLVERR and changes
-nothing. Every read answered with SLVERR or DECERR returns zero. A read of a
+nothing. The addresses are the same in every build, and an index at or past
+the build's count (a rule, histogram or probe stream that the build does not
+have) is such an unlisted offset, so it returns SLVERR.
+Every read answered with SLVERR or DECERR returns zero. A read of a
 write-only register or field returns zero. The register offsets in the
 following sections are relative to the base of their block, and the blocks are
 listed below.

@@ -199,10 +199,9 @@ give fails the probe of its word when it lies in a probed page or just past
 an array, and a register missing from the header stops the build of the DPI
 function. The probe set is not a sweep of the whole address space.
 
-The interface specification gives the histogram index h as 0 to 31 in the
-histogram register offsets and does not say how a reduced build answers an
-index at or above its histogram count. The run expects SLVERR there, as for
-a rule or probe stream past the configured count.
+A histogram index at or past the reduced build's histogram count is expected
+to answer SLVERR, as the register map section of the interface specification
+gives for every index past the build's count.
 
 ``make seeds N=<count>`` runs further seeds of the random run and prints
 PASS or FAIL for each.
