@@ -457,8 +457,9 @@ The port sub-modules are listed below in the same way
 
 The units laid out by `make pnr` are listed below. The control and probe
 generator ran with four cores and the later layouts with six
-(`PNR_CORES=6`), each on a machine shared with other builds, and the run time
-is the sum of the flow steps. Cells are placed standard cells without fill,
+(`PNR_CORES=6`), except the port sub-modules, which ran with four beside
+another layout on the same six cores. Every run was on a machine shared with
+other builds, and the run time is the sum of the flow steps. Cells are placed standard cells without fill,
 and the area is that of the core.
 
 | Unit | Configuration | Cells | Core area (um2) | Utilization | Worst setup slack (ps) | Setup TNS (ps) | Worst hold slack (ps) | Router DRC | Run time (min) | Result |
@@ -466,6 +467,7 @@ and the area is that of the core.
 | gsb_control | full | 4,796 | 1,398 | 36% | +700.3 (WC) | 0 | +11.7 (WC) | 0 | 55 | pass |
 | gsb_probe_gen | layout (2 lanes) | 19,373 | 4,826 | 48% | +577.9 (WC) | 0 | +37.1 (BC) | 0 | 125 | pass |
 | gsb_sample_router | layout (4 histograms, 2 probe lanes, 4-entry input FIFOs) | 29,912 | 6,974 | 53% | +300.9 (WC) | 0 | +22.0 (BC) | 0 | 147 | pass |
+| gsb_port_rx | layout (port sub-module, port clock) | 14,709 | 4,043 | 51% | +475.4 (WC) | 0 | +20.0 (BC) | 0 | 47 | pass |
 
 The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
 wall-clock time. An earlier run of it on the same configuration was stopped by
@@ -474,6 +476,13 @@ detailed router. The layout is of the RTL before unaligned register
 accesses moved to the AXI4-Lite slave, which changed one line of the router's
 register decode (address bits 1:0 now take part in it), and has not been
 repeated since.
+
+The wall-clock time and peak memory of the port sub-module layouts are listed
+below. The peak is the largest resident size of any flow step.
+
+| Sub-module | Wall-clock time (min) | Peak memory (GB) | Largest step |
+|---|---|---|---|
+| gsb_port_rx | 50 | 5.3 | detailed routing |
 
 The units below have not been laid out. Their cell counts are those of the
 flow's own synthesis, which `make pnr_synth UNIT=<unit>` runs alone.
@@ -484,7 +493,7 @@ flow's own synthesis, which `make pnr_synth UNIT=<unit>` runs alone.
 | gsb_dma | full | 28,513 | No result. A run with six cores was stopped for lack of machine time after 62 min, in the third pass of the detailed router with 1,394 violations open at 80% of that pass, after using up to 12.3 GB. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
-| gsb_port | layout, as 8 sub-modules (above) | 66,170 | No sub-module layout run yet, for lack of machine time. At full size the unit is 90,474 cells, 43,217 of them in its three clock-crossing FIFOs. |
+| gsb_port | layout, as 8 sub-modules (above) | 66,170 | `gsb_port_rx` passes (above). The other seven sub-modules have not been laid out, for lack of machine time. At full size the unit is 90,474 cells, 43,217 of them in its three clock-crossing FIFOs. |
 | gsb_correlator | layout, as 3 sub-modules (above) | 244,390 | No sub-module layout run yet, for lack of machine time. The flow's synthesis passes, with 1,936 bits in each bank's result queue as the largest inferred memory. |
 | gsb_classifier | layout, as 5 sub-modules (above) | 132,691 | No sub-module layout run yet, for lack of machine time. |
 
@@ -494,7 +503,7 @@ The known issues of this release are listed below, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, and the sub-modules of `gsb_port`, `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
+| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, seven of the eight sub-modules of `gsb_port`, and the sub-modules of `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries (`make test`, `top_sys` runs `ingress_64` and `ingress_jumbo`), so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` (`make formal`) checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | Router commit proof is bounded | `commit_router` (`make formal`) checks 16 cycles of the reduced router with a 2-entry sample FIFO and one probe lane, which hold reset, a map write, two commits and one sample through the four-stage pipeline. Longer sequences of commits and samples are checked only in simulation (`router_commit`, `router_swap`, `top_sys` run `map_commit`). |
