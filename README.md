@@ -468,6 +468,7 @@ and the area is that of the core.
 | gsb_probe_gen | layout (2 lanes) | 19,373 | 4,826 | 48% | +577.9 (WC) | 0 | +37.1 (BC) | 0 | 125 | pass |
 | gsb_sample_router | layout (4 histograms, 2 probe lanes, 4-entry input FIFOs) | 29,912 | 6,974 | 53% | +300.9 (WC) | 0 | +22.0 (BC) | 0 | 147 | pass |
 | gsb_port_rx | layout (port sub-module, port clock) | 14,709 | 4,043 | 51% | +475.4 (WC) | 0 | +20.0 (BC) | 0 | 47 | pass |
+| gsb_port_tx | layout (port sub-module, port clock) | 8,617 | 2,399 | 49% | +669.0 (WC) | 0 | +24.2 (BC) | 0 | 45 | pass |
 
 The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
 wall-clock time. An earlier run of it on the same configuration was stopped by
@@ -483,6 +484,7 @@ below. The peak is the largest resident size of any flow step.
 | Sub-module | Wall-clock time (min) | Peak memory (GB) | Largest step |
 |---|---|---|---|
 | gsb_port_rx | 50 | 5.3 | detailed routing |
+| gsb_port_tx | 49 | 3.3 | detailed routing |
 
 The units below have not been laid out. Their cell counts are those of the
 flow's own synthesis, which `make pnr_synth UNIT=<unit>` runs alone.
@@ -493,7 +495,7 @@ flow's own synthesis, which `make pnr_synth UNIT=<unit>` runs alone.
 | gsb_dma | full | 28,513 | No result. A run with six cores was stopped for lack of machine time after 62 min, in the third pass of the detailed router with 1,394 violations open at 80% of that pass, after using up to 12.3 GB. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
-| gsb_port | layout, as 8 sub-modules (above) | 66,170 | `gsb_port_rx` passes (above). The other seven sub-modules have not been laid out, for lack of machine time. At full size the unit is 90,474 cells, 43,217 of them in its three clock-crossing FIFOs. |
+| gsb_port | layout, as 8 sub-modules (above) | 66,170 | `gsb_port_rx` and `gsb_port_tx` pass (above). The other six sub-modules have not been laid out, for lack of machine time. At full size the unit is 90,474 cells, 43,217 of them in its three clock-crossing FIFOs. |
 | gsb_correlator | layout, as 3 sub-modules (above) | 244,390 | No sub-module layout run yet, for lack of machine time. The flow's synthesis passes, with 1,936 bits in each bank's result queue as the largest inferred memory. |
 | gsb_classifier | layout, as 5 sub-modules (above) | 132,691 | No sub-module layout run yet, for lack of machine time. |
 
@@ -503,7 +505,7 @@ The known issues of this release are listed below, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, seven of the eight sub-modules of `gsb_port`, and the sub-modules of `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
+| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, six of the eight sub-modules of `gsb_port`, and the sub-modules of `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries (`make test`, `top_sys` runs `ingress_64` and `ingress_jumbo`), so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` (`make formal`) checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | Router commit proof is bounded | `commit_router` (`make formal`) checks 16 cycles of the reduced router with a 2-entry sample FIFO and one probe lane, which hold reset, a map write, two commits and one sample through the four-stage pipeline. Longer sequences of commits and samples are checked only in simulation (`router_commit`, `router_swap`, `top_sys` run `map_commit`). |
