@@ -187,7 +187,9 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | Longest reachable assembler waits at line rate, 64-byte and 9,216-byte frames | nothing lost | 0 overruns, 0 cut frames, record FIFO peak 29 of 128 | `make test`, `top_sys` runs `ingress_64`, `ingress_jumbo` |
 | Full-size table at full rate, 100 us age limit | nothing lost | 0 table full, stash peak 0, 0.28 to 0.30 operations per cycle per bank | `make test`, `corr_full` run `stream` |
 | Lookups into one bank at one per core cycle, results taken as they arrive | one operation per cycle per bank, no intake stall | 256 lookups in 256 cycles, 0 stall cycles, at full and reduced size | `make test`, `corr_table` and `corr_full` run `burst` |
-| Full-size top level, eight ports of 64-byte frames, four distinct tick feeds, 100 us age limit | nothing lost | 35,712 frames in 120 us, 14,884 distinct ticks within one age limit, 0 table full, stash peak 0, bank use 0.319 to 0.325 | `make full_long` |
+| Full-size top level, eight ports of 64-byte frames, four distinct tick feeds, 100 us age limit | nothing lost | 35,712 frames in 120 us of traffic (58,124 core cycles, 229 us simulated), 14,884 distinct ticks within one age limit, 35,712 frames, descriptors and verdicts, 13,315 samples and histogram requests and 1,024 bins checked, 0 table full, 0 ingress overruns, stash peak 0, bank use 0.319 to 0.325, 0 commits past 64 cycles | `make full_long` |
+| Further seeds of the top-level random run | every seed passes | 17 of 20 passed (seeds 1000 to 1010, 1013 to 1015 and 1017 to 1019), 7,143 frames and 1,430 samples checked over the 20 seeds. Seeds 1011, 1012 and 1016 failed on one check of a first-match tick across a commit (see known issues) | `make seeds N=20` |
+| Correlator protocol and bank pipeline models | no error, each verifier within 300 s | no error found, `corr_protocol` 445,505 states in 21 s, `corr_pipeline` 2,080,362 states in 38 s | `make model` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 31 bursts outstanding at peak (address and response handshakes of one edge counted together) | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
 | DMA at one record every two cycles, 2 us memory latency | at most 32 bursts outstanding, every drop counted | 32 bursts outstanding at the AXI4 ports for 4,400 cycles, never 33; 1,630 of 2,856 records written in ring order, 1,226 counted in DROP_STAGING | `make test`, `top_dma` run `burst_limit` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
@@ -200,6 +202,20 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 | Clock-domain crossings of each port, ASAP7 slow corner | no negative slack, none flagged | +1,066 ps worst in port 0 and +1,103 to +1,147 ps in ports 1 to 7 (time/control FIFO storage to the port's generation register), 4,207 crossing endpoints per port, none flagged | `make synth UNIT=gsb_port` and `UNIT=gsb_port_1` to `gsb_port_7` (estimate: ideal clocks, no wires) |
 | Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +523 ps (inside a unit), +710 ps between units, port clocks +1,250 ps, clock-domain crossings +1,066 ps with none flagged | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
+
+The release runs outside CI are listed below. Each ran under `nice -n 10
+taskset -c 0-3` on four cores of the shared 8-core machine at a load average
+of 16 to 21, so wall times are several times those of an idle machine. CPU
+time is user and system time of the target and its children, and memory is
+the peak of its largest process. The seeds build ran with two compile jobs.
+The `make full_long` build ran with one (`JOBS=2`), after a first attempt
+stopped three minutes in had left a few of its objects in the compiler cache.
+
+| Target | Result | Wall | CPU | Peak memory |
+|---|---|---|---|---|
+| `make model` | pass | 80 s, with both C compiles | 70 s | 0.12 GB |
+| `make seeds N=20` | fail, 17 of 20 seeds passed | 6,629 s: build 822 s, seeds 5,807 s, 177 to 440 s each | 1,694 s: seeds 1,078 s, 37 to 92 s each | 1.44 GB in the C++ compile, 0.03 GB in the simulator |
+| `make full_long` | pass (`worst_short` and the long run) | 2,759 s: build 1,820 s, `worst_short` 122 s, long run 815 s | 773 s: build 485 s, `worst_short` 42 s, long run 246 s | 2.27 GB in the C++ compile, 0.13 GB in the simulator |
 
 The gate-level runs of `make netlist_test` are listed below, smallest unit
 first. Each row is one Verilator build of the top-level testbench with that
@@ -491,6 +507,7 @@ flow's own synthesis.
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | CI time | The aims are CPU seconds of `.ci/run` at most three quarters of the figure before this release's build changes, and under 90 minutes on 2 cores. Before (the previous release), confined to two cores (`taskset -c 0,1`) of this 8-core machine while other jobs loaded the remaining six to a load average of 26 at the start, `.ci/run` passed in 3,140 s wall and 6,032 s CPU (lint 59 s, elab 173 s, formal 516 s, test 3,854 s with builds 2,270 s and runs 1,467 s, mutants 1,423 s CPU and 767 s wall). After, on the same two cores at a load average of 4 at the start: lint 45 s, elab 131 s, formal 190 s wall and 347 s CPU, test 1,764 s wall and 2,972 s CPU, coverage 3 s, 191 passed and 0 failed. Its mutant phase stopped on a full disk of the shared machine, and `make mutants` rerun alone in the same clone on the same two cores killed 38 of 38 in 1,393 s CPU, so the after figure is 4,892 s CPU, 81% of the before figure against the 75% aim. The two-core wall time is about 42 minutes (test phase 29 minutes, then mutants, which took 767 s wall on two cores before). Sharing one `gsb_top` in `top_small` and one build among six classifier tests saved about 900 s of build CPU, and starting each mutant with the run that kills it cut its run time but not its rebuild, which is most of the mutant cost. The previous release rerun on two other cores beside the after run, with its mutants rerun the same way, took 5,861 s CPU, so the after figure is 83% of that. On six cores (`taskset -c 2-7`) at a load average of 5 at the end, `.ci/run` on a clean clone passed in 1,472 s wall and 5,635 s CPU (test 3,550 s CPU, mutants 1,423 s CPU), 191 passed, 0 failed, 38 of 38 mutants killed. |
 | Two sweep cover bins not reached | Bins `late[1]` and `late[2]` of `cg_sweep` are reached only when operations on the swept bucket pair hold the sweep issue one or two cycles past its due cycle, so that the sweeper is still on the pair at timer 1 or 2. No run aims for that hold. Earlier versions of `sweep_race` and `sweep_wide` most likely caused it by chance, because they measured the descriptor latency of the four order ports with four orders that arrived together, and the classifier queue added one to three cycles to every port but the one it took first. The order in which the classifier took them changed with unrelated timing (port 4 first after the shared build, port 5 before), and with it the placement of the orders. The runs now measure each port alone, and the two bins are listed in `dv/known_failures.txt`, so `make coverage` reports 125 of 127 bins and passes. In Verilator a reset released with a blocking assignment at a clock edge takes effect at that same edge whether or not the clock passes through a multiplexer, so the reset release is not the cause. |
+| Three seeds of `make seeds N=20` fail | Seeds 1011, 1012 and 1016 of the random run stop on the scoreboard check that a first-match tick gives at most one sample. In each, group 1 is first-match in generation 1 and the run's commit makes it all-match in generation 2. A tick of generation 1 is then matched by an order of generation 1 and by one of generation 2 (seed 1011: tick frame 175, orders 178 and 177), or by two orders of generation 2 (seed 1012: tick frame 113, orders 117 and 115), and seed 1016 reports 3 samples for tick frame 128. The reference model expects a sample from every one of those orders, because it takes the match policy from the order's generation, and the design gives exactly those samples. The check takes the policy from the tick's generation. The Interface Specification selects settings by the item's generation but does not say whether an order commit on a tick of an older generation follows the order's or the tick's policy, so it must state that before the model or the check is changed. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
