@@ -619,7 +619,10 @@ sweep          every 64 core cycles per     Frees reclaimable ways and counts
 A bad order verdict touches nothing. Under all-match every order commit with a
 VALID candidate emits a sample and sets matched. Under first-match only the
 first order commit that finds the tick unmatched emits a sample, and "first"
-means the first order commit to reach the table.
+means the first order commit to reach the table. An order commit takes the
+policy of its group in the order's generation, not in the tick's, so after a
+commit that makes a group all-match, an order of the new generation takes a
+sample from a tick that an order of the old generation has already matched.
 
 Bank pipeline and result queue
 ------------------------------

@@ -77,6 +77,7 @@ class tick_cluster;
   int       matched;  // 0 clear, 1 set, 2 unknown
   bit       all_match;
   int       samples_seen;
+  int       first_match_samples;
   bit       must_match;
   bit       uncertain;
   gsb_frame last_order;

@@ -337,6 +337,7 @@ class gsb_scoreboard;
         continue;
       end
       hit.samples_seen++;
+      if (!env.active[o.gen].groups[o.group].all_match) hit.first_match_samples++;
       e.tick_seen = t;
       if (t != hit.survivor && hit.survivor.sof_u < t.sof_u - env.latency_tol)
         env.fail($sformatf(
@@ -420,9 +421,14 @@ class gsb_scoreboard;
     foreach (model.clusters[k][c]) begin
       tick_cluster cl = model.clusters[k][c];
       bit          all_match = env.active[cl.survivor.gen].groups[cl.survivor.group].all_match;
-      if (!all_match && cl.samples_seen > 1)
+
+      // An order commit takes the match policy of the order's generation
+      if (cl.first_match_samples > 1)
         env.fail($sformatf(
-                 "first-match tick frame %0d gave %0d samples", cl.survivor.id, cl.samples_seen));
+                 "tick frame %0d gave %0d samples to first-match orders",
+                 cl.survivor.id,
+                 cl.first_match_samples
+                 ));
       if (!all_match && cl.must_match && cl.samples_seen == 0)
         env.fail($sformatf("first-match tick frame %0d gave no sample", cl.survivor.id));
       if (cl.samples_seen == 0 && cl.matched != 1) model.exp_expired_max++;
