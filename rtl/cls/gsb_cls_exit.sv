@@ -254,6 +254,47 @@ module gsb_cls_exit
       take_window |-> port_held_q[take_port] != '1 && slot_held_q[gen_slot(
       take_gen
   )] != '1);
+
+  // Probe frames of each port out of the pipeline, and taken by the checker,
+  // up to their verdict. A port has at most one frame in flight per tag.
+  localparam int unsigned PROBE_OPEN_W = TAG_W + 1;
+
+  logic [PROBE_OPEN_W-1:0] probe_open_q [NP];
+  logic [PROBE_OPEN_W-1:0] probe_taken_q[NP];
+  logic                    pvrd_end;
+  logic                    pvrd_flush;
+
+  assign pvrd_end   = pvrd_valid && pvrd_ready && pvrd.kind == VERDICT_END;
+  assign pvrd_flush = pvrd_valid && pvrd_ready && pvrd.kind == VERDICT_FLUSH;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NP; p++) begin
+        probe_open_q[p]  <= '0;
+        probe_taken_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        // A flush token retracts every frame of its port that the checker holds
+        probe_open_q[p] <= ((pvrd_flush && int'(pvrd.port) == p) ? '0 : probe_open_q[p]) +
+            PROBE_OPEN_W'(push_p && int'(exit_desc.port) == p) -
+            PROBE_OPEN_W'(pvrd_end && int'(pvrd.port) == p);
+        probe_taken_q[p] <= ((pvrd_flush && int'(pvrd.port) == p) ? '0 : probe_taken_q[p]) +
+            PROBE_OPEN_W'(p_taken && int'(pdesc.port) == p) -
+            PROBE_OPEN_W'(pvrd_end && int'(pvrd.port) == p);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_probe_open
+    a_probe_verdict_after_descriptor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pvrd_end && int'(pvrd.port) == p |-> probe_taken_q[p] != '0);
+
+    a_probe_flush_port_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pvrd_flush && int'(pvrd.port) == p |-> probe_open_q[p] == probe_taken_q[p]);
+  end
 `endif
 
 endmodule

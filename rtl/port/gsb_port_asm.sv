@@ -468,8 +468,10 @@ module gsb_port_asm
   a_no_verdict_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) vrd_push |-> !vrd_full);
 
+  // A taken window without a verdict sent is of a frame in the verdict queue
+  // or of the frame in progress
   a_ahead_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= AHEAD_W'(BUFFERS + VRD_DEPTH + 1));
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= AHEAD_W'(VRD_DEPTH + 1));
 
   a_drop_needs_stall :
   assert property (@(posedge clk) disable iff (!rst_n) do_drop |-> !fill_free && !frame_active_q);
