@@ -15,6 +15,7 @@ module tb_probe_chk
   localparam int CONFIGURED = CFG.probe_streams;  // streams with settings and counters
   localparam int PEND_DEPTH = CFG.probe_pend_depth;
   localparam int WATCHDOG_CYCLES = 1000000;
+  localparam int SOURCE_OPEN_MAX = 9;  // probe frames of a port the classifier can have open
 
   localparam logic [19:0] BASE = 20'hA0000;
   localparam logic [15:0] R_CONTROL = 16'h0000;
@@ -67,7 +68,7 @@ module tb_probe_chk
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display(
         "ERROR: watchdog expired, %0d descriptors and %0d verdicts queued, %0d of %0d sent, %0d samples due",
-        desc_list.size(), vrd_list.size(), desc_sent, desc_queued, expected_samples.size());
+        desc_list.size(), verdicts_queued(), desc_sent, desc_queued, expected_samples.size());
     if (vrd_list.size() != 0)
       $display(
           "next verdict index %0d flush %0d port %0d",
@@ -590,18 +591,31 @@ module tb_probe_chk
     int unsigned tx_epoch;
     bit          rx_locked;
     bit          tx_locked;
+    int          release_cycle;   // first cycle its verdict may be offered
   } seq_item_t;
 
-  seq_item_t   desc_list        [ $];
-  seq_item_t   vrd_list         [ $];
-  seq_item_t   open_items       [NP] [$];
+  seq_item_t   desc_list         [ $];
+  seq_item_t   vrd_list          [ $];
+  seq_item_t   port_vrd_list     [NP] [$];
+  seq_item_t   open_items        [NP] [$];
   int          desc_queued;
   int          desc_sent;
   int          flushes_queued;
   int          flushes_sent;
-  gsb_sample_t expected_samples [ $];
+  gsb_sample_t expected_samples  [ $];
   int          samples_seen;
   bit          manual_drive = 0;
+
+  // Verdicts by port, as the classifier's verdict lane offers them: each once
+  // its own descriptor has been taken and its hold has passed
+  bit          port_verdicts = 0;
+  int          verdict_hold = 0;
+
+  function automatic int verdicts_queued();
+    int total = vrd_list.size();
+    for (int p = 0; p < NP; p++) total += port_vrd_list[p].size();
+    return total;
+  endfunction
 
   function automatic void model_sequence(seq_item_t item, bit flushed);
     int unsigned s = item.stream;
@@ -664,18 +678,19 @@ module tb_probe_chk
     item.index          = desc_queued;
     item.flushes_before = flushes_queued;
     desc_queued++;
-    item.port      = port;
-    item.tag       = tag_next[port];
-    tag_next[port] = (tag_next[port] + 1) % 256;
-    item.stream    = stream;
-    item.seq       = seq;
-    item.good      = good;
-    item.tx_t16    = $urandom;
-    item.rx_t16    = item.tx_t16 + $urandom_range(0, 100000) - 1000;
-    item.tx_epoch  = $urandom_range(0, 3);
-    item.rx_epoch  = ($urandom_range(0, 3) == 0) ? (item.tx_epoch + 1) % 4 : item.tx_epoch;
-    item.rx_locked = $urandom_range(0, 1);
-    item.tx_locked = $urandom_range(0, 1);
+    item.port          = port;
+    item.tag           = tag_next[port];
+    tag_next[port]     = (tag_next[port] + 1) % 256;
+    item.stream        = stream;
+    item.seq           = seq;
+    item.good          = good;
+    item.tx_t16        = $urandom;
+    item.rx_t16        = item.tx_t16 + $urandom_range(0, 100000) - 1000;
+    item.tx_epoch      = $urandom_range(0, 3);
+    item.rx_epoch      = ($urandom_range(0, 3) == 0) ? (item.tx_epoch + 1) % 4 : item.tx_epoch;
+    item.rx_locked     = $urandom_range(0, 1);
+    item.tx_locked     = $urandom_range(0, 1);
+    item.release_cycle = 0;
     return item;
   endfunction
 
@@ -716,14 +731,28 @@ module tb_probe_chk
 
   task automatic drive_verdicts();
     seq_item_t item;
+    int ready_ports[$];
     forever begin
       @(negedge clk);
       if (manual_drive) continue;
       pvrd_valid = 1'b0;
-      if (vrd_list.size() == 0) continue;
-      if (desc_sent < vrd_list[0].index + 1) continue;
-      if ($urandom_range(0, 2) == 0) continue;
-      item                = vrd_list.pop_front();
+      if (port_verdicts) begin
+        ready_ports.delete();
+        for (int p = 0; p < NP; p++) begin
+          if (port_vrd_list[p].size() != 0 && desc_sent >= port_vrd_list[p][0].index + 1 &&
+              cycle >= port_vrd_list[p][0].release_cycle) begin
+            ready_ports.push_back(p);
+          end
+        end
+        if (ready_ports.size() == 0) continue;
+        if ($urandom_range(0, 2) == 0) continue;
+        item = port_vrd_list[ready_ports[$urandom_range(0, ready_ports.size()-1)]].pop_front();
+      end else begin
+        if (vrd_list.size() == 0) continue;
+        if (desc_sent < vrd_list[0].index + 1) continue;
+        if ($urandom_range(0, 2) == 0) continue;
+        item = vrd_list.pop_front();
+      end
       pvrd                = '0;
       pvrd.kind           = item.flush ? VERDICT_FLUSH : VERDICT_END;
       pvrd.port           = PORT_W'(item.port);
@@ -738,6 +767,8 @@ module tb_probe_chk
       end
       @(posedge clk);
       if (item.flush) flushes_sent++;
+      // Checker order is arrival order across ports
+      if (port_verdicts && !item.flush) model_sequence(item, 0);
     end
   endtask
 
@@ -847,6 +878,33 @@ module tb_probe_chk
     end
   end
 
+  // Frames each port holds in the checker, counted at its inputs, and the
+  // open frames of a port at the source when its descriptor is refused
+  int held_frames[NP];
+  int refusals;
+  int max_source_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NP; p++) held_frames[p] = 0;
+    end else begin
+      if (pvrd_valid && pvrd_ready) begin
+        if (pvrd.kind == VERDICT_FLUSH) held_frames[pvrd.port] = 0;
+        else held_frames[pvrd.port]--;
+      end
+      if (pdesc_valid && pdesc_ready) begin
+        held_frames[pdesc.port]++;
+        check(held_frames[pdesc.port] <= PEND_DEPTH, $sformatf(
+              "port %0d holds %0d frames", pdesc.port, held_frames[pdesc.port]));
+      end else if (pdesc_valid) begin
+        automatic int open_frames = held_frames[pdesc.port] + 1;
+        refusals++;
+        foreach (desc_list[i]) if (desc_list[i].port == pdesc.port) open_frames++;
+        if (open_frames > max_source_open) max_source_open = open_frames;
+      end
+    end
+  end
+
   // Sample monitor with optional stalls
   int stall_mode;
 
@@ -898,8 +956,13 @@ module tb_probe_chk
   task automatic release_verdicts(int port);
     while (open_items[port].size() != 0) begin
       seq_item_t item = open_items[port].pop_front();
-      vrd_list.push_back(item);
-      model_sequence(item, 0);
+      if (port_verdicts) begin
+        item.release_cycle = cycle + verdict_hold;
+        port_vrd_list[port].push_back(item);
+      end else begin
+        vrd_list.push_back(item);
+        model_sequence(item, 0);
+      end
     end
   endtask
 
@@ -912,13 +975,14 @@ module tb_probe_chk
     item.flush = 1;
     desc_queued--;
     item.index = desc_queued - 1;
-    vrd_list.push_back(item);
+    if (port_verdicts) port_vrd_list[port].push_back(item);
+    else vrd_list.push_back(item);
     flushes_queued++;
   endtask
 
   task automatic wait_sequence_idle();
     int timeout = 20000;
-    while (desc_list.size() != 0 || vrd_list.size() != 0) @(negedge clk);
+    while (desc_list.size() != 0 || verdicts_queued() != 0) @(negedge clk);
     while (expected_samples.size() != 0 && timeout > 0) begin
       @(negedge clk);
       timeout--;
@@ -1220,6 +1284,61 @@ module tb_probe_chk
     check_streams("restart");
   endtask
 
+  // One port at a time gets more open frames than the checker holds, and its
+  // verdicts come after a hold, by port and each after its own descriptor.
+  // The last frame of a port reset is retracted by the flush token and the
+  // others end with verdicts ahead of it, as at a real port.
+  task automatic run_open_frames(int rounds);
+    int orders[NP] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int ports[STREAMS] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    int unsigned base[STREAMS];
+    int heavy;
+    int other;
+    int count;
+    seq_item_t last;
+    port_verdicts = 1;
+    start_streams(orders, ports);
+    for (int s = 0; s < STREAMS; s++) base[s] = $urandom;
+    for (int r = 0; r < rounds; r++) begin
+      heavy = $urandom_range(0, CONFIGURED - 1);
+      count = $urandom_range(PEND_DEPTH + 1, SOURCE_OPEN_MAX);
+      for (int n = 0; n < count; n++) begin
+        if ($urandom_range(0, 1)) begin
+          other = $urandom_range(0, NP - 1);
+          if (other != heavy) begin
+            queue_frame(other, other, base[other], $urandom_range(0, 7) != 0);
+            base[other] += ($urandom_range(0, 5) == 0) ? 2 : 1;
+          end
+        end
+        queue_frame(heavy, heavy, base[heavy], $urandom_range(0, 7) != 0);
+        base[heavy] += ($urandom_range(0, 5) == 0) ? 2 : 1;
+      end
+
+      // The other ports go first, so a source with one verdict order for all
+      // ports would hold a verdict behind a refused descriptor here
+      verdict_hold = $urandom_range(0, 20);
+      for (int p = 0; p < NP; p++) if (p != heavy) release_verdicts(p);
+      verdict_hold = $urandom_range(20, 80);
+      if (r % 5 == 4) begin
+        last = open_items[heavy].pop_back();
+        release_verdicts(heavy);
+        open_items[heavy].push_back(last);
+        queue_flush(heavy);
+      end else begin
+        release_verdicts(heavy);
+      end
+      if (r % 8 == 7) wait_sequence_idle();
+    end
+    wait_sequence_idle();
+    check(expected_samples.size() == 0, $sformatf("%0d samples missing", expected_samples.size()));
+    check(max_source_open > SOURCE_OPEN_MAX, $sformatf(
+          "at most %0d open frames of one port offered", max_source_open));
+    $display("open frames: %0d refused cycles, up to %0d open frames of one port at the source",
+             refusals, max_source_open);
+    check_streams("open frames");
+    port_verdicts = 0;
+  endtask
+
   // Enables and bound ports change under traffic, with frames of three or four
   // generations in flight
   task automatic run_commits(int rounds);
@@ -1423,12 +1542,14 @@ module tb_probe_chk
       for (int k = 0; k < S_NUM; k++) stream_model[s].count[k] = 0;
     end
     for (int p = 0; p < NP; p++) tag_next[p] = 0;
-    desc_sent      = 0;
-    desc_queued    = 0;
-    flushes_queued = 0;
-    flushes_sent   = 0;
-    samples_seen   = 0;
-    max_gens_held  = 0;
+    desc_sent       = 0;
+    desc_queued     = 0;
+    flushes_queued  = 0;
+    flushes_sent    = 0;
+    samples_seen    = 0;
+    max_gens_held   = 0;
+    refusals        = 0;
+    max_source_open = 0;
     fork
       drive_descriptors();
       drive_verdicts();
@@ -1443,6 +1564,7 @@ module tb_probe_chk
       "burst":     run_burst();
       "sequence":  run_sequence(rounds);
       "commits":   run_commits(rounds);
+      "open":      run_open_frames(rounds);
       "atomic":    run_atomic();
       "registers": run_registers();
       "reset":     run_reset();
