@@ -144,15 +144,64 @@ Each port can hold D probe frames between descriptor and verdict, and the
 checker buffers B samples. Both depths and N are set by the configuration
 and listed with the sizes of each build under Numbers for verification. A
 descriptor of a port that already holds D frames waits with ``pdesc_ready``
-low, which does not happen while verdicts flow. Every later descriptor waits
-behind it, so the source must deliver the verdicts of that port's frames
-without waiting for a later descriptor to be taken, or neither input moves
-again. ``pvrd_ready`` is low while the buffered samples plus the verdicts in
-the checker's pipeline (at most 5) reach B, so a stalled sample output never
+low, and every later descriptor waits behind it. The source must therefore
+deliver the verdicts of the frames that the checker holds without waiting
+for a later descriptor to be taken, or neither input moves again.
+``pvrd_ready`` is low while the buffered samples plus the verdicts in the
+checker's pipeline (at most 5) reach B, so a stalled sample output never
 loses a sample. After a flush token is taken, ``pvrd_ready`` is low for two
 cycles and for one more cycle for each retracted frame after the first. Both
 ready signals are low during a core reset and in the first cycle after it,
 and high otherwise.
+
+Open frames of one port
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The classifier can have up to nine probe frames of one port between
+descriptor and verdict, which is more than D. A frame's descriptor leaves
+the pipeline only after its window was taken, and its verdict can then wait
+only in the places given in the following table.
+
+===============================================  ======
+Place of the verdict                             Frames
+===============================================  ======
+not yet given, frame in progress at the port     1
+verdict queue of the port's assembler            4
+port queue of the classifier's verdict lane      2
+probe output queue of the verdict lane           2
+total                                            9
+===============================================  ======
+
+More than D frames are open only while the verdicts of the port wait, either
+behind a tick or order verdict of the same port that waits for the
+correlator, or because ``pvrd_ready`` is low while the sample output is
+stalled. The checker then refuses the next descriptor of that port until one
+of those verdicts arrives.
+
+Such a refusal never hangs the checker. The verdict lane sends each verdict
+only after its own descriptor has been taken and after every earlier verdict
+of its port (Classifier registers, Verdicts). The frames that the checker
+holds are the oldest open probe frames of their port, because both
+descriptor queues are filled in pipeline order. Every verdict ahead of
+theirs is therefore of a probe frame already taken, of an ignored frame,
+which is free once it leaves the pipeline, or of a tick or order frame. The
+correlator takes its descriptors in pipeline order, and each of its own
+waits is on a frame that left the pipeline earlier, so a chain of waits
+always moves to earlier frames and ends. A flush token waits for every
+descriptor of its port. After a port reset only the port's last frame can
+lack a verdict, so the verdicts of the frames that the checker holds lie
+ahead of the token. A verdict waits behind a descriptor of another port only
+while its own descriptor is queued behind that one, and the checker then
+holds no newer frame of its port.
+
+The port's assembler asserts that at most five of its frames have a window
+taken and no verdict sent. The classifier asserts that every probe verdict
+reaches the checker after the frame's descriptor, and that a flush token
+finds every probe descriptor of its port taken. The probe checker unit runs
+``open_frames`` and ``open_frames_stall`` (``make test``) offer more open
+frames of one port than the classifier can, with verdicts in the
+classifier's order and held back for up to 80 cycles, and check every
+sample and counter.
 
 PRBS lock and relock
 --------------------

@@ -474,7 +474,7 @@ flow's own synthesis.
 
 | Unit | Configuration | Cells | Reason |
 |---|---|---|---|
-| gsb_probe_chk | layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples) | 34,836 (measured with 2 pending frames per port) | Not run for lack of machine time. The pending depth stays at 4, because the unit bench deadlocks at 2 when a port holds more open frames than that. The 30 counters at full width take 11,441 cells in the register block. |
+| gsb_probe_chk | layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples) | 34,836 (measured with 2 pending frames per port) | Not run for lack of machine time. The pending depth stays at 4. In a copy with the depth set to 2, six unit runs deadlock because their source offers the verdicts of all ports in one order, which the classifier never does (Probes, Open frames of one port), and the `open_frames` runs, whose source keeps the classifier's order, pass. The 30 counters at full width take 11,441 cells in the register block. |
 | gsb_dma | full | 28,513 | No result. A run with six cores was stopped for lack of machine time after 62 min, in the third pass of the detailed router with 1,394 violations open at 80% of that pass, after using up to 12.3 GB. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
