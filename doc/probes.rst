@@ -172,9 +172,9 @@ probe output queue of the verdict lane           2
 total                                            9
 ===============================================  ======
 
-More than D frames are open only while the verdicts of the port wait, either
-behind a tick or order verdict of the same port that waits for the
-correlator, or because ``pvrd_ready`` is low while the sample output is
+More than D frames can be open when the verdicts of the port wait, for
+example behind a tick or order verdict of the same port that waits for the
+correlator, or while ``pvrd_ready`` is low because the sample output is
 stalled. The checker then refuses the next descriptor of that port until one
 of those verdicts arrives.
 
