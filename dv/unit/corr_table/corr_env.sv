@@ -1006,7 +1006,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 26;
+  localparam int NUM_CASES = 27;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1035,7 +1035,8 @@ module corr_env
         "wait record per port",
         "counter high word",
         "commits between copies",
-        "burst"
+        "burst",
+        "held results"
     };
     return names[c];
   endfunction
@@ -1565,6 +1566,82 @@ module corr_env
   endtask
 
   // --------------------------------------------------------------------------
+  // Results held behind a stalled sample output
+  // --------------------------------------------------------------------------
+
+  // Result queue depth of a bank, D = P + 2 + (B - 1) with P = L + 4, where L
+  // is the number of levels of a four-input tree over 2W + S slots
+  function automatic int result_depth();
+    int slots;
+    int levels;
+    slots  = 2 * WAYS + NS;
+    levels = 0;
+    while (slots > 1) begin
+      slots = (slots + 3) / 4;
+      levels++;
+    end
+    return levels + 4 + 2 + NB - 1;
+  endfunction
+
+  // One tick, then all-match orders on its key with the sample output held
+  // low. Their results fill the sample FIFO and then the result queue of the
+  // bank, which must stop issuing when its credits run out. Every sample
+  // leaves once the output runs again.
+  task automatic held_results(int count, int group, int hold_cycles);
+    bit [63:0] k;
+    bit [7:0] tag;
+    bit [7:0] tags[$];
+    int ports[$];
+    int saved_pct;
+    int taken;
+    bit holding;
+
+    reg_write(R_CONTROL, 32'd1);
+    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+
+    k = new_key();
+    send_desc(0, 0, k, group, now16, tag);
+    send_verdict(0, tag, 1);
+    advance_to(now16 + 1000 * NS16);
+
+    saved_pct = smp_ready_pct;
+    smp_ready_pct = 0;
+    holding = 1;
+    taken = 0;
+    fork
+      begin
+        repeat (hold_cycles) @(posedge clk);
+        smp_ready_pct = saved_pct;
+        holding = 0;
+      end
+    join_none
+
+    back_to_back = 1;
+    for (int i = 0; i < count; i++) begin
+      int port;
+      port = 1 + i % (NP - 1);
+      advance_to(now16 + 8 * NS16);
+      send_desc(1, port, k, group, now16, tag);
+      tags.push_back(tag);
+      ports.push_back(port);
+    end
+    foreach (tags[i]) begin
+      send_verdict(ports[i], tags[i], 1);
+      if (holding) taken++;
+    end
+    back_to_back = 0;
+    while (holding) @(posedge clk);
+
+    // More committed orders than the sample FIFO and the result queue can
+    // hold together, so the credits must have run out during the hold
+    $display("held results: %0d of %0d order verdicts taken while the sample output was held",
+             taken, count);
+    if (taken < CFG.sample_fifo_depth + result_depth() + 1)
+      fail($sformatf("held results: only %0d verdicts taken during the hold", taken));
+    settle();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Core reset in mid-traffic
   // --------------------------------------------------------------------------
 
@@ -1710,6 +1787,8 @@ module corr_env
       plan.push_back(14);
     end else if (test == "burst") begin
       plan.push_back(25);
+    end else if (test == "held") begin
+      plan.push_back(26);
     end else if (test == "reset") begin
       // stream aborted by a core reset, then a directed case on the fresh core
       abort_after = 3000;
@@ -1733,6 +1812,12 @@ module corr_env
         if (!$value$plusargs("group=%d", group)) group = 0;
         if (!$value$plusargs("count=%d", count)) count = 256;
         burst_traffic(count, group);
+      end else if (c == 26) begin
+        int count, group, hold;
+        if (!$value$plusargs("group=%d", group)) group = 2;
+        if (!$value$plusargs("count=%d", count)) count = 48;
+        if (!$value$plusargs("hold=%d", hold)) hold = 3000;
+        held_results(count, group, hold);
       end else if (c == 23) begin
         counter_high_word();
       end else if (c == 16) begin

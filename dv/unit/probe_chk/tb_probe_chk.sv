@@ -972,6 +972,38 @@ module tb_probe_chk
     do_commit();
   endtask
 
+  // Stream numbers at or past the configured count, each on the port bound to
+  // the stream that shares its low bits
+  task automatic run_alias(int rounds);
+    int orders[NP] = '{0, 1, 2, 3, 0, 1, 2, 3};
+    int ports[STREAMS];
+    int unsigned base[STREAMS];
+    int port;
+    for (int s = 0; s < STREAMS; s++) ports[s] = s % CONFIGURED;
+    start_streams(orders, ports);
+    for (int s = 0; s < STREAMS; s++) base[s] = $urandom;
+    for (int r = 0; r < rounds; r++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        port = s % CONFIGURED;
+        send(make_frame(port, s, 64 + 8 * ((r + s) % 8)));
+        queue_frame(port, s, base[s], $urandom_range(0, 7) != 0);
+        base[s]++;
+      end
+      for (int p = 0; p < CONFIGURED; p++) release_verdicts(p);
+      if (r % 4 == 3) begin
+        wait_ports_idle();
+        wait_sequence_idle();
+      end
+    end
+    wait_ports_idle();
+    wait_sequence_idle();
+    check(expected_samples.size() == 0, $sformatf("%0d samples missing", expected_samples.size()));
+    check(CONFIGURED == STREAMS || lane[0].count[L_MISROUTED] != 0,
+          "no frame of an absent stream reached its alias port");
+    check_lanes("alias");
+    check_streams("alias");
+  endtask
+
   // Every order, lengths covering every value mod 8, sparse errors, a misrouted stream
   task automatic run_orders(int rounds);
     int orders[NP] = '{0, 1, 2, 3, 0, 1, 2, 3};
@@ -1439,6 +1471,7 @@ module tb_probe_chk
 
     unique case (mode)
       "orders":    run_orders(rounds);
+      "alias":     run_alias(rounds);
       "first":     run_first_word();
       "burst":     run_burst();
       "sequence":  run_sequence(rounds);
