@@ -1006,7 +1006,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 27;
+  localparam int NUM_CASES = 28;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1036,7 +1036,8 @@ module corr_env
         "counter high word",
         "commits between copies",
         "burst",
-        "held results"
+        "held results",
+        "merge wait"
     };
     return names[c];
   endfunction
@@ -1642,6 +1643,73 @@ module corr_env
   endtask
 
   // --------------------------------------------------------------------------
+  // Lookups into one bank through a wait at the merge
+  // --------------------------------------------------------------------------
+
+  // Three orders wait in banks 1 to 3. Lookups then arrive in bank 0 at one
+  // per cycle, and a quarter of the way through, the verdicts of the three
+  // orders arrive back to back, so the merge serves each other bank once
+  // while bank 0 streams. Bank 0 must keep issuing through that wait, and a
+  // burst between two sweeps leaves nothing else that could stall the intake.
+  task automatic merge_wait_traffic(int count, int group);
+    bit [63:0] k;
+    bit [7:0] tag;
+    bit [7:0] wait_tags[3];
+    bit [7:0] tags[$];
+    int ports[$];
+    int stalls;
+    longint unsigned start_cycle;
+    longint unsigned sof16;
+
+    reg_write(R_CONTROL, 32'd1);
+    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+
+    for (int b = 1; b < 4; b++) begin
+      k = new_key();
+      k[1:0] = 2'(b);
+      send_desc(1, b, k, group, now16, wait_tags[b-1]);
+    end
+    advance_to(now16 + 100 * NS16);
+
+    // The sweep timer of bank 0 is read only to start the burst just after a
+    // sweep, so that the burst ends before the next one
+    sof16 = now16;
+    stalls = 0;
+    back_to_back = 1;
+    do @(posedge clk); while (int'(u_dut.g_bank[0].u_bank.sweep_timer_q) != 1);
+    start_cycle = cycle;
+    for (int i = 0; i < count; i++) begin
+      int port;
+      k = (64'(i + 1) << 22) | (64'((3 * i + 1) % BPH) << 12) | (64'(i % BPH) << 2);
+      port = i % NP;
+      tag = tag_next[port];
+      tag_next[port]++;
+      if (i == count / 4) begin
+        fork
+          for (int b = 1; b < 4; b++) send_verdict(b, wait_tags[b-1], 1);
+        join_none
+      end
+      drive_desc(1, port, tag, k, group, sof16, 0, 1);
+      @(posedge clk);
+      while (!desc_ready) begin
+        stalls++;
+        @(posedge clk);
+      end
+      void'(model_desc(1, port, tag, k, group, sof16, 0, 1));
+      tags.push_back(tag);
+      ports.push_back(port);
+    end
+    desc_valid <= 1'b0;
+    $display("merge wait: %0d lookups into bank 0 in %0d cycles, %0d descriptor stall cycles",
+             count, cycle - start_cycle, stalls);
+    if (stalls != 0) fail($sformatf("merge wait: %0d descriptor stall cycles, want 0", stalls));
+
+    foreach (tags[i]) send_verdict(ports[i], tags[i], 1);
+    back_to_back = 0;
+    settle();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Core reset in mid-traffic
   // --------------------------------------------------------------------------
 
@@ -1789,6 +1857,8 @@ module corr_env
       plan.push_back(25);
     end else if (test == "held") begin
       plan.push_back(26);
+    end else if (test == "merge_wait") begin
+      plan.push_back(27);
     end else if (test == "reset") begin
       // stream aborted by a core reset, then a directed case on the fresh core
       abort_after = 3000;
@@ -1818,6 +1888,11 @@ module corr_env
         if (!$value$plusargs("count=%d", count)) count = 48;
         if (!$value$plusargs("hold=%d", hold)) hold = 3000;
         held_results(count, group, hold);
+      end else if (c == 27) begin
+        int count, group;
+        if (!$value$plusargs("group=%d", group)) group = 0;
+        if (!$value$plusargs("count=%d", count)) count = 48;
+        merge_wait_traffic(count, group);
       end else if (c == 23) begin
         counter_high_word();
       end else if (c == 16) begin
