@@ -187,12 +187,15 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | Longest reachable assembler waits at line rate, 64-byte and 9,216-byte frames | nothing lost | 0 overruns, 0 cut frames, record FIFO peak 29 of 128 | `make test`, `top_sys` runs `ingress_64`, `ingress_jumbo` |
 | Full-size table at full rate, 100 us age limit | nothing lost | 0 table full, stash peak 0, 0.28 to 0.30 operations per cycle per bank | `make test`, `corr_full` run `stream` |
 | Lookups into one bank at one per core cycle, results taken as they arrive | one operation per cycle per bank, no intake stall | 256 lookups in 256 cycles, 0 stall cycles, at full and reduced size | `make test`, `corr_table` and `corr_full` run `burst` |
+| Lookups into one bank at one per core cycle while the merge serves each other bank once | no intake stall | 48 lookups in 48 cycles, 0 stall cycles, with a four-entry bank queue | `make test`, `corr_mut_merge_wait` run `merge_wait` |
+| Results of one bank held behind a stalled sample output | none lost | 48 of 48 samples after a 3,000-cycle hold, 48 order verdicts taken during the hold | `make test`, `corr_table` run `held` |
 | Full-size top level, eight ports of 64-byte frames, four distinct tick feeds, 100 us age limit | nothing lost | 35,712 frames in 120 us, 14,884 distinct ticks within one age limit, 0 table full, stash peak 0, bank use 0.319 to 0.325 | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 31 bursts outstanding at peak (address and response handshakes of one edge counted together) | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
 | DMA at one record every two cycles, 2 us memory latency | at most 32 bursts outstanding, every drop counted | 32 bursts outstanding at the AXI4 ports for 4,400 cycles, never 33; 1,630 of 2,856 records written in ring order, 1,226 counted in DROP_STAGING | `make test`, `top_dma` run `burst_limit` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.2% (every unit at least 97.0% and 93.6%) | `make coverage` |
 | Test-plan cover points over `make test` | every bin | 126 of 128 bins hit, none excluded; `late[1]` and `late[2]` of `cg_sweep` unhit and listed as known failures (see known issues) | `make coverage` |
+| One-line RTL faults on the logic added in this release (M044 to M052 of `dv/mutants/mutants.tsv`) | every mutant killed | 9 of 9 killed, each run alone. M044, M045, M047, M049 and M052 were killed by their named tests. M046, M048, M050 and M051 survived theirs, and were killed by runs added for them (`probe_chk` run `alias`, `corr_mut_merge_wait`, `corr_table` run `held`). The whole table has not been run together since these rows were added | `dv/mutants/run.sh <id>` |
 | System test `basic` on RTL at `GSB_CFG_GATE`, reference of the unit netlists | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 674 s in 1.0 GB, run 35 s | `make netlist_test` |
 | Each unit netlist inside the RTL top level | passes with the totals of the same run on RTL | see the gate-level table below | `make netlist_test` |
 | Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Measured with the step's own `iverilog` and `vvp` commands under a 14 GB limit before the unit runs were added, and not run since. The step now sets that limit itself (`NETLIST_RESET_MEM_GB`, 14 GB unless given) | `make netlist_test` (step `reset`) |
