@@ -448,12 +448,216 @@ class gsb_stress_test extends gsb_ingress_test;
     if (c.samples != 0) env.fail($sformatf("SAMPLES %0d, expected none", c.samples));
   endtask
 
+  // --------------------------------------------------------------------------
+  // Sweep issue held by operations on its pair
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    int      bank;
+    int      bucket;
+    realtime t;
+    int      timer;
+  } sweep_move_t;
+
+  sweep_move_t sweep_moves [$];
+  bit          sweep_watch;
+
+  // Each move of a sweeper to its next pair, with the timer of its last cycle
+  // on the old pair. Printed only, never checked.
+  task automatic watch_sweeper();
+    int bucket[4];
+    int timer [4];
+    @(posedge env.ctl.clk_core);
+    #0.1ns;
+    foreach (bucket[b]) begin
+      bucket[b] = env.sweep_bucket[b];
+      timer[b]  = env.sweep_timer[b];
+    end
+    while (sweep_watch) begin
+      @(posedge env.ctl.clk_core);
+      #0.1ns;
+      foreach (bucket[b]) begin
+        if (env.sweep_bucket[b] != bucket[b])
+          sweep_moves.push_back('{b, bucket[b], $realtime, timer[b]});
+        bucket[b] = env.sweep_bucket[b];
+        timer[b]  = env.sweep_timer[b];
+      end
+    end
+  endtask
+
+  // A sweep is issued only when no operation in the bank pipeline (P = 6 at
+  // the reduced size) uses its pair, so an operation on the pair issued a few
+  // cycles before the sweep cycle holds the sweep one cycle or more. Every
+  // order makes two such operations, its lookup at the descriptor and its
+  // order commit after the verdict. Their issue delays are not specified, so
+  // the holding order of each trial is placed at one of 22 offsets, 22 to 1
+  // cycles before the sweep cycle, each used twice. Three more orders on the
+  // pair reach the intake 1, 2 and 3 cycles after the sweep cycle, where the
+  // cover point sees whether the sweeper still stands on the pair.
+  //
+  // Every order matches a live all-match tick sent 600 ns earlier and gives
+  // one sample. A second tick of the same bank and left bucket, never
+  // ordered, becomes reclaimable 2 to 3 units before the sweep cycle and must
+  // count as exactly one expired tick, whichever operation frees it.
+  task automatic scenario_sweep_hold();
+    int                  age = 16;
+    int                  first_offset = -22;
+    int                  last_offset = -1;
+    int                  repeats = 2;
+    real                 core_period = 2.0 * real'(CORE_HALF_FS) * 1.0e-6;
+    realtime             latency                                          [NUM_PORTS_TB];
+    realtime             snapshot = 0;
+    race_t               races                                            [           $];
+    gsb_frame            lone                                             [           $];
+    int                  offsets                                          [           $];
+    int                  lone_number                                      [int];
+    int                  held                                             [int];
+    realtime             round = 0;
+    realtime             last_visit = 0;
+    logic         [31:0] first_expired = '0;
+    corr_counts_t        c = '{default: 0};
+    env.bring_up(age);
+    env.clear_counters();
+    round = real'(env.sweep_buckets * 64) * core_period;
+
+    // Descriptor latency of each order port, one port at a time
+    for (int p = 4; p < 8; p++)
+      env.send(p, env.make_frame("order_all_v4", 990000 + p),
+               $realtime + 100.0 + 200.0 * real'(p - 4));
+    env.wait_sent();
+    repeat (200) @(posedge env.ctl.clk_core);
+    for (int p = 4; p < 8; p++) begin
+      latency[p] = 0;
+      foreach (env.frames[i])
+      if (env.frames[i].port == p && env.frames[i].number == 990000 + p)
+        foreach (env.mon.descs[d])
+        if (env.mon.descs[d].d.port == p && env.mon.descs[d].t > env.frames[i].arrival)
+          latency[p] = env.mon.descs[d].t - env.frames[i].arrival;
+      if (latency[p] == 0) env.fail($sformatf("port %0d: no descriptor for the latency order", p));
+      $display("sweep_hold: port %0d descriptor %.2f ns after arrival", p, latency[p]);
+    end
+
+    for (int k = 0; k < repeats; k++) begin
+      for (int h = first_offset; h <= last_offset; h++) offsets.push_back(h);
+    end
+
+    // Candidate lone ticks, the first number seen in each bank and bucket
+    for (int n = 0; n < 8000; n++) begin
+      gsb_frame scout = env.make_frame("tick_all_v4", 850000 + n);
+      int       slot;
+      classify(env.active[env.generation], scout);
+      slot = int'(scout.key[1:0]) * 65536 + int'(scout.key[2+:16]) % env.sweep_buckets;
+      if (!lone_number.exists(slot)) lone_number[slot] = 850000 + n;
+    end
+
+    // Trial pairs from the sweep position, at least 300 ns apart
+    @(posedge env.ctl.clk_core);
+    #0.1ns;
+    snapshot = $realtime - 0.1;
+    for (int n = 0; n < 40000 && races.size() < offsets.size(); n++) begin
+      race_t    r;
+      gsb_frame scout = env.make_frame("tick_all_v4", 800000 + n);
+      int       cycles = 0;
+      bit       clash = 0;
+      classify(env.active[env.generation], scout);
+      r.number = 800000 + n;
+      r.bank   = int'(scout.key[1:0]);
+      r.bucket = int'(scout.key[2+:16]) % env.sweep_buckets;
+      if (!lone_number.exists(r.bank * 65536 + r.bucket)) continue;
+      cycles = ((r.bucket - env.sweep_bucket[r.bank] + env.sweep_buckets) % env.sweep_buckets) * 64
+          + (63 - env.sweep_timer[r.bank]);
+      r.visit = snapshot + real'(cycles) * core_period;
+      while (r.visit < snapshot + 7000.0) r.visit += round;
+      if (r.visit > snapshot + 7000.0 + round - 2000.0) continue;
+      foreach (races[i])
+      if ((races[i].bank == r.bank && races[i].bucket == r.bucket) ||
+            (r.visit > races[i].visit - 300.0 && r.visit < races[i].visit + 300.0))
+        clash = 1;
+      if (clash) continue;
+      races.push_back(r);
+      if (r.visit > last_visit) last_visit = r.visit;
+    end
+    if (races.size() < offsets.size())
+      env.fail($sformatf("only %0d of %0d sweep hold trials placed", races.size(), offsets.size()));
+
+    // Lone tick, live tick, holding order and three late orders
+    sweep_moves.delete();
+    sweep_watch = 1;
+    fork
+      watch_sweeper();
+    join_none
+    foreach (races[i]) begin
+      real      d64 = $floor(env.u_at(races[i].visit) / 64.0) - real'(age) - 1.0 - 64.0 - 3.0;
+      int       slot = races[i].bank * 65536 + races[i].bucket;
+      gsb_frame single = env.make_frame("tick_all_v4", lone_number[slot]);
+      env.send((i + 2) % 4, single, env.time_of_u(d64 * 64.0 + 30.0));
+      lone.push_back(single);
+      races[i].tick = env.make_frame("tick_all_v4", races[i].number);
+      env.send(i % 4, races[i].tick, races[i].visit - 600.0);
+      env.send(4, env.make_frame("order_all_v4", races[i].number),
+               races[i].visit - latency[4] + real'(offsets[i]) * core_period);
+      for (int p = 5; p < 8; p++)
+      env.send(p, env.make_frame("order_all_v4", races[i].number),
+               races[i].visit - latency[p] + real'(p - 4) * core_period);
+    end
+    env.wait_sent();
+
+    // Every lone tick reclaimable before its visit
+    foreach (races[i]) begin
+      real    u_tick = env.model_u_est(lone[i]);
+      real    u_visit = env.u_at(races[i].visit);
+      longint reclaim = longint'($floor(u_tick / 64.0)) + age + 1 + GUARD_UNITS;
+      if (real'(reclaim) * 64.0 > u_visit)
+        env.fail($sformatf(
+                 "sweep hold %0d: lone tick reclaimable at U %.1f, after the visit at %.1f",
+                 i,
+                 real'(reclaim) * 64.0,
+                 u_visit
+                 ));
+    end
+
+    // Counted by the first visit of each pair, before any pair is swept again
+    while ($realtime < last_visit + 200.0) @(posedge env.ctl.clk_core);
+    env.bus.rd(reg_addr(GSB_BLK_CORR, GSB_CORR_EXPIRED), first_expired);
+    if ($realtime > snapshot + 7000.0 + round)
+      env.fail("EXPIRED read after the second visit of a trial pair");
+    if (int'(first_expired) != races.size())
+      env.fail($sformatf(
+               "EXPIRED %0d after the first visits, expected %0d", first_expired, races.size()));
+
+    env.drain();
+    repeat (env.sweep_buckets * 64 + 1000) @(posedge env.ctl.clk_core);
+    sweep_watch = 0;
+
+    // Where each sweeper left its trial pair
+    foreach (races[i]) begin
+      int timer = -1;
+      foreach (sweep_moves[m])
+      if (timer < 0 && sweep_moves[m].bank == races[i].bank &&
+            sweep_moves[m].bucket == races[i].bucket && sweep_moves[m].t > races[i].visit - 20.0)
+        timer = sweep_moves[m].timer;
+      held[timer] = held.exists(timer) ? held[timer] + 1 : 1;
+    end
+    foreach (held[t]) $display("sweep_hold: %0d trials left the pair at timer %0d", held[t], t);
+
+    sb.check_all();
+    env.read_corr(c);
+    $display("sweep_hold: %0d trials, EXPIRED %0d, UNMATCHED %0d, SAMPLES %0d", races.size(),
+             c.expired, c.unmatched, c.samples);
+    if (c.samples != 4 * races.size())
+      env.fail($sformatf("SAMPLES %0d, expected %0d", c.samples, 4 * races.size()));
+    if (c.unmatched != 4) env.fail($sformatf("UNMATCHED %0d, expected 4", c.unmatched));
+    if (c.expired != races.size() || c.expired != model.exp_expired_max)
+      env.fail($sformatf("EXPIRED %0d, expected %0d", c.expired, races.size()));
+  endtask
+
   task run(string name);
     case (name)
       "table_full": scenario_table_full();
       "shapes":     scenario_shapes();
       "ip_options": scenario_ip_options();
       "sweep_wide": scenario_sweep_wide();
+      "sweep_hold": scenario_sweep_hold();
       default:      super.run(name);
     endcase
   endtask
