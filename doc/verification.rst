@@ -122,6 +122,10 @@ ip_options     ICMP ticks with IPv4 options (IHL 6, 8 and 14) and 0 to 2
 sweep_wide     the sweep race with the four orders of each trial aimed from
                four cycles before the sweep cycle to three after it, 16
                trials
+sweep_hold     orders on a bucket pair placed 22 to 1 cycles before its sweep
+               cycle, so that their operations hold the sweep issue, and
+               three more aimed 1 to 3 cycles after it, 44 trials with exact
+               SAMPLES, UNMATCHED and EXPIRED
 pps_epoch      ``pps_in`` detected from one cycle before a step's apply
                cycle to two cycles after it, over four forward and four
                backward steps, with CAP_U, CAP_W and CAP_EPOCH
@@ -257,8 +261,8 @@ cg_step.cp_step_flag       a flagged sample after a step      step
 cg_swap.cp_split           command swap between two           swap
                            same-bin samples
 cg_sweep.cp_timer          order descriptor taken while the   sweep_race,
-                           sweeper is on its bucket pair,     sweep_wide
-                           timer 63 (``in_cycle``) and the
+                           sweeper is on its bucket pair,     sweep_wide,
+                           timer 63 (``in_cycle``) and the    sweep_hold
                            three cycles on either side
 cg_commit.cp_port          commit accepted while a port is    commit,
                            in a frame                         commit_busy,
@@ -305,6 +309,26 @@ order per port, 200 ns apart. Orders that arrive together are taken by the
 classifier one per cycle, and the wait would otherwise be counted in the
 latency of every port but the first.
 
+The ``late`` bins need a sweep that is issued after its cycle. A sweep is
+issued only when no operation in the bank pipeline uses its bucket pair, so an
+operation on the pair issued in the last few cycles before the sweep cycle
+holds the sweep, and the sweeper is still on the pair one or two cycles later.
+Each order gives two operations on its pair, the lookup when its descriptor is
+taken and the order commit after its verdict. The specification does not give
+the delay from the descriptor to either issue, so the ``sweep_hold`` run
+places the holding order of each trial at one of the 22 offsets from 22 to 1
+cycles before the sweep cycle, each used twice, and three more orders of the
+same key are aimed at 1, 2 and 3 cycles after the sweep cycle. Every order
+matches a live tick of group 2 (all-match) sent 600 ns before, so each gives
+one sample. A second tick of the same bank and left bucket is never ordered
+and becomes reclaimable two to three 64 ns units before the sweep cycle.
+EXPIRED is read after the last trial's sweep cycle and before any trial pair
+is swept again, and it must equal the number of trials whichever operation
+frees each tick. The run also prints, from the sweep position probe, the timer
+of the last cycle each sweeper spent on its trial pair. In the run with seed
+49 the sweepers left 22 of the 44 trial pairs at timer 0, 2 at timer 1, 5 at
+timer 2 and 15 at timers 3 to 6.
+
 The ``pps_epoch`` run places a ``pps_in`` edge so that it is detected in the
 cycle before a step's apply cycle, in the apply cycle, or one or two cycles
 after it, twice each, over four forward and four backward steps. The
@@ -346,22 +370,12 @@ page is ``v_covergroup``. Points with a ``bin_type`` of ``ignore`` or
 count is not zero. The RTL's own cover properties are not cover points of
 this plan.
 
-Over every test of ``make test``, with their fixed seeds, 126 of the 128
-bins of this plan and of the probe and DMA cover points below are hit
-(``make coverage``). The two bins that no run hits are listed below with
-their reason. Both are listed as known failures in
-``dv/known_failures.txt``, so ``make coverage`` reports them and passes.
-
-=========================  ====================================================
-Bin                        Reason
-=========================  ====================================================
-cg_sweep ``late[1]``       Reached only when operations on the swept bucket
-                           pair hold the sweep issue one cycle past its due
-                           cycle, so that the sweeper is still on the pair at
-                           timer 1. No run aims for that hold.
-cg_sweep ``late[2]``       The same with the sweep issue held two cycles
-                           (timer 2).
-=========================  ====================================================
+Over every top-level test (``top_sys``, ``top_probe``, ``top_dma``,
+``top_full`` and ``top_env``), with their fixed seeds, all 128 bins of this
+plan and of the probe and DMA cover points below are hit (``make coverage
+TESTS="top_sys top_probe top_dma top_full top_env"``). The unit tests hold
+no cover points. The ``late[1]`` and ``late[2]`` bins of ``cg_sweep`` are hit
+by the ``sweep_hold`` run alone (22 and 10 descriptors).
 
 Probe and record DMA runs
 =========================
