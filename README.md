@@ -141,7 +141,7 @@ frame meant for an absent port p is sent on port p modulo the port count, the
 port register loops cover the present ports only, and the XGMII lanes of
 absent ports stay idle and are checked for idle on transmit.
 
-The whole `GSB_CFG_GATE` netlist (691,237 cells) does not fit a Verilator
+The whole `GSB_CFG_GATE` netlist (653,908 cells) does not fit a Verilator
 build in the machine's memory, so `make netlist_test` runs one unit netlist at
 a time inside the RTL design. Each build takes the synthesized unit behind a shell in `dv/gate/shell` that
 carries the unit's RTL ports and parameters, leaves that unit's RTL file out,
@@ -195,8 +195,8 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | Test-plan cover points over `make test` | every bin | 126 of 128 bins hit, none excluded; `late[1]` and `late[2]` of `cg_sweep` unhit and listed as known failures (see known issues) | `make coverage` |
 | System test `basic` on RTL at `GSB_CFG_GATE`, reference of the unit netlists | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 674 s in 1.0 GB, run 35 s | `make netlist_test` |
 | Each unit netlist inside the RTL top level | passes with the totals of the same run on RTL | see the gate-level table below | `make netlist_test` |
-| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 port cycles in both orders; Icarus build 3 min 6 s in 8.1 GB, runs 4 min 37 s and 6 min 0 s in 3.1 GB. Measured with the step's own `iverilog` and `vvp` commands under a 14 GB limit before the unit runs were added, and not run since. The step now sets that limit itself (`NETLIST_RESET_MEM_GB`, 14 GB unless given) | `make netlist_test` (step `reset`) |
-| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 1.4 GB, each run 32 s in 0.6 GB. Measured before the unit runs were added, and not run since | `make netlist_test` (step `reset`) |
+| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 to 152 port cycles (together) and through 297 core and 151 to 288 port cycles (staggered, each port counted from its own release); Icarus build 484 s in 7.31 GB, runs 638 s and 1,627 s in 2.78 GB, under the step's own limit (`NETLIST_RESET_MEM_GB`, 14 GB unless given) | `make netlist_test` (step `reset`) |
+| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 89 s in 1.37 GB, runs 125 s and 111 s in 0.53 GB | `make netlist_test` (step `reset`) |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 | Clock-domain crossings of each port, ASAP7 slow corner | no negative slack, none flagged | +1,066 ps worst in port 0 and +1,103 to +1,147 ps in ports 1 to 7 (time/control FIFO storage to the port's generation register), 4,207 crossing endpoints per port, none flagged | `make synth UNIT=gsb_port` and `UNIT=gsb_port_1` to `gsb_port_7` (estimate: ideal clocks, no wires) |
 | Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +523 ps (inside a unit), +710 ps between units, port clocks +1,250 ps, clock-domain crossings +1,066 ps with none flagged | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
@@ -209,7 +209,14 @@ checker). Memory is the peak of the largest process. The RTL references took 674
 1,051 s and 104 s (probe `latency`) and 1,827 s and 262 s (DMA `basic`), each
 in at most 1.3 GB. Build times were measured with two compile jobs on a
 shared machine at a load average of 20 to 40, so they are several times what
-an idle machine gives. A pass means that the run printed TEST PASSED and
+an idle machine gives. The classifier and correlator rows come from a later
+run of the target with its default limits and three compile jobs, at a load
+average of 15 to 23, in which the RTL reference took 486 s to build and 42 s
+to run. The RTL had changed since the earlier rows, and the control and
+histogram netlists of the later run have 2,850 and 29,735 cells, but the
+earlier units were not run again. Verilator puts the generated C++ of a build into one file per compile
+job, so most of the classifier build is three files of 21 to 32 MB compiled
+at `-O1`. A pass means that the run printed TEST PASSED and
 exactly the checked totals of the RTL run: the system scoreboard totals, the
 per-stream, per-lane and per-histogram probe counters, or the per-ring DMA
 counts with the NumPy recomputation of the histograms.
@@ -224,8 +231,8 @@ counts with the NumPy recomputation of the histograms.
 | gsb_probe_gen | `GSB_CFG_SMALL` | probe `latency` | 53,970 | 990 s, 1.45 GB | 41 s, 0.02 GB | pass |
 | gsb_port (port 0) | `GSB_CFG_GATE` | system `basic` | 70,897 | 1,540 s, 1.49 GB | 28 s, 0.03 GB | pass |
 | gsb_probe_chk | `GSB_CFG_SMALL` | probe `latency` | 120,449 | 1,673 s, 2.38 GB | 33 s, 0.02 GB | pass |
-| gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | stopped after 1,474 s: the Verilator pass finished in 3.1 GB, 6 of 235 C++ files compiled | not run | not run for lack of machine time |
-| gsb_correlator | `GSB_CFG_GATE` | system `basic` | 224,855 | not run | not run | not run for lack of machine time |
+| gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | 4,915 s, 2.94 GB | 144 s, 0.03 GB | pass |
+| gsb_correlator | `GSB_CFG_GATE` | system `basic` | 210,172 | not finished | not run | not run for lack of machine time |
 
 The synthesis figures of each unit at full size are listed below. Area is
 standard-cell area only, because the macro libraries carry none. The port
@@ -495,4 +502,4 @@ flow's own synthesis.
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| Gate-level runs incomplete | `make netlist_test` has run eight of the ten unit netlists inside the RTL top level, and all eight pass with the RTL totals. The classifier (157,079 cells) and correlator (224,855 cells) netlists have not been run for lack of machine time (the classifier build was stopped in its C++ compile after its Verilator pass had finished in 3.1 GB), and the reset step from X has not been run since the unit runs were added, so the target has not yet passed as a whole. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
+| Gate-level runs incomplete | `make netlist_test` has run nine of the ten unit netlists inside the RTL top level, and all nine pass with the RTL totals. The reset step from X passes on the whole netlist and on the units. The correlator netlist (210,172 cells) has not been run for lack of machine time, so the target has not yet passed as a whole. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
