@@ -216,7 +216,7 @@ to run. The RTL had changed since the earlier rows, and the control and
 histogram netlists of the later run have 2,850 and 29,735 cells, but the
 earlier units were not run again. Verilator puts the generated C++ of a build into one file per compile
 job, so most of the classifier build is three files of 21 to 32 MB compiled
-at `-O1`. A pass means that the run printed TEST PASSED and
+at `-O1`, and of the correlator build three of 32 to 43 MB. A pass means that the run printed TEST PASSED and
 exactly the checked totals of the RTL run: the system scoreboard totals, the
 per-stream, per-lane and per-histogram probe counters, or the per-ring DMA
 counts with the NumPy recomputation of the histograms.
@@ -232,7 +232,7 @@ counts with the NumPy recomputation of the histograms.
 | gsb_port (port 0) | `GSB_CFG_GATE` | system `basic` | 70,897 | 1,540 s, 1.49 GB | 28 s, 0.03 GB | pass |
 | gsb_probe_chk | `GSB_CFG_SMALL` | probe `latency` | 120,449 | 1,673 s, 2.38 GB | 33 s, 0.02 GB | pass |
 | gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | 4,915 s, 2.94 GB | 144 s, 0.03 GB | pass |
-| gsb_correlator | `GSB_CFG_GATE` | system `basic` | 210,172 | not finished | not run | not run for lack of machine time |
+| gsb_correlator | `GSB_CFG_GATE` | system `basic` | 210,172 | 3,231 s, 4.12 GB | 115 s, 0.03 GB | pass |
 
 The synthesis figures of each unit at full size are listed below. Area is
 standard-cell area only, because the macro libraries carry none. The port
@@ -502,4 +502,4 @@ flow's own synthesis.
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| Gate-level runs incomplete | `make netlist_test` has run nine of the ten unit netlists inside the RTL top level, and all nine pass with the RTL totals. The reset step from X passes on the whole netlist and on the units. The correlator netlist (210,172 cells) has not been run for lack of machine time, so the target has not yet passed as a whole. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
+| Gate-level runs split | Every step of `make netlist_test` has passed, all ten unit netlists with the RTL totals and the reset step from X on the whole netlist and on the units, but in separate runs selected with `NETLIST_STEPS`. The eight smaller units were run on earlier RTL than the classifier, the correlator and the reset step, and the target has not been run whole in one invocation. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
