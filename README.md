@@ -463,6 +463,7 @@ and the area is that of the core.
 | gsb_sample_router | layout (4 histograms, 2 probe lanes, 4-entry input FIFOs) | 29,912 | 6,974 | 53% | +300.9 (WC) | 0 | +22.0 (BC) | 0 | 147 | pass |
 | gsb_port_rx | layout (port sub-module, port clock) | 14,709 | 4,043 | 51% | +475.4 (WC) | 0 | +20.0 (BC) | 0 | 47 | pass |
 | gsb_port_tx | layout (port sub-module, port clock) | 8,617 | 2,399 | 49% | +669.0 (WC) | 0 | +24.2 (BC) | 0 | 45 | pass |
+| gsb_time_replica | layout (port sub-module, port clock) | 15,083 | 4,600 | 50% | +1,087.6 (WC) | 0 | +16.7 (BC) | 0 | 59 | pass |
 
 The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
 wall-clock time. An earlier run of it on the same configuration was stopped by
@@ -479,6 +480,7 @@ below. The peak is the largest resident size of any flow step.
 |---|---|---|---|
 | gsb_port_rx | 50 | 5.3 | detailed routing |
 | gsb_port_tx | 49 | 3.3 | detailed routing |
+| gsb_time_replica | 63 | 4.8 | detailed routing |
 
 The units below have not been laid out. Their cell counts are those of the
 flow's own synthesis.
@@ -489,7 +491,7 @@ flow's own synthesis.
 | gsb_dma | full | 28,513 | No result. A run with six cores was stopped for lack of machine time after 62 min, in the third pass of the detailed router with 1,394 violations open at 80% of that pass, after using up to 12.3 GB. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
-| gsb_port | layout, as 8 sub-modules (above) | 66,170 | `gsb_port_rx` and `gsb_port_tx` pass (above). The other six sub-modules have not been laid out, for lack of machine time. At full size the unit is 90,474 cells, 43,217 of them in its three clock-crossing FIFOs. |
+| gsb_port | layout, as 8 sub-modules (above) | 66,170 | `gsb_port_rx`, `gsb_port_tx` and `gsb_time_replica` pass (above). The other five sub-modules have not been laid out, for lack of machine time. At full size the unit is 90,474 cells, 43,217 of them in its three clock-crossing FIFOs. |
 | gsb_correlator | layout, as 3 sub-modules (above) | 244,390 | No sub-module layout run yet, for lack of machine time. The flow's synthesis passes, with 1,936 bits in each bank's result queue as the largest inferred memory. |
 | gsb_classifier | layout, as 5 sub-modules (above) | 132,691 | No sub-module layout run yet, for lack of machine time. |
 
@@ -497,7 +499,7 @@ flow's own synthesis.
 
 | Item | Reason |
 |---|---|
-| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, six of the eight sub-modules of `gsb_port`, and the sub-modules of `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
+| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, five of the eight sub-modules of `gsb_port`, and the sub-modules of `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries, so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | CI time | The aims are CPU seconds of `.ci/run` at most three quarters of the figure before this release's build changes, and under 90 minutes on 2 cores. Before (the previous release), confined to two cores (`taskset -c 0,1`) of this 8-core machine while other jobs loaded the remaining six to a load average of 26 at the start, `.ci/run` passed in 3,140 s wall and 6,032 s CPU (lint 59 s, elab 173 s, formal 516 s, test 3,854 s with builds 2,270 s and runs 1,467 s, mutants 1,423 s CPU and 767 s wall). After, on the same two cores at a load average of 4 at the start: lint 45 s, elab 131 s, formal 190 s wall and 347 s CPU, test 1,764 s wall and 2,972 s CPU, coverage 3 s, 191 passed and 0 failed. Its mutant phase stopped on a full disk of the shared machine, and `make mutants` rerun alone in the same clone on the same two cores killed 38 of 38 in 1,393 s CPU, so the after figure is 4,892 s CPU, 81% of the before figure against the 75% aim. The two-core wall time is about 42 minutes (test phase 29 minutes, then mutants, which took 767 s wall on two cores before). Sharing one `gsb_top` in `top_small` and one build among six classifier tests saved about 900 s of build CPU, and starting each mutant with the run that kills it cut its run time but not its rebuild, which is most of the mutant cost. The previous release rerun on two other cores beside the after run, with its mutants rerun the same way, took 5,861 s CPU, so the after figure is 83% of that. On six cores (`taskset -c 2-7`) at a load average of 5 at the end, `.ci/run` on a clean clone passed in 1,472 s wall and 5,635 s CPU (test 3,550 s CPU, mutants 1,423 s CPU), 191 passed, 0 failed, 38 of 38 mutants killed. |
