@@ -453,8 +453,8 @@ The units laid out by `make pnr` are listed below. The control and probe
 generator ran with four cores and the later layouts with six
 (`PNR_CORES=6`), except the port sub-modules, which ran with four beside
 another layout on the same six cores. Every run was on a machine shared with
-other builds, and the run time is the sum of the flow steps. Cells are placed standard cells without fill,
-and the area is that of the core.
+other builds, and the run time is the sum of the flow steps. Cells are
+placed standard cells without fill, and the area is that of the core.
 
 | Unit | Configuration | Cells | Core area (um2) | Utilization | Worst setup slack (ps) | Setup TNS (ps) | Worst hold slack (ps) | Router DRC | Run time (min) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
