@@ -11,6 +11,7 @@ module port_bench;
   localparam int unsigned PORT = 3;
   localparam int unsigned BASE = (int'(BLK_PORT) << BLK_LSB) + (PORT << PORT_REG_LSB);
   localparam int WATCHDOG_CYCLES = 600_000;
+  localparam int FLUSH_WAIT_CYCLES = 2000;
 
   localparam logic [31:0] CRC_POLY = 32'hEDB8_8320;
   localparam logic [31:0] CRC_RESIDUE = 32'hDEBB_20E3;
@@ -510,10 +511,30 @@ module port_bench;
   bit flush_expected = 0;
   int pwords_received = 0;
 
+  logic win_ready_random = 1'b0;
+
   always @(posedge clk_core) begin
-    win_ready <= ($urandom_range(99, 0) < win_ready_pct);
-    vrd_ready <= ($urandom_range(99, 0) < vrd_ready_pct);
+    win_ready_random <= ($urandom_range(99, 0) < win_ready_pct);
+    vrd_ready        <= ($urandom_range(99, 0) < vrd_ready_pct);
   end
+
+  // Classifier window rule, when enabled: no window is taken while the port
+  // is in reset, nor from the cycle after port_in_reset rises until the flush
+  // token has been taken
+  bit   cls_hold = 0;
+  logic in_reset_seen_q = 1'b1;
+  logic flush_hold_q = 1'b0;
+
+  always @(posedge clk_core) begin
+    in_reset_seen_q <= port_in_reset;
+    if (port_in_reset && !in_reset_seen_q) begin
+      flush_hold_q <= 1'b1;
+    end else if (vrd_valid && vrd_ready && vrd.kind == VERDICT_FLUSH) begin
+      flush_hold_q <= 1'b0;
+    end
+  end
+
+  assign win_ready = win_ready_random && !(cls_hold && (port_in_reset || flush_hold_q));
 
   gsb_window_t     got_win_q  [$];
   gsb_probe_word_t got_pword_q[$];

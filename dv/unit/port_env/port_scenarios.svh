@@ -918,6 +918,77 @@
     if (flushes_received != 2) fail($sformatf("%0d flush tokens, expected 2", flushes_received));
   endtask
 
+  // Wait for the flush token of a reset, bounded so a hang fails the run
+  task automatic wait_flush(int count, output bit arrived);
+    int guard = 0;
+    while (flushes_received < count && guard < FLUSH_WAIT_CYCLES) begin
+      @(posedge clk_core);
+      guard++;
+    end
+    arrived = flushes_received >= count;
+    if (!arrived) begin
+      fail($sformatf("no flush token %0d core cycles after the reset, window valid %0d",
+                     FLUSH_WAIT_CYCLES, win_valid));
+    end
+  endtask
+
+  // Port reset while complete windows are held back by the classifier
+  task automatic run_reset_ready_window();
+    int accepted;
+    int verdicts;
+    bit arrived;
+    cls_hold = 1;
+    sync_port(8'd14);
+    set_max_length(MAX_FRAME);
+    for (int i = 0; i < 10; i++) send_frame($urandom_range(200, 64), pick_type(30));
+    wait_drained();
+
+    // Two ended frames, both windows complete and not taken
+    win_ready_pct = 0;
+    send_frame(64, ETH_IPV4);
+    send_frame(300, ETH_IPV4);
+    repeat (80) @(posedge clk_port);
+    if (!win_valid) fail("no window waiting when the first reset begins");
+    accepted = windows_accepted;
+    verdicts = verdicts_received;
+    fork
+      begin
+        while (!port_in_reset) @(posedge clk_core);
+        win_ready_pct = 100;
+      end
+    join_none
+    port_reset_pulse(10);
+    wait_flush(1, arrived);
+    if (!arrived) return;
+    if (windows_accepted != accepted) fail("a window held at the reset was delivered");
+    if (verdicts_received != verdicts) fail("a verdict of a dropped window was delivered");
+    sync_port(8'd14);
+    for (int i = 0; i < 20; i++) send_frame($urandom_range(200, 64), pick_type(30));
+    wait_drained();
+
+    // A frame in progress whose window is complete and held
+    win_ready_pct = 0;
+    send_frame(64, ETH_IPV4);
+    send_frame(MAX_FRAME, ETH_IPV4);
+    repeat (60) @(posedge clk_port);
+    if (!win_valid) fail("no window waiting when the second reset begins");
+    accepted = windows_accepted;
+    fork
+      begin
+        while (!port_in_reset) @(posedge clk_core);
+        win_ready_pct = 100;
+      end
+    join_none
+    port_reset_pulse(10);
+    wait_flush(2, arrived);
+    if (!arrived) return;
+    if (windows_accepted != accepted) fail("a window held at the reset was delivered");
+    sync_port(8'd14);
+    for (int i = 0; i < 30; i++) send_frame($urandom_range(200, 64), pick_type(30));
+    finish_run(0);
+    if (flushes_received != 2) fail($sformatf("%0d flush tokens, expected 2", flushes_received));
+  endtask
+
   // Port reset while a commit is pending, and release in mid-barrier
   task automatic run_reset_around_commit();
     sync_port(8'd20);
@@ -1063,6 +1134,7 @@
       "tx":                  run_tx();
       "flush_token":         run_flush_token();
       "reset_around_commit": run_reset_around_commit();
+      "reset_ready_window":  run_reset_ready_window();
       "core_reset":          run_core_reset();
       "regs":                run_regs();
       default:               fail({"unknown scenario ", name});
