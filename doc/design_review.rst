@@ -214,8 +214,9 @@ Code review
 
 Reviews of the landed RTL and tests found the cases below. C1 to C6 came
 from the first code review, C7 to C13 from later code reviews of the units
-and testbenches, and C14 to C16 from the closing review. Each fix of C1 to C6
-has a test that failed on the earlier design. For the later rows the test or
+and testbenches, C14 to C16 from the closing review, and C17 from a later
+reading of the port reset path. Each fix of C1 to C6 and of C17 has a test
+that failed on the earlier design. For the later rows the test or
 run named covers the case in the present design.
 
 .. list-table::
@@ -393,3 +394,19 @@ run named covers the case in the present design.
        idle port. Run ``marker_probe_cut`` carries markers on frames that the
        assembler drops, on the word that a cut replaces and on discarded
        words.
+   * - C17
+     - A port reset that lands while a complete header window is held back by
+       classifier arbitration or credit hangs the port. The assembler kept
+       the window for delivery and sent its flush token only once no window
+       was waiting, while the classifier takes no window of the port from the
+       reset until the token has left. The port and any later barrier wait
+       forever.
+     - serious
+     - The assembler drops every window not taken when the reset begins, as
+       the reset rules require, and discards the verdicts of their frames
+       before the flush token. Those verdicts lie behind every verdict of a
+       delivered window, so they are the ones left when no delivered window
+       lacks a verdict.
+     - Unit test ``port_reset`` (run ``reset_ready_window``), which failed on
+       the earlier design with no flush token 2,000 core cycles after the
+       reset.

@@ -144,6 +144,8 @@ A port reset alone has the following effects.
 * A frame in progress ends. If its header window was already delivered, the
   frame is retracted by the flush token below. Otherwise it is dropped
   without a record.
+* A header window that is complete but not yet taken by the classifier when
+  the reset begins is dropped, with the verdict of its frame.
 * A flush token is placed on the verdict lane behind the port's last
   delivered verdict. It retracts, in order, every frame of the port whose
   window was delivered and whose verdict was not, so no table or ring entry

@@ -97,6 +97,8 @@ module gsb_port_asm
   logic                             vrd_empty;
   vrd_entry_t                       vrd_head;
   logic                             vrd_pop;
+  logic                             vrd_discard;
+  logic                             vrd_fifo_pop;
 
   logic                             do_marker;
   logic                             do_start;
@@ -226,16 +228,18 @@ module gsb_port_asm
         end
       end
 
-      // A port reset drops the frame in progress and its unfinished window;
-      // windows already complete are still delivered and then retracted.
+      // A port reset drops the frame in progress and every window not yet
+      // taken, because the classifier takes nothing from the port until the
+      // flush token has left. A window taken in this cycle counts as delivered.
       if (port_reset) begin
         flush_pending_q <= 1'b1;
         frame_active_q  <= 1'b0;
+        frame_window_q  <= 1'b0;
         marks_done_q    <= '0;
-        if (frame_window_q && frame_active_q) begin
-          buf_state_q[fill_ptr_q] <= BUF_FREE;
-          frame_window_q          <= 1'b0;
+        for (int b = 0; b < BUFFERS; b++) begin
+          buf_state_q[b] <= BUF_FREE;
         end
+        send_ptr_q <= fill_ptr_q;
       end else if (flush_send && vrd_ready) begin
         flush_pending_q <= 1'b0;
       end
@@ -299,7 +303,7 @@ module gsb_port_asm
       .push (vrd_push),
       .wdata(vrd_in),
       .full (vrd_full),
-      .pop  (vrd_pop),
+      .pop  (vrd_fifo_pop),
       .rdata(vrd_head),
       .empty(vrd_empty),
       .count()
@@ -307,10 +311,15 @@ module gsb_port_asm
   /* verilator lint_on PINCONNECTEMPTY */
 
   // A verdict waits until its own window has been accepted. The flush token
-  // goes out once every window is accepted and every verdict delivered.
+  // goes out once every verdict of a delivered window has been sent.
   logic verdict_send;
 
   assign verdict_send = !vrd_empty && ahead_q != '0;
+
+  // Verdicts of windows dropped by a port reset lie behind those of the
+  // delivered windows, so they are the ones left when ahead_q reaches zero
+  assign vrd_discard  = flush_pending_q && !vrd_empty && ahead_q == '0;
+  assign vrd_fifo_pop = vrd_pop || vrd_discard;
   assign flush_send   = flush_pending_q && (!port_reset || flush_hold_q) && vrd_empty &&
                         buf_state_q[0] != BUF_READY && buf_state_q[1] != BUF_READY;
   assign vrd_valid = verdict_send || flush_send;
@@ -363,7 +372,7 @@ module gsb_port_asm
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if ((do_start && gen_slot(
                 rec_data.start.gen
-            ) == SLOT_W'(s)) != (vrd_pop && vrd_head.slot == SLOT_W'(s))) begin
+            ) == SLOT_W'(s)) != (vrd_fifo_pop && vrd_head.slot == SLOT_W'(s))) begin
           busy_q[s] <= (do_start && gen_slot(rec_data.start.gen) == SLOT_W'(s)) ? busy_q[s] + 1'b1 :
               busy_q[s] - 1'b1;
         end
@@ -453,9 +462,10 @@ module gsb_port_asm
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // A port reset withdraws an offered window
   a_win_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      win_valid && !win_ready |=> win_valid && $stable(
+      win_valid && !win_ready && !port_reset |=> win_valid && $stable(
       win
   ));
 
@@ -472,6 +482,13 @@ module gsb_port_asm
   // or of the frame in progress
   a_ahead_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= AHEAD_W'(VRD_DEPTH + 1));
+
+  // Windows stay empty from a port reset until its flush token has gone
+  a_no_window_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_pending_q |-> !win_valid);
+
+  a_discard_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) vrd_discard |-> !vrd_valid);
 
   a_drop_needs_stall :
   assert property (@(posedge clk) disable iff (!rst_n) do_drop |-> !fill_free && !frame_active_q);
