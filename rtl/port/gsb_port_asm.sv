@@ -318,7 +318,7 @@ module gsb_port_asm
 
   // Verdicts of windows dropped by a port reset lie behind those of the
   // delivered windows, so they are the ones left when ahead_q reaches zero
-  assign vrd_discard  = flush_pending_q && !vrd_empty && ahead_q == '0;
+  assign vrd_discard = flush_pending_q && !vrd_empty && ahead_q == '0;
   assign vrd_fifo_pop = vrd_pop || vrd_discard;
   assign flush_send   = flush_pending_q && (!port_reset || flush_hold_q) && vrd_empty &&
                         buf_state_q[0] != BUF_READY && buf_state_q[1] != BUF_READY;
