@@ -142,8 +142,9 @@ is_test() {
   [[ -f $1/runs || -z ${shared[$1]:-} ]]
 }
 
+# A test named whole runs every run, even when a run of it is named too
 dirs=()
-declare -A only_run=()
+declare -A only_run=() whole=()
 if [[ $# -gt 0 ]]; then
   for name in "$@"; do
     only=
@@ -153,10 +154,17 @@ if [[ $# -gt 0 ]]; then
     fi
     for d in dv/unit/"$name" dv/top/"$name"; do
       if [[ -f $d/files.f ]] && is_test "$d"; then
-        dirs+=("$d")
-        [[ -n $only ]] && only_run[$d]=$only
+        [[ -n ${whole[$d]:-}${only_run[$d]:-} ]] || dirs+=("$d")
+        if [[ -n $only ]]; then
+          only_run[$d]+=" $only"
+        else
+          whole[$d]=1
+        fi
       fi
     done
+  done
+  for d in "${!whole[@]}"; do
+    unset "only_run[$d]"
   done
 else
   for d in "${all[@]}"; do
@@ -174,13 +182,16 @@ for d in "${dirs[@]}"; do
     echo "$d $(basename "$d")" >"$runlist.dir"
   fi
   if [[ -n ${only_run[$d]:-} ]]; then
-    awk -v run="${only_run[$d]}" '$2 == run' "$runlist.dir" >"$runlist.one"
-    if [[ ! -s $runlist.one ]]; then
-      echo "no run ${only_run[$d]} in $d"
-      rm -f "$runlist.dir" "$runlist.one"
-      exit 1
-    fi
-    mv "$runlist.one" "$runlist.dir"
+    : >"$runlist.one"
+    for run in ${only_run[$d]}; do
+      if ! awk -v run="$run" '$2 == run' "$runlist.dir" | grep . >>"$runlist.one"; then
+        echo "no run $run in $d"
+        rm -f "$runlist.dir" "$runlist.one"
+        exit 1
+      fi
+    done
+    sort -u -k2,2 "$runlist.one" >"$runlist.dir"
+    rm -f "$runlist.one"
   fi
   cat "$runlist.dir" >>"$runlist"
 done
