@@ -253,7 +253,7 @@ counts with the NumPy recomputation of the histograms.
 | gsb_dma | `GSB_CFG_SMALL` | DMA `basic` | 25,065 | 1,352 s, 1.39 GB | 108 s, 0.03 GB | pass |
 | gsb_hist | `GSB_CFG_GATE` | system `basic` | 29,680 | 344 s, 1.03 GB | 12 s, 0.03 GB | pass |
 | gsb_probe_gen | `GSB_CFG_SMALL` | probe `latency` | 53,970 | 990 s, 1.45 GB | 41 s, 0.02 GB | pass |
-| gsb_port (port 0) | `GSB_CFG_GATE` | system `basic` | 70,897 | 1,540 s, 1.49 GB | 28 s, 0.03 GB | pass |
+| gsb_port (port 0) | `GSB_CFG_GATE` | system `basic` | 70,757 | 1,823 s, 1.52 GB | 25 s, 0.03 GB | pass (rerun after the port assembler's reset change) |
 | gsb_probe_chk | `GSB_CFG_SMALL` | probe `latency` | 120,449 | 1,673 s, 2.38 GB | 33 s, 0.02 GB | pass |
 | gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | 4,915 s, 2.94 GB | 144 s, 0.03 GB | pass |
 | gsb_correlator | `GSB_CFG_GATE` | system `basic` | 210,172 | 3,231 s, 4.12 GB | 115 s, 0.03 GB | pass |
@@ -542,4 +542,4 @@ The known issues of this release are listed below, each with its reason.
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| Gate-level runs split | Every step of `make netlist_test` has passed, all ten unit netlists with the RTL totals and the reset step from X on the whole netlist and on the units, but in separate runs selected with `NETLIST_STEPS`. The eight smaller units were run on earlier RTL than the classifier, the correlator and the reset step, and the target has not been run whole in one invocation. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
+| Gate-level runs split | Every step of `make netlist_test` has passed, all ten unit netlists with the RTL totals and the reset step from X on the whole netlist and on the units, but in separate runs selected with `NETLIST_STEPS`. The seven smaller units other than the port were run on earlier RTL, the classifier, the correlator and the reset step on this release's RTL before the port assembler's reset change, and the port netlist on the final RTL, and the target has not been run whole in one invocation. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
