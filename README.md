@@ -496,6 +496,7 @@ placed standard cells without fill, and the area is that of the core.
 | gsb_port_rx | layout (port sub-module, port clock) | 14,709 | 4,043 | 51% | +475.4 (WC) | 0 | +20.0 (BC) | 0 | 47 | pass |
 | gsb_port_tx | layout (port sub-module, port clock) | 8,617 | 2,399 | 49% | +669.0 (WC) | 0 | +24.2 (BC) | 0 | 45 | pass |
 | gsb_time_replica | layout (port sub-module, port clock) | 15,083 | 4,600 | 50% | +1,087.6 (WC) | 0 | +16.7 (BC) | 0 | 59 | pass |
+| gsb_dma | full | 40,047 | 14,133 | 51% | +144.4 (WC) | 0 | -2.2 (BC) | 0 | 225 | fail (hold) |
 
 The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
 wall-clock time. An earlier run of it on the same configuration was stopped by
@@ -520,7 +521,7 @@ flow's own synthesis, which `make pnr_synth UNIT=<unit>` runs alone.
 | Unit | Configuration | Cells | Reason |
 |---|---|---|---|
 | gsb_probe_chk | layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples) | 34,836 (measured with 2 pending frames per port) | Not run for lack of machine time. The pending depth stays at 4. In a copy with the depth set to 2, six unit runs deadlock because their source offers the verdicts of all ports in one order, which the classifier never does (Probes, Open frames of one port), and the `open_frames` runs, whose source keeps the classifier's order, pass. The 30 counters at full width take 11,441 cells in the register block. |
-| gsb_dma | full | 28,513 | No result. A run with six cores was stopped for lack of machine time after 62 min, in the third pass of the detailed router with 1,394 violations open at 80% of that pass, after using up to 12.3 GB. |
+| gsb_dma | full | 28,513 (flow synthesis) | Laid out once (layout table above, first attempt): every net routed with 0 DRC and setup met, but one hold path misses by 2.2 ps at BC after the flow's hold repair. It ran with four cores beside other layouts and builds, about 3 h 45 min of wall time, 11.8 GB at most in detailed routing. A second attempt has not been run. |
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
 | gsb_port | layout, as 8 sub-modules (above) | 66,170 | `gsb_port_rx`, `gsb_port_tx` and `gsb_time_replica` pass (above). The other five sub-modules have not been laid out, for lack of machine time. At full size the unit is 90,474 cells, 43,217 of them in its three clock-crossing FIFOs. |
@@ -533,7 +534,8 @@ The known issues of this release are listed below, each with its reason.
 
 | Item | Reason |
 |---|---|
-| Units not laid out | `gsb_dma`, `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, five of the eight sub-modules of `gsb_port`, and the sub-modules of `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
+| DMA layout misses hold | The first layout of `gsb_dma` (`make pnr UNIT=gsb_dma`) routes with 0 DRC and +144.4 ps setup at WC, but one hold path misses by 2.2 ps at BC after the flow's hold repair. A second attempt has not been run. |
+| Units not laid out | `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, five of the eight sub-modules of `gsb_port`, and the sub-modules of `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries (`make test`, `top_sys` runs `ingress_64` and `ingress_jumbo`), so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` (`make formal`) checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | Router commit proof is bounded | `commit_router` (`make formal`) checks 16 cycles of the reduced router with a 2-entry sample FIFO and one probe lane, which hold reset, a map write, two commits and one sample through the four-stage pipeline. Longer sequences of commits and samples are checked only in simulation (`router_commit`, `router_swap`, `top_sys` run `map_commit`). |
