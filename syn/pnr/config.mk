@@ -102,6 +102,16 @@ export PLACE_DENSITY     = $(or $(PNR_DENSITY_$(UNIT)),0.60)
 export MACRO_PLACE_HALO  = 2 2
 
 # ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# Hold is repaired after global routing against estimated parasitics, and the
+# detailed route can take a few picoseconds back (a RAM macro's write port, 50
+# ps of library hold time behind a heavily loaded clock leaf, lost 2.2 ps at
+# BC this way). Repairing to a margin of 15 ps (the platform's time unit is
+# the picosecond) keeps the routed design at or above zero.
+export HOLD_SLACK_MARGIN = 15
+
+# ----------------------------------------------------------------------------
 # Build area
 # ----------------------------------------------------------------------------
 export WORK_HOME = $(PNR_ROOT)/build/pnr/$(UNIT)
