@@ -388,7 +388,12 @@ Each unit is timed at the slow corner (WC, 0.63 V, 100 C) and the fast corner
 (BC, 0.77 V, 25 C) together, with parasitics extracted by OpenRCX. The ports
 carry the SDC delays of 30% of the period (maximum) and 3% (minimum), so every
 output must also hold for 3% of the period after the clock edge, which the
-flow meets with hold buffers. A unit passes when every net is routed, the
+flow meets with hold buffers. The flow repairs hold after global routing,
+against estimated parasitics, to a margin of 15 ps (`HOLD_SLACK_MARGIN`),
+because the detailed route can take a few picoseconds back. The layouts of
+`gsb_control`, `gsb_probe_gen`, `gsb_sample_router`, `gsb_port_rx`,
+`gsb_port_tx`, `gsb_time_replica` and the first of `gsb_dma` ran before that
+margin was set, with none. A unit passes when every net is routed, the
 detailed router reports no DRC violation and no setup or hold slack is
 negative at either corner. `syn/pnr/report.py` reads the flow's reports and
 fails on a missing report or section, a line it cannot parse, or a violation.
