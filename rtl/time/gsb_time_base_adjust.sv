@@ -116,16 +116,24 @@ module gsb_time_base_adjust
     end
   end
 
-  assign step_hit = step_armed_q && step_cmp_ok_q[ADD_LAT-1] && !step_diff[TIME_W-1] && !arm_busy;
-  assign rate_hit = rate_armed_q && rate_cmp_ok_q[ADD_LAT-1] && !rate_diff[TIME_W-1] && !arm_busy;
+  // Only the compare of the kind being armed is held, so a change of the
+  // other kind that falls due during the arming still applies on time.
+  logic step_arming;
+  logic rate_arming;
+
+  assign step_arming = arm_busy && arm_is_step;
+  assign rate_arming = arm_busy && !arm_is_step;
+
+  assign step_hit = step_armed_q && step_cmp_ok_q[ADD_LAT-1] && !step_diff[TIME_W-1] && !step_arming;
+  assign rate_hit = rate_armed_q && rate_cmp_ok_q[ADD_LAT-1] && !rate_diff[TIME_W-1] && !rate_arming;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_cmp_ok_q <= '0;
       rate_cmp_ok_q <= '0;
     end else begin
-      step_cmp_ok_q <= (step_hit || arm_busy) ? '0 : {step_cmp_ok_q[ADD_LAT-2:0], step_armed_q};
-      rate_cmp_ok_q <= (rate_hit || arm_busy) ? '0 : {rate_cmp_ok_q[ADD_LAT-2:0], rate_armed_q};
+      step_cmp_ok_q <= (step_hit || step_arming) ? '0 : {step_cmp_ok_q[ADD_LAT-2:0], step_armed_q};
+      rate_cmp_ok_q <= (rate_hit || rate_arming) ? '0 : {rate_cmp_ok_q[ADD_LAT-2:0], rate_armed_q};
     end
   end
 
@@ -148,7 +156,8 @@ module gsb_time_base_adjust
   // --------------------------------------------------------------------------
   // A programmed wall time becomes U_apply = TIME - OFFSET[epoch]. The step
   // also forms the offset of the next epoch. Both adds run while the arming
-  // write waits for its response, and compares are held meanwhile.
+  // write waits for its response, and the compare of that kind is held
+  // meanwhile.
   gsb_time_t               arm_wall;
   gsb_time_t               arm_time;
   gsb_time_t               arm_offset;
@@ -242,8 +251,11 @@ module gsb_time_base_adjust
   a_step_at_time :
   assert property (@(posedge clk) disable iff (!rst_n) step_hit |=> now_q.u >= $past(step_time_q));
 
-  a_hit_not_while_arming :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_busy |-> !step_hit && !rate_hit);
+  a_step_not_while_arming :
+  assert property (@(posedge clk) disable iff (!rst_n) step_arming |-> !step_hit);
+
+  a_rate_not_while_arming :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_arming |-> !rate_hit);
 `endif
 
 endmodule

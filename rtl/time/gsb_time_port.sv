@@ -172,9 +172,10 @@ module gsb_time_port
         out_valid_q <= 1'b0;
       end
 
-      // an armed change is sent again after SYNC
+      // An armed change is sent again after SYNC. One announced in the SYNC
+      // cycle is not armed yet, so the announce counts as armed.
       if (load_sync) begin
-        step_pend_q <= step_armed;
+        step_pend_q <= step_armed || step_announce;
       end else if (step_announce && !sync_need_q) begin
         step_pend_q <= 1'b1;
       end else if (load_step) begin
@@ -182,7 +183,7 @@ module gsb_time_port
       end
 
       if (load_sync) begin
-        rate_pend_q <= rate_armed;
+        rate_pend_q <= rate_armed || rate_announce;
       end else if (rate_announce && !sync_need_q) begin
         rate_pend_q <= 1'b1;
       end else if (load_rate) begin

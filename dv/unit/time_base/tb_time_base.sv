@@ -292,10 +292,11 @@ module tb_time_base;
   logic [63:0] last_wall_ns = '0;
   bit          prev_pps = 1'b0;
   logic [ 1:0] prev_epoch = '0;
+  bit          pps_check = 1'b1;
 
   always @(negedge clk) begin
     logic [63:0] wall_ns;
-    if (rst_n && model_running) begin
+    if (rst_n && model_running && pps_check) begin
       wall_ns = 64'((now.u + model_offset[now.epoch]) >> TIME_FRAC_W);
       if (wall_ns / PPS_PERIOD != last_wall_ns / PPS_PERIOD && wall_ns > last_wall_ns
           && now.epoch == prev_epoch) begin
@@ -410,6 +411,30 @@ module tb_time_base;
     model_step_armed = 1'b1;
   endtask
 
+  // Program a rate change or a step without arming it, so that the ARM write
+  // can be timed by the caller. The model follows at the ARM write.
+  task automatic set_rate(input logic [41:0] incr, input logic [63:0] wall_ns);
+    reg_write(16'h040, incr[31:0]);
+    reg_write(16'h044, 32'(incr[41:32]));
+    reg_write(16'h048, wall_ns[31:0]);
+    reg_write(16'h04C, wall_ns[63:32]);
+  endtask
+
+  task automatic set_step(input gsb_time_t delta, input logic [63:0] wall_ns);
+    reg_write(16'h060, 32'(delta[15:0]));
+    reg_write(16'h064, delta[47:16]);
+    reg_write(16'h068, delta[79:48]);
+    reg_write(16'h06C, wall_ns[31:0]);
+    reg_write(16'h070, wall_ns[63:32]);
+  endtask
+
+  // Wait until U is at most lead cycles short of due_u
+  task automatic wait_until_near(input gsb_time_t due_u, input int lead);
+    gsb_time_t per_cycle;
+    per_cycle = TIME_W'(model_incr >> 24);
+    do @(negedge clk); while (now.u + per_cycle * TIME_W'(lead) < due_u);
+  endtask
+
   task automatic check_snapshot();
     logic [31:0] lo;
     logic [31:0] hi;
@@ -488,8 +513,12 @@ module tb_time_base;
     logic [63:0] wall_ns;
     logic [31:0] word;
     int          commits_sent;
+    int          extra_steps;
+    int          extra_rates;
 
     reg_req         = '0;
+    extra_steps     = 0;
+    extra_rates     = 0;
     commit          = '0;
     generation      = '0;
     barrier_pending = 1'b0;
@@ -630,6 +659,104 @@ module tb_time_base;
       errors++;
     end
 
+    // A SYNC that leaves in the cycle in which a step or rate change is
+    // armed, with no change of that kind armed before. The barrier holds the
+    // SYNC of port 1 back and is released at every cycle offset around the
+    // end of the ARM write, and port 1 must still get the change after its
+    // SYNC. Each change applies before the next trial. Steps have a zero
+    // amount and rate changes keep the increment, and the PPS search after
+    // each step is not followed from here on.
+    pps_check = 1'b0;
+    pps_expect.delete();
+    read_wall(wall_ns);
+    arm_step('0, wall_ns + 300);
+    wait (!model_step_armed);
+    extra_steps++;
+    for (int lag = 0; lag < 10; lag++) begin
+      bit is_step;
+      is_step = (lag % 2 == 0);
+      @(posedge clk);
+      #1ps;
+      port_in_reset[1] = 1'b1;
+      barrier_pending  = 1'b1;
+      wait_cycles(10);
+      #1ps;
+      port_in_reset[1] = 1'b0;
+      read_wall(wall_ns);
+      if (is_step) begin
+        set_step('0, wall_ns + 600);
+        model_step_u                   = {wall_ns + 64'd600, 16'h0} - model_offset[model_epoch];
+        model_step_epoch               = model_epoch + 1'b1;
+        model_offset[model_step_epoch] = model_offset[model_epoch];
+        for (int p = 0; p < NP; p++) expect_step[p] = 1'b1;
+        extra_steps++;
+      end else begin
+        set_rate(model_incr, wall_ns + 600);
+        model_rate_incr = model_incr;
+        model_rate_u    = {wall_ns + 64'd600, 16'h0} - model_offset[model_epoch];
+        for (int p = 0; p < NP; p++) expect_rate[p] = 1'b1;
+        extra_rates++;
+      end
+      fork
+        begin
+          reg_write(is_step ? 16'h074 : 16'h050, 32'h1);
+          if (is_step) model_step_armed = 1'b1;
+          else model_rate_armed = 1'b1;
+        end
+        begin
+          wait_cycles(lag / 2 + 2);
+          #1ps;
+          barrier_pending = 1'b0;
+        end
+      join
+      wait_cycles(100);
+      if (is_step ? (expect_step[0] || expect_step[1]) : (expect_rate[0] || expect_rate[1])) begin
+        $display("ERROR: %s armed with SYNC %0d cycles after the write not sent to every port",
+                 is_step ? "step" : "rate change", lag / 2 + 2);
+        errors++;
+      end
+      wait (!model_step_armed && !model_rate_armed);
+      wait_cycles(20);
+    end
+
+    // A step that falls due while a rate change is being armed, and a rate
+    // change that falls due while a step is being armed, at every cycle
+    // offset. Each must apply in the first cycle at or after its time, which
+    // the per-cycle model checks. The steps have a zero amount, so both
+    // epochs give the same U_apply to the change being armed.
+    for (int lead = 0; lead < 10; lead++) begin
+      read_wall(wall_ns);
+      arm_step('0, wall_ns + 400);
+      set_rate(model_incr, wall_ns + 1_000_000);
+      wait_until_near(model_step_u, lead);
+      model_rate_incr = model_incr;
+      model_rate_u    = {wall_ns + 64'd1_000_000, 16'h0} - model_offset[model_epoch];
+      for (int p = 0; p < NP; p++) expect_rate[p] = 1'b1;
+      reg_write(16'h050, 32'h1);
+      model_rate_armed = 1'b1;
+      extra_rates++;
+      extra_steps++;
+      wait_cycles(60);
+
+      read_wall(wall_ns);
+      arm_rate(INCR_NOMINAL + 42'(1_000_000 * (lead % 3)), wall_ns + 400);
+      set_step('0, wall_ns + 1_000_000);
+      wait_until_near(model_rate_u, lead);
+      model_step_u                   = {wall_ns + 64'd1_000_000, 16'h0} - model_offset[model_epoch];
+      model_step_epoch               = model_epoch + 1'b1;
+      model_offset[model_step_epoch] = model_offset[model_epoch];
+      for (int p = 0; p < NP; p++) expect_step[p] = 1'b1;
+      reg_write(16'h074, 32'h1);
+      model_step_armed = 1'b1;
+      extra_rates++;
+      extra_steps++;
+      wait_cycles(60);
+    end
+    if (step_hits != 3 + 1 + 5 + 10 || rate_hits != 1 + 5 + 10) begin
+      $display("ERROR: %0d steps and %0d rate changes applied", step_hits, rate_hits);
+      errors++;
+    end
+
     for (int p = 0; p < NP; p++) begin
       if (commit_expect[p].size() != 0) begin
         $display("ERROR: port %0d missed %0d COMMIT", p, commit_expect[p].size());
@@ -642,7 +769,8 @@ module tb_time_base;
       $display("port %0d: %0d samples, %0d SYNC, %0d COMMIT, %0d STEP, %0d RATE", p, samples[p],
                syncs[p], commits_seen[p], steps_seen[p], rates_seen[p]);
     end
-    if (commits_seen[0] != commits_sent || steps_seen[0] != 4 || rates_seen[0] != 1) begin
+    if (commits_seen[0] != commits_sent || steps_seen[0] != 4 + extra_steps
+        || rates_seen[0] != 1 + extra_rates) begin
       $display("ERROR: port 0 message counts");
       errors++;
     end
