@@ -424,6 +424,20 @@ module gsb_dma_write
   a_single_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(burst_grant));
 
+  // Bursts whose address was accepted and whose last beat has not left
+  int unsigned addressed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addressed_q <= 0;
+    end else begin
+      addressed_q <= addressed_q + 32'(aw_fire) - 32'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
+    end
+  end
+
+  a_data_after_address :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> addressed_q != 0);
+
 `endif
 
 endmodule
