@@ -123,15 +123,36 @@ proc gsb_port_clock {port_name port_clocks} {
   return clk_port_[expr {$bit / $width}]
 }
 
+# The neighbouring blocks sit on the same balanced clock tree as this one, so
+# port delays count from the clock's arrival at one of the block's own flops
+# of that clock, not from the clock source. Without that, a laid-out block
+# would see its whole clock insertion delay as hold violation on every
+# registered input. With ideal clocks (make synth, and layout before clock
+# tree synthesis) the two references are the same.
+array set reference_option {}
+proc gsb_reference {clock} {
+  global reference_option
+  if {![info exists reference_option($clock)]} {
+    set clock_pins [all_registers -clock [get_clocks $clock] -clock_pins]
+    set reference_option($clock) {}
+    if {[llength $clock_pins] > 0} {
+      set reference_option($clock) [list -reference_pin [lindex $clock_pins 0]]
+    }
+  }
+  return $reference_option($clock)
+}
+
 foreach name $port_inputs {
   set clock [gsb_port_clock $name $port_clocks]
-  set_input_delay -max [expr {$max_share * $port_period}] -clock $clock [get_ports $name]
-  set_input_delay -min [expr {$min_share * $port_period}] -clock $clock [get_ports $name]
+  set reference [gsb_reference $clock]
+  set_input_delay -max [expr {$max_share * $port_period}] -clock $clock {*}$reference [get_ports $name]
+  set_input_delay -min [expr {$min_share * $port_period}] -clock $clock {*}$reference [get_ports $name]
 }
 foreach name $port_outputs {
   set clock [gsb_port_clock $name $port_clocks]
-  set_output_delay -max [expr {$max_share * $port_period}] -clock $clock [get_ports $name]
-  set_output_delay -min [expr {-$min_share * $port_period}] -clock $clock [get_ports $name]
+  set reference [gsb_reference $clock]
+  set_output_delay -max [expr {$max_share * $port_period}] -clock $clock {*}$reference [get_ports $name]
+  set_output_delay -min [expr {-$min_share * $port_period}] -clock $clock {*}$reference [get_ports $name]
 }
 
 set core_inputs {}
@@ -150,13 +171,14 @@ foreach port [all_outputs] {
 }
 
 if {[llength $core_clock_port] > 0} {
+  set reference [gsb_reference clk_core]
   if {[llength $core_inputs] > 0} {
-    set_input_delay -max [expr {$max_share * $core_period}] -clock clk_core [get_ports $core_inputs]
-    set_input_delay -min [expr {$min_share * $core_period}] -clock clk_core [get_ports $core_inputs]
+    set_input_delay -max [expr {$max_share * $core_period}] -clock clk_core {*}$reference [get_ports $core_inputs]
+    set_input_delay -min [expr {$min_share * $core_period}] -clock clk_core {*}$reference [get_ports $core_inputs]
   }
   if {[llength $core_outputs] > 0} {
-    set_output_delay -max [expr {$max_share * $core_period}] -clock clk_core [get_ports $core_outputs]
-    set_output_delay -min [expr {-$min_share * $core_period}] -clock clk_core [get_ports $core_outputs]
+    set_output_delay -max [expr {$max_share * $core_period}] -clock clk_core {*}$reference [get_ports $core_outputs]
+    set_output_delay -min [expr {-$min_share * $core_period}] -clock clk_core {*}$reference [get_ports $core_outputs]
   }
 }
 
