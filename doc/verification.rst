@@ -555,3 +555,48 @@ response that brings the count to IRQ_COUNT, or IRQ_TIMEOUT cycles after
 the response that took the count from zero. The specification gives no
 delay from that event to ``irq``, so the testbench accepts a rise from 1 to
 12 core cycles after it (4 cycles were seen in both phases).
+
+Port unit benches
+=================
+
+The port tests ``port_rx``, ``port_reset``, ``port_commit``, ``port_overrun``
+and ``port_tx`` share one build (``port_env``) of a single ``gsb_port`` with a
+byte-level receive model, and ``port_sys`` runs two ports with the time base
+and the port replicas. In every run of both benches the window and verdict
+lanes of each port end at the classifier model ``port_cls_model``, which
+follows the classifier's rules for one port (Classifier registers,
+Verdicts and Commit barrier). The model does not hold windows for a commit
+barrier, so the runs that need one stop the window lane themselves.
+
+The rules and checks of the model are listed below.
+
+==========================  ==================================================
+Rule or check               Behaviour
+==========================  ==================================================
+ready pattern               ``win_ready`` and ``vrd_ready`` are drawn every
+                            core cycle from an item randomized with the run's
+                            percentages (100 unless the run sets them, and
+                            always 100 in ``port_sys``)
+first offer                 a window or marker is taken at the earliest in the
+                            cycle after the one in which it is first offered
+reset hold                  no window is taken while ``port_in_reset`` is
+                            high, nor from its rise until the flush token has
+                            been accepted and a further 0 to 40 core cycles
+                            have passed. The lag stands for the second
+                            consumer and is drawn once per token. A core reset
+                            ends the hold, because no flush token follows it.
+``a_offer_held``            a refused window is offered unchanged in the next
+                            cycle, unless a port or core reset has begun
+``a_verdict_after_window``  a frame verdict is accepted only while some window
+                            taken since the last flush token still lacks its
+                            verdict
+==========================  ==================================================
+
+The run ``port_reset/reset_ready_window`` also checks that the windows held
+when the reset begins are dropped, with their verdicts, and that the flush
+token arrives within 2,000 core cycles. The run ``port_reset/reset_flush_hold``
+stops the verdict lane across six port resets, so that the frames after each
+SYNC are received while the flush token waits. Every window of those frames
+must be delivered after the token with its verdict, and the run fails unless
+the hold refused an offered window at least once. Each run prints the number
+of reset holds and of cycles in which a hold refused an offered window.

@@ -511,33 +511,31 @@ module port_bench;
   bit flush_expected = 0;
   int pwords_received = 0;
 
-  logic win_ready_random = 1'b0;
-
-  always @(posedge clk_core) begin
-    win_ready_random <= ($urandom_range(99, 0) < win_ready_pct);
-    vrd_ready        <= ($urandom_range(99, 0) < vrd_ready_pct);
-  end
-
-  // Classifier window rule, when enabled: no window is taken while the port
-  // is in reset, nor from the cycle after port_in_reset rises until the flush
-  // token has been taken
-  bit   cls_hold = 0;
-  logic in_reset_seen_q = 1'b1;
-  logic flush_hold_q = 1'b0;
-
-  always @(posedge clk_core) begin
-    in_reset_seen_q <= port_in_reset;
-    if (port_in_reset && !in_reset_seen_q) begin
-      flush_hold_q <= 1'b1;
-    end else if (vrd_valid && vrd_ready && vrd.kind == VERDICT_FLUSH) begin
-      flush_hold_q <= 1'b0;
-    end
-  end
-
-  assign win_ready = win_ready_random && !(cls_hold && (port_in_reset || flush_hold_q));
+  // Classifier side of the window and verdict lanes
+  port_cls_model u_cls (
+      .clk_core     (clk_core),
+      .rst_core_n   (rst_core_n),
+      .rst_port_n   (rst_port_n),
+      .port_in_reset(port_in_reset),
+      .win_valid    (win_valid),
+      .win          (win),
+      .win_ready    (win_ready),
+      .vrd_valid    (vrd_valid),
+      .vrd          (vrd),
+      .vrd_ready    (vrd_ready),
+      .win_ready_pct(win_ready_pct),
+      .vrd_ready_pct(vrd_ready_pct)
+  );
 
   gsb_window_t     got_win_q  [$];
   gsb_probe_word_t got_pword_q[$];
+
+  // Expected entries of the frames before the last port reset. The flush
+  // token retracts those still waiting, and entries behind them belong to
+  // frames after the reset.
+  int              retract_windows = 0;
+  int              retract_verdicts = 0;
+  int              retract_pwords = 0;
 
   // Long frames deliver their window and probe words before the model has
   // seen their end, so received items wait here for the model.
@@ -547,6 +545,7 @@ module port_bench;
       gsb_window_t g;
       e = exp_win_q.pop_front();
       g = got_win_q.pop_front();
+      if (retract_windows > 0) retract_windows--;
       if (g !== e) begin
         fail($sformatf(
              "window tag %0d/%0d gen %0d/%0d bytes %0d/%0d ended %0d/%0d len %0d/%0d ts %h/%h data %0d",
@@ -571,6 +570,7 @@ module port_bench;
       gsb_probe_word_t g;
       e = exp_pword_q.pop_front();
       g = got_pword_q.pop_front();
+      if (retract_pwords > 0) retract_pwords--;
       if (!g.eof) g.fend = '0;
       if (e.eof && e.fend.errors.reserved) begin
         e.fend.errors.reserved = 0;
@@ -632,10 +632,15 @@ module port_bench;
           compare_outputs();
           got_win_q.delete();
           got_pword_q.delete();
-          exp_vrd_q.delete();
-          exp_win_q.delete();
-          exp_pword_q.delete();
-          exp_gap_dont_care_q.delete();
+          repeat (retract_windows) void'(exp_win_q.pop_front());
+          repeat (retract_verdicts) begin
+            void'(exp_vrd_q.pop_front());
+            void'(exp_gap_dont_care_q.pop_front());
+          end
+          repeat (retract_pwords) void'(exp_pword_q.pop_front());
+          retract_windows   = 0;
+          retract_verdicts  = 0;
+          retract_pwords    = 0;
           verdicts_received = windows_accepted;
         end else if (exp_vrd_q.size() == 0) begin
           fail($sformatf("unexpected verdict tag %0d", vrd.tag));
@@ -643,6 +648,7 @@ module port_bench;
           gsb_verdict_t e;
           e = exp_vrd_q.pop_front();
           void'(exp_gap_dont_care_q.pop_front());
+          if (retract_verdicts > 0) retract_verdicts--;
           if (verdicts_received >= windows_accepted) fail("verdict before its window");
           verdicts_received++;
           if (vrd !== e) begin
@@ -852,6 +858,7 @@ module port_bench;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "lanes";
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+    u_cls.seed_items(seed);
     repeat (5) @(posedge clk_core);
     rst_core_n = 1'b1;
     rst_port_n = 1'b1;

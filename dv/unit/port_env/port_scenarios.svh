@@ -479,6 +479,10 @@
     if (rst_core_n && !checking) begin
       if (win_valid && win_ready && !win.marker) stall_windows++;
       if (vrd_valid && vrd_ready && vrd.kind == VERDICT_END) begin
+        if ($test$plusargs("vrddebug")) begin
+          $display("%0t verdict tag %0d good %0d length %0d err %b", $time, vrd.tag, vrd.good,
+                   vrd.length, vrd.errors);
+        end
         stall_verdicts++;
         if (vrd.errors.truncated) stall_truncated++;
       end
@@ -866,6 +870,9 @@
     flush_expected = 1;
     @(posedge clk_port);
     model_reset();
+    retract_windows  = exp_win_q.size();
+    retract_verdicts = exp_vrd_q.size();
+    retract_pwords   = exp_pword_q.size();
     model_hold = 1'b0;
     repeat (cycles) @(posedge clk_port);
     // First port cycle after the release: a start that must be ignored
@@ -937,7 +944,6 @@
     int accepted;
     int verdicts;
     bit arrived;
-    cls_hold = 1;
     sync_port(8'd14);
     set_max_length(MAX_FRAME);
     for (int i = 0; i < 10; i++) send_frame($urandom_range(200, 64), pick_type(30));
@@ -987,6 +993,49 @@
     for (int i = 0; i < 30; i++) send_frame($urandom_range(200, 64), pick_type(30));
     finish_run(0);
     if (flushes_received != 2) fail($sformatf("%0d flush tokens, expected 2", flushes_received));
+  endtask
+
+  // Port reset while the flush token waits on the verdict lane, with frames
+  // after the SYNC complete before the token is accepted. The classifier
+  // model refuses their windows until the token and its lag have passed,
+  // and the port must keep each of them for delivery after it.
+  task automatic run_reset_flush_hold();
+    int rounds = 6;
+    int accepted;
+    int guard;
+    bit arrived;
+    sync_port(8'd15);
+    set_max_length(MAX_FRAME);
+    for (int round = 0; round < rounds; round++) begin
+      for (int i = 0; i < 10; i++) send_frame($urandom_range(400, 64), pick_type(30));
+      wait_drained();
+
+      // Windows out, verdicts held, both ends in the assembler
+      accepted = windows_accepted;
+      vrd_ready_pct = 0;
+      for (int i = 0; i < 3; i++) send_frame($urandom_range(200, 64), pick_type(0));
+      guard = 0;
+      while (windows_accepted < accepted + 3 && guard < 2000) begin
+        @(posedge clk_core);
+        guard++;
+      end
+      repeat (80) @(posedge clk_port);
+      port_reset_pulse($urandom_range(12, 1));
+
+      // Frames after the SYNC, received while the token still waits
+      sync_port(8'd15);
+      for (int i = 0; i < 3; i++) send_frame($urandom_range(200, 64), pick_type(0));
+      while (stim.q.size() != 0) @(posedge clk_port);
+      repeat ($urandom_range(80, 20)) @(posedge clk_port);
+      vrd_ready_pct = 100;
+      wait_flush(round + 1, arrived);
+      if (!arrived) return;
+      wait_drained();
+    end
+    finish_run(0);
+    if (flushes_received != rounds)
+      fail($sformatf("%0d flush tokens, expected %0d", flushes_received, rounds));
+    if (u_cls.refused_cycles == 0) fail("no window was refused behind a flush token");
   endtask
 
   // Port reset while a commit is pending, and release in mid-barrier
@@ -1135,6 +1184,7 @@
       "flush_token":         run_flush_token();
       "reset_around_commit": run_reset_around_commit();
       "reset_ready_window":  run_reset_ready_window();
+      "reset_flush_hold":    run_reset_flush_hold();
       "core_reset":          run_core_reset();
       "regs":                run_regs();
       default:               fail({"unknown scenario ", name});

@@ -21,4 +21,5 @@ rtl/port/gsb_port_tx.sv
 rtl/port/gsb_port_asm.sv
 rtl/port/gsb_port_regs.sv
 rtl/port/gsb_port.sv
+dv/unit/port_env/port_cls_model.sv
 dv/unit/port_sys/tb_port_sys.sv

@@ -94,8 +94,10 @@ module tb_port_sys;
   logic            [XGMII_CTRL_W-1:0] xgmii_txc       [NP];
   logic                               win_valid       [NP];
   gsb_window_t                        win             [NP];
+  logic                               win_ready       [NP];
   logic                               vrd_valid       [NP];
   gsb_verdict_t                       vrd             [NP];
+  logic                               vrd_ready       [NP];
   logic                               pword_valid     [NP];
   gsb_probe_word_t                    pword           [NP];
   logic                               locked          [NP];
@@ -144,10 +146,10 @@ module tb_port_sys;
         .tc_ready     (tc_ready[p]),
         .win_valid    (win_valid[p]),
         .win          (win[p]),
-        .win_ready    (1'b1),
+        .win_ready    (win_ready[p]),
         .vrd_valid    (vrd_valid[p]),
         .vrd          (vrd[p]),
-        .vrd_ready    (1'b1),
+        .vrd_ready    (vrd_ready[p]),
         .pword_valid  (pword_valid[p]),
         .pword        (pword[p]),
         .ptx_valid    (1'b0),
@@ -158,6 +160,29 @@ module tb_port_sys;
         .lock_change  (lock_change[p]),
         .busy_slot    (busy_slot[p])
     );
+
+    // Classifier window rule, every offer taken in its second cycle
+    port_cls_model u_cls (
+        .clk_core     (clk_core),
+        .rst_core_n   (rst_core_n),
+        .rst_port_n   (rst_port_n[p]),
+        .port_in_reset(port_in_reset[p]),
+        .win_valid    (win_valid[p]),
+        .win          (win[p]),
+        .win_ready    (win_ready[p]),
+        .vrd_valid    (vrd_valid[p]),
+        .vrd          (vrd[p]),
+        .vrd_ready    (vrd_ready[p]),
+        .win_ready_pct(100),
+        .vrd_ready_pct(100)
+    );
+
+    initial begin
+      int run_seed;
+      run_seed = 1;
+      void'($value$plusargs("seed=%d", run_seed));
+      u_cls.seed_items(run_seed + 2 * p);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -216,7 +241,8 @@ module tb_port_sys;
   always @(posedge clk_core) begin
     if (barrier_pending) begin
       for (int p = 0; p < NP; p++) begin
-        if (port_in_reset[p] || (win_valid[p] && win[p].marker && win[p].gen == generation)) begin
+        if (port_in_reset[p] ||
+            (win_valid[p] && win_ready[p] && win[p].marker && win[p].gen == generation)) begin
           arrived[p] = 1'b1;
         end
       end
@@ -406,7 +432,7 @@ module tb_port_sys;
 
   for (genvar p = 0; p < NP; p++) begin : g_check
     always @(posedge clk_core) begin
-      if (rst_core_n && win_valid[p]) begin
+      if (rst_core_n && win_valid[p] && win_ready[p]) begin
         if (int'(win[p].port) != p) begin
           fail($sformatf("port %0d window carries port %0d", p, win[p].port));
         end
@@ -483,7 +509,7 @@ module tb_port_sys;
         end
       end
 
-      if (rst_core_n && vrd_valid[p] && vrd[p].kind == VERDICT_END) begin
+      if (rst_core_n && vrd_valid[p] && vrd_ready[p] && vrd[p].kind == VERDICT_END) begin
         if (win_tags[p].size() == 0) begin
           fail($sformatf("port %0d verdict tag %0d without window", p, vrd[p].tag));
         end else if (int'(vrd[p].tag) != win_tags[p][0]) begin
@@ -502,7 +528,7 @@ module tb_port_sys;
           end
         end
       end
-      if (rst_core_n && vrd_valid[p] && vrd[p].kind == VERDICT_FLUSH) begin
+      if (rst_core_n && vrd_valid[p] && vrd_ready[p] && vrd[p].kind == VERDICT_FLUSH) begin
         win_tags[p].delete();
       end
     end
