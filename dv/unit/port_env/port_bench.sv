@@ -527,8 +527,8 @@ module port_bench;
       .vrd_ready_pct(vrd_ready_pct)
   );
 
-  gsb_window_t     got_win_q  [$];
-  gsb_probe_word_t got_pword_q[$];
+  gsb_window_t     got_win_q            [$];
+  gsb_probe_word_t got_pword_q          [$];
 
   // Expected entries of the frames before the last port reset. The flush
   // token retracts those still waiting, and entries behind them belong to

@@ -51,7 +51,7 @@ module port_cls_model
     constraint c_lag {
       lag dist {
         0        := 2,
-        [1 : 8]  := 2,
+        [1 :  8] := 2,
         [9 : 40] := 1
       };
     }
@@ -91,12 +91,12 @@ module port_cls_model
   // port_in_reset until the flush token has been accepted. A window is taken
   // at the earliest in the cycle after its first offer, because the arbiter
   // works on registered requests.
-  logic        flush_taken;
-  logic        in_reset_seen_q;
-  logic        flush_hold_q;
-  logic [ 5:0] lag_left_q;
-  logic        offered_q;
-  int unsigned lag;
+  logic              flush_taken;
+  logic              in_reset_seen_q;
+  logic              flush_hold_q;
+  logic        [5:0] lag_left_q;
+  logic              offered_q;
+  int unsigned       lag;
 
   assign flush_taken = vrd_valid && vrd_ready && vrd.kind == VERDICT_FLUSH;
 
@@ -169,9 +169,13 @@ module port_cls_model
   // --------------------------------------------------------------------------
   // An offer that is refused stays offered, unchanged, until it is taken.
   // Only the start of a reset may drop it.
+  gsb_window_t win_q;
+
+  always @(posedge clk_core) win_q <= win;
+
   a_offer_held :
   assert property (@(posedge clk_core) disable iff (!rst_core_n || !rst_port_n || port_in_reset)
-    win_valid && !win_ready |=> win_valid && $stable(win));
+    win_valid && !win_ready |=> win_valid && win == win_q);
 
   // A verdict follows the window of its frame, so a refused window has none
   a_verdict_after_window :
