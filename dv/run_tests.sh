@@ -233,10 +233,15 @@ done
 # checks, because the verdict is already decided.
 first_failure=${FIRST_FAILURE:-0}
 failed_checks() {
-  local d
+  local d result name
   [[ $first_failure == 1 ]] || return 1
   for d in "${dirs[@]}"; do
-    grep -q -s -E '^FAIL [^ ]+ exit ' "$out/$(basename "$d")"/*.result && return 0
+    for result in "$out/$(basename "$d")"/*.result; do
+      [[ -f $result ]] && grep -q -E '^FAIL [^ ]+ exit ' "$result" || continue
+      # A known failure fails without the mutant, so it decides nothing
+      name=$(awk '{ print $2; exit }' "$result")
+      grep -q -E "^$name( |$)" "$known" 2>/dev/null || return 0
+    done
   done
   return 1
 }

@@ -20,15 +20,18 @@ export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 # pool of the caller.
 run_test() {
   local copy=$1 test=$2 log=$1/run.${2//\//.}.log
+  local failures
   (cd "$copy" && FIRST_FAILURE=1 dv/run_tests.sh "$test") >"$log" 2>&1
-  # A timeout is no kill, only a failure the testbench reports itself
-  if grep -q -E '^FAIL [^ ]+ build$' "$log"; then
+  # A timeout is no kill, only a failure the testbench reports itself. A known
+  # failure of the unmutated design is no kill either.
+  failures=$(grep -E '^FAIL ' "$log" | grep -v ' (known: ')
+  if grep -q -E '^FAIL [^ ]+ build$' <<<"$failures"; then
     echo BUILD-ERROR
-  elif grep -q -E '^FAIL [^ ]+ exit ' "$log"; then
+  elif grep -q -E '^FAIL [^ ]+ exit ' <<<"$failures"; then
     echo KILLED
-  elif grep -q -E '^FAIL [^ ]+ timeout' "$log"; then
+  elif grep -q -E '^FAIL [^ ]+ timeout' <<<"$failures"; then
     echo TIMEOUT
-  elif tail -n 1 "$log" | grep -q -E '^[0-9]+ passed, 0 failed$'; then
+  elif [[ -z $failures ]] && tail -n 1 "$log" | grep -q -E '^[0-9]+ passed, [0-9]+ failed$'; then
     echo SURVIVED
   else
     echo NO-RESULT
