@@ -390,10 +390,19 @@ carry the SDC delays of 30% of the period (maximum) and 3% (minimum), so every
 output must also hold for 3% of the period after the clock edge, which the
 flow meets with hold buffers. The flow repairs hold after global routing,
 against estimated parasitics, to a margin of 15 ps (`HOLD_SLACK_MARGIN`),
-because the detailed route can take a few picoseconds back. The layouts of
-`gsb_control`, `gsb_probe_gen`, `gsb_sample_router`, `gsb_port_rx`,
-`gsb_port_tx`, `gsb_time_replica` and the first of `gsb_dma` ran before that
-margin was set, with none. A unit passes when every net is routed, the
+because the detailed route can take a few picoseconds back. The port delays count from the clock's
+arrival at one of the unit's own flops of that clock (`-reference_pin`),
+because the neighbouring blocks that launch and capture them sit on the same
+balanced clock tree. Counted from the clock source instead, the unit's whole
+clock insertion delay (306 to 423 ps at WC in `gsb_cls_key`) appears as hold
+violation on every registered input, and the first layout of `gsb_cls_key`
+stopped in clock-tree synthesis at the flow's limit of hold buffers. With
+ideal clocks the two references are the same, so the figures of `make synth`
+do not change (`gsb_control` gives the same slack with either). The layouts
+of `gsb_control`, `gsb_probe_gen`, `gsb_sample_router`, `gsb_port_rx`,
+`gsb_port_tx`, `gsb_time_replica`, `gsb_corr_regs` and the first of
+`gsb_dma` ran before both changes, with no hold margin and with port delays
+counted from the clock source. A unit passes when every net is routed, the
 detailed router reports no DRC violation and no setup or hold slack is
 negative at either corner. `syn/pnr/report.py` reads the flow's reports and
 fails on a missing report or section, a line it cannot parse, or a violation.
