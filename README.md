@@ -400,9 +400,10 @@ stopped in clock-tree synthesis at the flow's limit of hold buffers. With
 ideal clocks the two references are the same, so the figures of `make synth`
 do not change (`gsb_control` gives the same slack with either). The layouts
 of `gsb_control`, `gsb_probe_gen`, `gsb_sample_router`, `gsb_port_rx`,
-`gsb_port_tx`, `gsb_time_replica`, `gsb_corr_regs` and the first of
-`gsb_dma` ran before both changes, with no hold margin and with port delays
-counted from the clock source. A unit passes when every net is routed, the
+`gsb_port_tx`, `gsb_time_replica` and the first of `gsb_dma` ran before both
+changes, with no hold margin and with port delays counted from the clock
+source, and those of `gsb_corr_regs` and the first of `gsb_cls_key` with the
+margin but with port delays counted from the clock source. A unit passes when every net is routed, the
 detailed router reports no DRC violation and no setup or hold slack is
 negative at either corner. `syn/pnr/report.py` reads the flow's reports and
 fails on a missing report or section, a line it cannot parse, or a violation.
