@@ -79,7 +79,8 @@ and read indexes and the record number to zero, empties the staging and
 clears the moderation state and the stopped state. Clearing ENABLE drops
 later records (counted as stopped), discards staged records that no burst
 has taken, and lets bursts already chosen complete. Their responses are
-consumed without moving the write index. The ring shows BUSY until every
+consumed without moving the write index, and their records are not counted
+in WRITTEN or in the moderation count. The ring shows BUSY until every
 such burst has its response, and ENABLE cannot be set again until then.
 
 Staging and bursts
@@ -116,9 +117,19 @@ of the addresses, and no data beat leads its burst's address handshake.
 in any order.
 
 At the peak rate of one record every two core cycles the write channel is
-full, with no spare beat. With ``wready`` and ``awready`` high and every
-write response 480 core cycles (1 us) after its last data beat, a single ring
-of at least 64 records that the host keeps read loses no record.
+full, with no spare beat.
+
+A record counts against its ring from its acceptance until the host writes a
+read index past it, so a ring that is to lose no record must hold every record
+accepted over that time. The ring size must therefore cover the records
+accepted at the peak rate over the memory round trip (from acceptance to the
+write response), plus the 64 records of staging, plus the records accepted
+while the host is late in returning the read index. With ``wready`` and
+``awready`` high and every write response 480 core cycles (1 us) after its
+last data beat, 32 bursts (256 records) are outstanding at the peak, so a
+single ring that the host keeps read needs at least 512 records. A ring of
+512 records takes 20,000 records at the peak rate with no drop (``make
+test``, unit test ``dma`` run ``peak_ring512``).
 
 Drops
 -----
@@ -146,19 +157,22 @@ the first record of the failed burst, STATUS.STOPPED and the ring's
 IRQ_STATUS.ERROR bit are set, and the ``dma_ring`` interrupt source is raised.
 A stopped ring accepts no record and chooses no further burst. Bursts already
 chosen are still written, and their responses are consumed without moving the
-write index. The host reads the records below the write index, then clears
+write index or counting in WRITTEN and the moderation count, even when they
+are OKAY. The host reads the records below the write index, then clears
 ENABLE, waits for BUSY to clear, and sets ENABLE again. Other response codes
 count as OKAY.
 
 Interrupt moderation
 --------------------
 
-Each ring counts the records written (by OKAY responses) since its last
-moderation event. An event occurs when that count reaches IRQ_COUNT (if
-IRQ_COUNT is not zero), or when IRQ_TIMEOUT core cycles have passed since the
-count left zero (if IRQ_TIMEOUT is not zero). The event clears the count,
-sets the ring's IRQ_STATUS.MODERATION bit and raises the ``dma_ring``
-interrupt source. The DMA raises no other interrupt source.
+Each ring counts the records written since its last moderation event. A
+record is written when the OKAY response of its burst arrives while the ring
+is enabled and not stopped, and these are also the records counted in
+WRITTEN. An event occurs when that count reaches IRQ_COUNT (if IRQ_COUNT is
+not zero), or when IRQ_TIMEOUT core cycles have passed since the count left
+zero (if IRQ_TIMEOUT is not zero). The event clears the count, sets the
+ring's IRQ_STATUS.MODERATION bit and raises the ``dma_ring`` interrupt
+source. The DMA raises no other interrupt source.
 
 Reset
 -----

@@ -1097,6 +1097,47 @@ module tb_dma;
     restart_traffic(500);
   endtask
 
+  // OKAY responses that arrive after ENABLE is cleared (ring 0) or after an
+  // error stop (ring 1) count neither in WRITTEN nor towards IRQ_COUNT.
+  task automatic test_late_okay();
+    logic [31:0] value;
+    int          pulses_before;
+    latency_min    = 600;
+    latency_jitter = 0;
+    error_ring     = 1;
+    error_burst    = 1;
+    error_resp     = SLVERR;
+    program_ring(0, 64'h0000_0090_0000_0000, 5, 0, 8, 0);
+    program_ring(1, 64'h0000_0091_0000_0000, 5, 0, 8, 0);
+    send(16, 4'h1, 1);
+    send(16, 4'h2, 1);
+    repeat (60) @(negedge clk);
+    check(bursts_issued[0] == 2 && bursts_issued[1] == 2, "late_okay: bursts not issued");
+    check(responses[0] == 0 && responses[1] == 0, "late_okay: responses before the disable");
+    reg_write(ring_reg(0, R_CONTROL), 32'd0);
+    ring_enabled[0] = 1'b0;
+    pulses_before   = irq_pulses;
+    repeat (latency_min + 200) @(negedge clk);
+    check(responses[0] == 2 && responses[1] == 2, "late_okay: responses missing");
+    reg_read(DMA_STATUS, value);
+    check(value[11:8] == 4'b0000, $sformatf("late_okay: BUSY %b", value[11:8]));
+    check(value[7:4] == 4'b0010, $sformatf("late_okay: STOPPED %b", value[7:4]));
+    for (int r = 0; r < 2; r++) begin
+      reg_read(ring_reg(r, R_WRITTEN_LO), value);
+      check(value == '0, $sformatf("late_okay: ring %0d WRITTEN %0d", r, value));
+      reg_read(ring_reg(r, R_WRITE_INDEX), value);
+      check(value == '0, $sformatf("late_okay: ring %0d WRITE_INDEX %0d", r, value));
+    end
+    reg_read(ring_reg(1, R_ERRORS), value);
+    check(value == 32'd1, $sformatf("late_okay: ring 1 ERRORS %0d", value));
+    reg_read(DMA_IRQ_STATUS, value);
+    check(value == 32'h20, $sformatf("late_okay: IRQ_STATUS %h", value));
+    check(irq_pulses - pulses_before == 1, $sformatf(
+          "late_okay: %0d interrupt pulses, expected the error only", irq_pulses - pulses_before));
+    $display("late_okay: 2 OKAY responses after the disable and 1 after the stop, none counted");
+    error_ring = -1;
+  endtask
+
   // A register read is presented as the reset falls and held through it. The
   // block must not answer while in reset, and must answer within REG_TIMEOUT
   // cycles after the reset ends.
@@ -1196,10 +1237,13 @@ module tb_dma;
     check_accounting(1'b1);
   endtask
 
+  // +ring_log2 sets the ring size, so a run can hold the documented minimum
   task automatic test_peak(int ring_mask, int latency);
     int start;
+    int log2_size;
+    if (!$value$plusargs("ring_log2=%d", log2_size)) log2_size = 12;
     for (int r = 0; r < RINGS; r++) begin
-      if (ring_mask[r]) program_ring(r, 64'h0000_0100_0000_0000 + (64'(r) << 32), 12, 512);
+      if (ring_mask[r]) program_ring(r, 64'h0000_0100_0000_0000 + (64'(r) << 32), log2_size, 512);
     end
     latency_min    = latency;
     latency_jitter = 0;
@@ -1214,6 +1258,7 @@ module tb_dma;
     drain(40000);
     $display("peak: %0d records in %0d cycles, write response %0d cycles after the last beat",
              20000, cycle - start, latency);
+    $display("peak: ring size %0d records", 1 << log2_size);
     $display("peak: %0d bursts outstanding at most", max_outstanding);
     check_accounting(latency <= 480);
     $display("peak: %0d records written, %0d dropped", total_written, total_dropped);
@@ -1263,6 +1308,7 @@ module tb_dma;
       "peak":         test_peak(4'h1, 480);
       "peak4":        test_peak(4'hF, 480);
       "peak_slow":    test_peak(4'h1, 700);
+      "late_okay":    test_late_okay();
       default:        check(0, {"unknown test ", test_name});
     endcase
     repeat (10) @(negedge clk);
