@@ -442,10 +442,16 @@ latency registers.
 
 A commit that changes a router map or a histogram map also swaps histogram
 banks (section 9.2). Such a commit is held while the scanner is still reading
-the previous frozen bank, which takes at most one scan time (CFG.num_hists x
-(CFG.num_bins + 19) core cycles plus 64, about 17,000 cycles at full size).
-This is the one case where a commit with a free slot can wait longer than 64
-core cycles.
+the previous frozen bank. Without host reads of the frozen bins, a scan takes
+exactly CFG.num_hists x (CFG.num_bins + 19) core cycles from ``hist_swap`` to
+``quantile_ready``, and the commit waits at most that time plus 64 core
+cycles (about 17,000 cycles at full size). The host takes the bin read port
+ahead of the scanner, so every BIN_LO or BIN_HI read that reaches the port
+while the scanner walks the bins adds one cycle to the scan and to the wait.
+Statistics reads do not delay the scan, because the scanner reads statistics
+first. A bin read holds the histogram register port for six core cycles, so
+host reads stretch the scan by at most one sixth. This is the one case where
+a commit with a free slot can wait longer than 64 core cycles.
 
 Classification
 ==============

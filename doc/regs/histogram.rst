@@ -157,9 +157,17 @@ returns either the frozen value or zero.
 
 The engine relies on the request stream for the following rules, and asserts
 them in simulation. A bank is opened before it receives samples. No sample for a
-bank follows its freeze until the bank is opened again. No freeze and no open of
-the frozen bank arrive while ``SCAN_BUSY`` is set. Two successive opens of one
-bank carry different interval numbers.
+bank follows its freeze until the bank is opened again. No freeze arrives while
+``SCAN_BUSY`` is set. No open of the bank being scanned arrives while the
+scanner is busy with it, which is from the cycle ``hist_swap`` is raised up to
+and including the cycle ``quantile_ready`` is raised. Two successive opens of
+one bank carry different interval numbers.
+
+An open of the previously frozen bank is allowed while the new freeze is still
+pending, even though ``SCAN_BUSY`` is already set then. A timer or command swap
+sends the freeze of the active bank and, one cycle later, the open of the
+other bank, so at every such swap the open arrives in this window. It ends the
+readout of the previously frozen bank before the new one freezes.
 
 After reset the engine clears both banks and both statistics memories, which
 takes one cycle per bin word (16,384 cycles at full size). ``INIT_BUSY`` is set

@@ -396,6 +396,50 @@ module tb_hist_engine
     if (rst_n && irq_src.quantile_ready) ready_events++;
   end
 
+  // Scan time from hist_swap to quantile_ready. Without host reads it is
+  // NH x (NB + 19) cycles, and each bin read that meets the walk adds one, so
+  // every bin read whose request overlaps the scan is counted as a bound.
+  localparam int SCAN_CYCLES = NH * (NB + 19);
+  bit scan_timing = 0;
+  bit bin_read_prev = 0;
+  int scan_start_cycle;
+  int scan_bin_reads;
+  int scans_timed = 0;
+  int scan_extra_max = 0;
+  int scan_reads_max = 0;
+  int scans_without_reads = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_timing   = 0;
+      bin_read_prev = 0;
+    end else begin
+      bit bin_read;
+      bin_read = reg_req.valid && !reg_req.write && int'(reg_req.addr) >= BIN_BASE;
+      if (irq_src.hist_swap) begin
+        scan_timing      = 1;
+        scan_start_cycle = cycle;
+        scan_bin_reads   = bin_read ? 1 : 0;
+      end else if (scan_timing && bin_read && !bin_read_prev) begin
+        scan_bin_reads++;
+      end
+      bin_read_prev = bin_read;
+      if (irq_src.quantile_ready && scan_timing) begin
+        int extra;
+        extra = cycle - scan_start_cycle - SCAN_CYCLES;
+        if (extra < 0 || extra > scan_bin_reads) begin
+          fail($sformatf("scan took %0d cycles with %0d bin reads, bound %0d plus one per read",
+                         cycle - scan_start_cycle, scan_bin_reads, SCAN_CYCLES));
+        end
+        if (scan_bin_reads == 0) scans_without_reads++;
+        if (extra > scan_extra_max) scan_extra_max = extra;
+        if (scan_bin_reads > scan_reads_max) scan_reads_max = scan_bin_reads;
+        scans_timed++;
+        scan_timing = 0;
+      end
+    end
+  end
+
   longint read_bins        [NH][       NB];
   int     read_results     [NH][QUANTILES];
   int     numpy_checks = 0;
@@ -486,7 +530,9 @@ module tb_hist_engine
     reg_read(HIST_BASE + OFS_FROZEN_INTERVAL, value);
     if (value != model_interval[bank]) fail("frozen interval differs");
 
-    // Bins and statistics, read while the scan may still be running
+    // Bins and statistics, read while the scan may still be running. The
+    // first bank is read after its scan, which is then timed without reads.
+    if (checks == 0) while (scan_busy) @(negedge clk);
     for (int h = 0; h < NH; h++) begin
       bin_total = 0;
       for (int b = 0; b < NB && bins_read(h); b++) begin
@@ -935,6 +981,14 @@ module tb_hist_engine
     $display("bin sources %p, statistics sources %p, bank splits %0d", bin_sources, stats_sources,
              split_pairs);
     if (reads_in_scan == 0) fail("no readout happened during a scan");
+    if (scans_timed != scans_seen)
+      fail($sformatf("%0d of %0d scans timed", scans_timed, scans_seen));
+    if (scan_extra_max == 0) fail("no scan was stretched by a bin read");
+    if (scans_without_reads == 0) fail("no scan ran without bin reads");
+    $display("scan time %0d cycles in %0d scans without bin reads", SCAN_CYCLES,
+             scans_without_reads);
+    $display("scan time at most %0d cycles longer with up to %0d bin reads", scan_extra_max,
+             scan_reads_max);
     if (checks != phases + 6) fail("not every frozen bank was checked");
     if (numpy_checks != checks) fail("NumPy quantile check missing");
     $display("checked %0d frozen banks, %0d bin reads during scans", checks, reads_in_scan);
