@@ -30,11 +30,14 @@ Rate changes and steps
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A write of 1 to ``RATE_ARM.ARM`` or ``STEP_ARM.ARM`` converts the programmed
-wall time (whole nanoseconds, fraction zero) to U_apply = TIME - OFFSET[e]
-with the epoch in force at that moment, and announces the change to every
-port (TC_RATE with the new increment, TC_STEP with the new epoch, both with
-U_apply). Arming while a change of the same kind is armed replaces it. The
-write is answered once U_apply is known, within 8 cycles.
+wall time (whole nanoseconds, fraction zero) to U_apply = TIME - OFFSET[e],
+and announces the change to every port (TC_RATE with the new increment,
+TC_STEP with the new epoch, both with U_apply). The epoch e is ``now.epoch``
+of the cycle after the one in which the ARM write is accepted. A step that
+applies in that cycle or earlier is therefore taken into account, and a step
+that applies while a rate change is being armed is not. Arming while a change
+of the same kind is armed replaces it. The write is answered once U_apply is
+known, within 8 cycles.
 
 The core applies a step in the first cycle whose ``now.u`` is at or after
 U_apply, and from that cycle ``now.epoch`` is e + 1. It applies a rate change in
@@ -42,6 +45,20 @@ the same way. If cycle k is the first with ``now.u`` at or after U_apply,
 ``now.u`` of cycles k + 1 to k + 7 still advances by the old increment, and
 every later cycle advances by the new one. An armed time in the past applies
 at once.
+
+Re-arming a step replaces it in the core, and the core does not apply a step
+that falls due while the step is being armed. If the first cycle whose
+``now.u`` reaches the old U_apply comes two or more cycles after the one in
+which the ARM write is accepted, the core never applies the old step. A port
+replica applies the step it holds when its own U reaches that U_apply, and
+learns of the replacement only when the new TC_STEP arrives. A replica that
+reaches the old U_apply before then enters epoch e + 1 there, while the core
+stays in epoch e until the new U_apply. Timestamps of the port in between
+carry epoch e + 1, whose offset is already the re-armed one, so their wall
+times include the new step amount too early, and pairs with timestamps of
+other ports get the step flag. To avoid this, software re-arms a step only
+while its apply time is at least 1 us ahead of the current wall time, or
+after STEP_APPLIED.
 
 A commit pulse sets the commit time T_c = ``now.u`` + (INCR >> 19), the
 ``now.u`` of the commit cycle plus 32 core cycles of the current increment
@@ -52,10 +69,15 @@ PPS
 
 ``pps_out`` rises 5 core cycles after the first cycle whose W (``now.u`` plus
 the offset of ``now.epoch``) is at or past a whole second, a multiple of 10^9
-ns, and stays high for ``PPS_WIDTH`` core cycles. After a step is applied
-the next whole second is found again from a snapshot of W taken 9 cycles
-later, with a serial divide of 64 cycles. No pulse is issued during the search. A second crossed before the
-snapshot is skipped, and one crossed after it is issued when the search ends.
+ns, and stays high for ``PPS_WIDTH`` core cycles. ``EVENT.PPS_OUT`` is set and
+the ``time_event`` source pulses one cycle before that rise, at every whole
+second, whether or not ``CTRL.PPS_OUT_EN`` is set. PPS_OUT_EN gates only the
+pin, so software can take the second from the event with the output off.
+
+After a step is applied the next whole second is found again from a snapshot
+of W taken 9 cycles later, with a serial divide of 64 cycles. No pulse is
+issued during the search. A second crossed before the snapshot is skipped, and
+one crossed after it is issued when the search ends.
 
 A rising edge on ``pps_in`` passes a two-stage synchronizer and an edge
 detector. The captured U is ``now.u`` of the detecting cycle minus two
@@ -137,10 +159,13 @@ clock is in an exact ratio to the core clock the arrival phase repeats every
 cycle (107 ps). Between clocks that drift the bias averages out.
 
 The error of a sample is the replica U in the arrival cycle minus (sample U +
-D). The first sample after reset or after a TC_SYNC, and any sample with an
-error of 256 ns or more, sets the replica time by subtracting the error
-(coarse set). A TC_SYNC also sets the time this way from its own U, and sets
-the epoch and the feed-forward increment from its fields. Other samples drive
+D). The first sample after reset or after a TC_SYNC, and any sample whose error
+lies outside the range from -256 ns up to but not including +256 ns, sets the
+replica time by subtracting the error (coarse set). The error is held as a
+25-bit two's-complement count of 2^-16 ns, so an error of exactly -256 ns is
+taken by the loop like any other sample past the unlock threshold, while an
+error of +256 ns sets the time. A TC_SYNC also sets the time this way from its
+own U, and sets the epoch and the feed-forward increment from its fields. Other samples drive
 a proportional-integral loop that steers the increment with shift-only gains.
 The loop starts in gear 0 after a coarse set and moves to the next gear after
 a run of samples within the lock threshold. Each gear halves the
@@ -202,7 +227,7 @@ in one cycle, and ``U_NS_HI``, ``U_FRAC``, ``W_NS_LO``, ``W_NS_HI``,
      - CTRL
      - RW
      - 0x3
-     - [0] PPS_OUT_EN, pulses are issued on ``pps_out``. [1] PPS_IN_EN,
+     - [0] PPS_OUT_EN, pulses are driven on ``pps_out``. [1] PPS_IN_EN,
        edges on ``pps_in`` are captured. [8] CLEAR (write only, reads 0),
        write 1 to clear CAP_COUNT.
    * - 0x004
@@ -216,7 +241,8 @@ in one cycle, and ``U_NS_HI``, ``U_FRAC``, ``W_NS_LO``, ``W_NS_HI``,
      - W1C
      - 0
      - [0] PPS_CAPTURED. [1] RATE_APPLIED. [2] STEP_APPLIED. [3] PPS_OUT, a
-       pulse started. Each event also pulses the TIME_EVENT interrupt source.
+       whole second was reached, also while PPS_OUT_EN is clear. Each event
+       also pulses the TIME_EVENT interrupt source.
    * - 0x010
      - U_NS_LO
      - RO

@@ -757,6 +757,98 @@ module tb_time_base;
       errors++;
     end
 
+    // A rate change armed around the apply cycle of a step of 3,000 ns. The
+    // ARM write is accepted in cycle accept_cycle, and U_apply must use the
+    // epoch of the cycle after it, which the per-cycle model checks through
+    // the cycle in which the new increment takes over.
+    begin
+      int accept_cycle;
+      int used_new = 0;
+      int used_old = 0;
+      int hits_before;
+      hits_before = rate_hits;
+      for (int lead = 0; lead < 10; lead++) begin
+        logic [       41:0] new_incr;
+        logic [EPOCH_W-1:0] arm_epoch;
+        new_incr = INCR_NOMINAL + 42'(1_000_000 * (lead % 2 + 1));
+        read_wall(wall_ns);
+        arm_step({64'd3_000, 16'h0}, wall_ns + 400);
+        set_rate(new_incr, wall_ns + 9_000);
+        wait_until_near(model_step_u, lead);
+        @(posedge clk);
+        #1ps;
+        accept_cycle = cycle;
+        reg_req = '{valid: 1'b1, write: 1'b1, addr: {BLK_TIME, 16'h050}, wdata: 32'h1};
+
+        // The model follows in the cycle after the accept, ahead of TC_RATE
+        @(negedge clk);
+        @(negedge clk);
+        arm_epoch = now.epoch;
+        if (arm_epoch == model_step_epoch && now_hist[accept_cycle].epoch != arm_epoch) begin
+          used_new++;
+        end else if (arm_epoch != model_step_epoch) begin
+          used_old++;
+        end
+        model_rate_incr  = new_incr;
+        model_rate_u     = {wall_ns + 64'd9_000, 16'h0} - model_offset[arm_epoch];
+        model_rate_armed = 1'b1;
+        for (int p = 0; p < NP; p++) expect_rate[p] = 1'b1;
+        do @(posedge clk); while (!reg_rsp.ready);
+        #1ps;
+        reg_req = '0;
+        extra_rates++;
+        extra_steps++;
+        wait (!model_rate_armed);
+        wait_cycles(20);
+      end
+      if (rate_hits - hits_before != 10 || used_new == 0 || used_old == 0) begin
+        $display("ERROR: arming around a step: %0d rate changes, %0d new, %0d old",
+                 rate_hits - hits_before, used_new, used_old);
+        errors++;
+      end
+      $display("arming around a step: %0d writes with the step in the cycle after the accept",
+               used_new);
+      $display("arming around a step: %0d writes with the step later, in the old epoch", used_old);
+    end
+
+    // With PPS_OUT_EN clear the pin stays low, while EVENT.PPS_OUT and the
+    // time_event source still mark every whole second, one cycle ahead of
+    // where the pulse would rise. No other event is due in this window.
+    begin
+      int          window;
+      int          crossings;
+      int          time_events;
+      logic [63:0] now_wall;
+      logic [63:0] prev_wall;
+      window      = PPS_PERIOD * 5 / 4;
+      crossings   = 0;
+      time_events = 0;
+      reg_write(16'h000, 32'h2);
+      reg_write(16'h008, 32'hF);
+      @(negedge clk);
+      prev_wall = 64'((now.u + model_offset[now.epoch]) >> TIME_FRAC_W);
+      for (int c = 0; c < window + PPS_LATENCY - 1; c++) begin
+        @(negedge clk);
+        now_wall = 64'((now.u + model_offset[now.epoch]) >> TIME_FRAC_W);
+        if (c < window && now_wall / PPS_PERIOD != prev_wall / PPS_PERIOD) crossings++;
+        prev_wall = now_wall;
+        if (c >= PPS_LATENCY - 1 && irq_src.time_event) time_events++;
+        if (pps_out) begin
+          $display("ERROR: pps_out high at cycle %0d with PPS_OUT_EN clear", cycle);
+          errors++;
+        end
+      end
+      reg_read(16'h008, word);
+      if (crossings == 0 || time_events != crossings || word != 32'h8) begin
+        $display("ERROR: PPS_OUT_EN clear: %0d seconds, %0d time_event pulses, EVENT 0x%0h",
+                 crossings, time_events, word);
+        errors++;
+      end
+      $display("PPS_OUT_EN clear: %0d seconds, %0d time_event pulses, pps_out low", crossings,
+               time_events);
+      reg_write(16'h000, 32'h3);
+    end
+
     for (int p = 0; p < NP; p++) begin
       if (commit_expect[p].size() != 0) begin
         $display("ERROR: port %0d missed %0d COMMIT", p, commit_expect[p].size());

@@ -352,6 +352,30 @@ module tb_time_replica;
     end
   end
 
+  // U_apply of the last TC_STEP written into the FIFO of port 0
+  gsb_time_t announced_step_u = '0;
+  int        steps_announced = 0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && tc_valid[0] && tc_ready[0] && tc_msg[0].kind == TC_STEP) begin
+      announced_step_u = tc_msg[0].u;
+      steps_announced++;
+    end
+  end
+
+  // Replicas in the new epoch while the core is still in the old one
+  bit        early_checking = 1'b0;
+  gsb_time_t early_core_u = '0;
+  bit        early_epoch_seen      [NP];
+
+  for (genvar p = 0; p < NP; p++) begin : g_early
+    always @(negedge clk_port[p]) begin
+      if (early_checking && rep_now[p].epoch == step_new_epoch && rep_now[p].u < early_core_u) begin
+        early_epoch_seen[p] = 1'b1;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -367,6 +391,45 @@ module tb_time_replica;
     rst_port_n[p]  = 1'b1;
     reset_at_ns[p] = $realtime / 1000.0;
     timing_lock[p] = 1'b1;
+  endtask
+
+  task automatic program_step(input logic [31:0] delta_ns, input logic [63:0] wall_ns);
+    reg_write(16'h060, 32'h0);
+    reg_write(16'h064, delta_ns);
+    reg_write(16'h068, 32'd0);
+    reg_write(16'h06C, wall_ns[31:0]);
+    reg_write(16'h070, wall_ns[63:32]);
+  endtask
+
+  task automatic read_wall(output logic [63:0] wall_ns);
+    logic [31:0] word;
+    reg_read(16'h010, word);
+    reg_read(16'h024, wall_ns[63:32]);
+    reg_read(16'h020, wall_ns[31:0]);
+  endtask
+
+  // Arm a step at wall_ns + 5 us, then re-arm it 3 us later than that, with
+  // the ARM write lead_ns ahead of the first apply time in U.
+  task automatic rearm_step(input real lead_ns, output gsb_time_t first_u,
+                            output gsb_time_t second_u);
+    logic [63:0] wall_ns;
+    int          announced;
+    read_wall(wall_ns);
+    announced = steps_announced;
+    program_step(32'd2_000, wall_ns + 5_000);
+    reg_write(16'h074, 32'h1);
+    wait (steps_announced == announced + 1);
+    first_u = announced_step_u;
+    program_step(32'd500, wall_ns + 8_000);
+    second_u = first_u + {64'd3_000, 16'h0};
+    while (to_ns(core_now.u) + lead_ns < to_ns(first_u)) @(negedge clk_core);
+    reg_write(16'h074, 32'h1);
+    wait (steps_announced == announced + 2);
+    if (announced_step_u != second_u) begin
+      $display("ERROR: re-armed step at U %.3f, expected %.3f", to_ns(announced_step_u), to_ns(
+               second_u));
+      errors++;
+    end
   endtask
 
   initial begin
@@ -440,6 +503,62 @@ module tb_time_replica;
     if (step_switches != NP) begin
       $display("ERROR: %0d replicas switched epoch, expected %0d", step_switches, NP);
       errors++;
+    end
+
+    // A step re-armed 1 us before its apply time applies only at the new
+    // time, in the core and in every replica.
+    begin
+      gsb_time_t first_u;
+      gsb_time_t second_u;
+      gsb_time_t end_u;
+      step_checking  = 1'b0;
+      step_new_epoch = step_new_epoch + 1'b1;
+      rearm_step(1000.0, first_u, second_u);
+      step_apply_u  = second_u;
+      step_switches = 0;
+      step_checking = 1'b1;
+      while (to_ns(core_now.u) < to_ns(second_u) + 100.0) @(negedge clk_core);
+      wait_ns(100.0);
+      if (step_switches != NP || core_now.epoch != step_new_epoch) begin
+        $display("ERROR: step re-armed 1 us ahead: %0d replicas switched, core epoch %0d",
+                 step_switches, core_now.epoch);
+        errors++;
+      end
+      $display("%.1f us: step re-armed 1 us ahead applied at the new time only", $realtime / 1.0e6);
+
+      // Re-armed so late that the old time falls in the arming cycles: the
+      // core skips it, and the replicas, which reach it before the new
+      // TC_STEP arrives, enter the new epoch early.
+      step_checking  = 1'b0;
+      step_new_epoch = step_new_epoch + 1'b1;
+      for (int p = 0; p < NP; p++) early_epoch_seen[p] = 1'b0;
+      early_core_u   = '1;
+      early_checking = 1'b1;
+      rearm_step(3.5 * real'(CORE_PERIOD_FS) / 1.0e6, first_u, second_u);
+      early_core_u = second_u;
+      end_u        = second_u + {64'd100, 16'h0};
+      do begin
+        @(negedge clk_core);
+        if (core_now.epoch == step_new_epoch && core_now.u < second_u) begin
+          $display("ERROR: core applied the replaced step at U %.3f", to_ns(core_now.u));
+          errors++;
+        end
+      end while (core_now.u < end_u);
+      early_checking = 1'b0;
+      wait_ns(100.0);
+      for (int p = 0; p < NP; p++) begin
+        if (!early_epoch_seen[p] || rep_now[p].epoch != step_new_epoch) begin
+          $display("ERROR: late re-arm: port %0d early epoch %0d, epoch %0d at the end", p,
+                   early_epoch_seen[p], rep_now[p].epoch);
+          errors++;
+        end
+      end
+      if (core_now.epoch != step_new_epoch) begin
+        $display("ERROR: late re-arm: core epoch %0d", core_now.epoch);
+        errors++;
+      end
+      $display("%.1f us: step re-armed in its apply cycles, replicas early %0d %0d",
+               $realtime / 1.0e6, early_epoch_seen[0], early_epoch_seen[1]);
     end
 
     // port reset alone on port 1, relock through SYNC
