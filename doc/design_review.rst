@@ -410,3 +410,97 @@ run named covers the case in the present design.
      - Unit test ``port_reset`` (run ``reset_ready_window``), which failed on
        the earlier design with no flush token 2,000 core cycles after the
        reset.
+
+Specification review
+====================
+
+A review of the time base, histogram engine and record DMA chapters of the
+interface specification against the RTL found the passages below wrong or
+unclear. The RTL was kept in each case, and the specification now states its
+behaviour. Each row except R8 names the test that shows the corrected
+statement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A single ring of 64 records, fed at the peak rate with every write
+       response 1 us after its last beat, loses records in DROP_FULL,
+       although the DMA chapter said it would not. A record counts against
+       the ring until the host returns its slot, and 32 bursts (256 records)
+       are outstanding at the peak. Rings of 128 and 256 records drop as
+       well.
+     - minor
+     - The sizing rule is stated (records accepted over the memory round
+       trip at the peak rate, plus the staging, plus the host's delay), with
+       512 records as the smallest ring at 1 us.
+     - Unit test ``dma`` (run ``peak_ring512``, no drop in a ring of 512
+       records).
+   * - R2
+     - At every timer or command swap the router sends the open of the other
+       bank one cycle after the freeze, while SCAN_BUSY is already set, so
+       the request stream broke the stated rule that no open of the frozen
+       bank arrives while SCAN_BUSY is set.
+     - minor
+     - The rule is restated as the assertion ``a_no_open_during_scan`` has
+       it: no open of the bank being scanned from ``hist_swap`` to
+       ``quantile_ready``. An open of the previously frozen bank while the
+       freeze is pending is allowed.
+     - Unit test ``router_hist``, whose last interval closes by a command
+       swap, and unit test ``hist_engine``, with the assertion on.
+   * - R3
+     - The commit hold behind a running scan was bounded by one scan time,
+       but host bin reads take the bin read port ahead of the scanner and
+       lengthen the scan.
+     - minor
+     - The bound is given without host reads, exactly CFG.num_hists x
+       (CFG.num_bins + 19) cycles from ``hist_swap`` to ``quantile_ready``,
+       and each bin read that meets the walk adds one cycle.
+     - Unit test ``hist_engine`` (every scan timed against the bound and the
+       bin reads that overlap it).
+   * - R4
+     - EVENT.PPS_OUT and ``time_event`` fire at every whole second with
+       PPS_OUT_EN clear, which the register table did not say.
+     - minor
+     - Stated. PPS_OUT_EN gates only the pin.
+     - Unit test ``time_base`` (whole seconds with PPS_OUT_EN clear).
+   * - R5
+     - OKAY responses that arrive after ENABLE is cleared or after an error
+       stop count neither in WRITTEN nor in the moderation count, which the
+       DMA chapter left open.
+     - minor
+     - Stated in the ring, error and moderation sections.
+     - Unit test ``dma`` (runs ``late_okay`` and ``errors``).
+   * - R6
+     - U_apply was said to use the epoch in force at the ARM write, but it
+       uses the epoch of the cycle after the write is accepted, so a step
+       that applies in that cycle is included.
+     - minor
+     - Stated exactly, with the case of a step that applies while a rate
+       change is being armed.
+     - Unit test ``time_base`` (rate changes armed at ten cycle offsets
+       around a step of 3,000 ns).
+   * - R7
+     - A step re-armed in the cycles around its apply time is skipped by the
+       core, while the replicas, which learn of the replacement later, enter
+       the new epoch at the old apply time and carry it until the new one.
+     - minor
+     - No RTL change. The behaviour is stated, and software re-arms a step
+       only while it is at least 1 us ahead or after STEP_APPLIED.
+     - Unit test ``time_replica`` (a re-arm 1 us ahead applies only at the
+       new time, and a re-arm in the apply cycles moves both replicas
+       early while the core waits).
+   * - R8
+     - A replica error of exactly -256 ns does not cause a coarse set while
+       +256 ns does, and the text gave the rule as symmetric.
+     - minor
+     - The range is stated as the RTL holds it, a 25-bit two's-complement
+       error from -256 ns up to but not including +256 ns. The difference
+       is one count of 2^-16 ns.
+     - Not covered by a test.

@@ -555,3 +555,31 @@ response that brings the count to IRQ_COUNT, or IRQ_TIMEOUT cycles after
 the response that took the count from zero. The specification gives no
 delay from that event to ``irq``, so the testbench accepts a rise from 1 to
 12 core cycles after it (4 cycles were seen in both phases).
+
+Unit runs for specification figures
+===================================
+
+Most unit tests are described in their own testbenches. The unit runs below
+check figures and rules of the interface specification that no top-level
+run measures.
+
+=================  ==========================================================
+Test or run        Purpose
+=================  ==========================================================
+dma/peak_ring512   one ring of 512 records, the smallest that the
+                   specification gives for the peak rate at 1 us memory
+                   latency, takes 20,000 records at one record every two
+                   cycles with no drop
+dma/late_okay      OKAY responses after ENABLE is cleared and after an error
+                   stop, none counted in WRITTEN, the write index or the
+                   moderation count
+hist_engine        every scan timed from ``hist_swap`` to ``quantile_ready``
+                   against CFG.num_hists x (CFG.num_bins + 19) cycles plus
+                   one cycle per overlapping bin read, with one scan that has
+                   no bin read held to the bound exactly
+time_base          whole seconds with PPS_OUT_EN clear, and rate changes
+                   armed at ten cycle offsets around the apply cycle of a
+                   3,000 ns step
+time_replica       a step re-armed 1 us before its apply time, and one
+                   re-armed in its apply cycles
+=================  ==========================================================

@@ -122,7 +122,8 @@ Each ring r has the registers below at 0x100 + r x 0x100.
      - WRITTEN_LO
      - RO
      - 0
-     - [31:0] records written (OKAY responses) bits [31:0]
+     - [31:0] records written bits [31:0], counted by OKAY responses that
+       arrive while the ring is enabled and not stopped
    * - 0x34
      - WRITTEN_HI
      - RO

@@ -197,6 +197,7 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | Lookups into one bank at one per core cycle while the merge serves each other bank once | no intake stall | 48 lookups in 48 cycles, 0 stall cycles, with a four-entry bank queue | `make test`, `corr_mut_merge_wait` run `merge_wait` |
 | Results of one bank held behind a stalled sample output | none lost | 48 of 48 samples after a 3,000-cycle hold, 48 order verdicts taken during the hold | `make test`, `corr_table` run `held` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 20,000 written, 0 dropped (one ring and four rings); at the top level 2,856 of 2,856 written at 0.495 records per cycle, 31 bursts outstanding at peak (address and response handshakes of one edge counted together) | `make test`, `dma` runs `peak`, `peak4`, `top_dma` run `peak` |
+| Smallest ring that the specification gives for the peak rate at 1 us memory latency, 512 records | no drop | 20,000 written, 0 dropped, 32 bursts outstanding at peak | `make test`, `dma` run `peak_ring512` |
 | DMA at one record every two cycles, 2 us memory latency | at most 32 bursts outstanding, every drop counted | 32 bursts outstanding at the AXI4 ports for 4,400 cycles, never 33; 1,630 of 2,856 records written in ring order, 1,226 counted in DROP_STAGING | `make test`, `top_dma` run `burst_limit` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | C header register addresses against the design, reduced size | every header address answers OKAY, every probed word around them the specified error | 5,606 addresses OKAY, the 1,510 outside the frozen bins read again with no change outside the bits that move alone, 2,058 probed words (2,046 SLVERR, 12 DECERR) answered as specified to a read and a write, in 58,228 core cycles and 48.7 s CPU | `make test`, `top_sys` run `regmap` |
