@@ -450,8 +450,9 @@ ahead of the scanner, so every BIN_LO or BIN_HI read that reaches the port
 while the scanner walks the bins adds one cycle to the scan and to the wait.
 Statistics reads do not delay the scan, because the scanner reads statistics
 first. A bin read holds the histogram register port for six core cycles, so
-host reads stretch the scan by at most one sixth. This is the one case where
-a commit with a free slot can wait longer than 64 core cycles.
+host reads take at most one cycle in six of a scan and lengthen it by at most
+a fifth. This is the one case where a commit with a free slot can wait longer
+than 64 core cycles.
 
 Classification
 ==============

@@ -763,9 +763,11 @@ module tb_time_base;
     // the cycle in which the new increment takes over.
     begin
       int accept_cycle;
-      int used_new = 0;
-      int used_old = 0;
+      int used_new;
+      int used_old;
       int hits_before;
+      used_new    = 0;
+      used_old    = 0;
       hits_before = rate_hits;
       for (int lead = 0; lead < 10; lead++) begin
         logic [       41:0] new_incr;
