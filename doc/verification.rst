@@ -600,3 +600,31 @@ SYNC are received while the flush token waits. Every window of those frames
 must be delivered after the token with its verdict, and the run fails unless
 the hold refused an offered window at least once. Each run prints the number
 of reset holds and of cycles in which a hold refused an offered window.
+
+Unit runs for specification figures
+===================================
+
+Most unit tests are described in their own testbenches. The unit runs below
+check figures and rules of the interface specification that no top-level
+run measures.
+
+=================  ==========================================================
+Test or run        Purpose
+=================  ==========================================================
+dma/peak_ring512   one ring of 512 records, the smallest that the
+                   specification gives for the peak rate at 1 us memory
+                   latency, takes 20,000 records at one record every two
+                   cycles with no drop
+dma/late_okay      OKAY responses after ENABLE is cleared and after an error
+                   stop, none counted in WRITTEN, the write index or the
+                   moderation count
+hist_engine        every scan timed from ``hist_swap`` to ``quantile_ready``
+                   against CFG.num_hists x (CFG.num_bins + 19) cycles plus
+                   one cycle per overlapping bin read, with one scan that has
+                   no bin read held to the bound exactly
+time_base          whole seconds with PPS_OUT_EN clear, and rate changes
+                   armed at ten cycle offsets around the apply cycle of a
+                   3,000 ns step
+time_replica       a step re-armed 1 us before its apply time, and one
+                   re-armed in its apply cycles
+=================  ==========================================================
