@@ -85,7 +85,8 @@ SYNTH_DIR := $(BUILD)/synth/$(UNIT)
 synth_sources = $(foreach list,$(1),$(list) $(if $(filter %.f,$(list)),$(wildcard $(dir $(list))*.sv)))
 SYNTH_SOURCES_gsb_top := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
 
-.PHONY: all test coverage lint elab model formal mutants synth pnr pnr_synth seeds full_long netlist_test clean
+.PHONY: all test coverage lint elab model formal mutants synth pnr pnr_synth seeds full_long layout_test \
+	netlist_test clean
 
 all: lint test elab
 
@@ -177,6 +178,10 @@ full_long:
 	  $(BUILD)/test/top_full/obj_dir/sim +verilator+rand+reset+2 $(FULL_LONG_ARGS) \
 	    +verilator+coverage+file+$(BUILD)/test/top_full/long.dat | tee $$log; \
 	  grep -q "TEST PASSED" $$log && ! grep -q -E "TEST FAILED|%Error|%Fatal" $$log
+
+# Correlator at the layout configuration, outside CI
+layout_test:
+	dv/run_tests.sh corr_layout
 
 # Gate-level runs outside CI: reset release from X of the GSB_CFG_GATE netlist
 # in Icarus, then each unit netlist in the RTL top level in Verilator.

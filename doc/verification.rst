@@ -555,3 +555,45 @@ response that brings the count to IRQ_COUNT, or IRQ_TIMEOUT cycles after
 the response that took the count from zero. The specification gives no
 delay from that event to ``irq``, so the testbench accepts a rise from 1 to
 12 core cycles after it (4 cycles were seen in both phases).
+
+Layout configuration
+====================
+
+The layout configuration (``GSB_CFG_LAYOUT``) is not one of the two sizes of
+the interface specification, but a build of it must also be free of hangs
+and of lost or duplicated samples. Its correlator has 2 ports, 2 stash
+entries per bank, a 4-entry bank queue and a 4-entry sample FIFO. The
+correlator unit testbench of ``dv/unit/corr_table`` is built at that
+configuration as ``dv/layout/corr_layout``, and each of its runs checks every
+sample and counter against the table model. The build takes about 170 s of
+CPU and the three runs about 36 s, so the test runs outside CI as
+``make layout_test``. The runs are listed below.
+
+=============  =============================================================
+Run            Purpose
+=============  =============================================================
+burst          256 lookups into bank 0 at one per core cycle, no intake
+               stall allowed
+burst_matched  the same lookups, each on a committed tick of its own, so
+               that 256 order commits give 256 samples through the 4-entry
+               sample FIFO, at most one intake stall cycle per sweep of the
+               burst
+held           48 all-match orders of one tick behind a sample output held
+               for 3,000 cycles, so the result credits of the bank run out
+=============  =============================================================
+
+A 4-entry bank queue does not absorb the sweeps of a long burst. Each sweep
+of bank 0 during the burst holds the intake for one cycle (4 stall cycles in
+260 cycles), and the intake then takes one descriptor per cycle again. The
+specification lets the correlator hold descriptors behind a full bank queue,
+so ``burst_matched`` allows one stall cycle per sweep, one sweep per 64 core
+cycles. ``burst`` keeps the zero-stall rule that the full and reduced sizes
+meet and is listed as a known failure, although its counters match the
+model.
+
+The other runs of the correlator testbench drive tick ports 0 to 3 and order
+ports 4 to 7, which a two-port build does not have, so they are not run at
+this size. The system testbench is not run at this size either, because
+several of its runs (``port_reset``, ``flush``, ``sweep_hold``,
+``table_full``, ``ingress_jumbo`` and the random runs) address ports 2 to 7
+or expect the 4 stash entries of the reduced size.

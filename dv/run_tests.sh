@@ -4,7 +4,8 @@
 # ============================================================================
 # Usage: dv/run_tests.sh [test ...]          build and run (default: all)
 #        dv/run_tests.sh --list [test ...]   print "<dir> <run>" per run
-# A test given as <test>/<run> runs that one run only.
+# A test given as <test>/<run> runs that one run only. The tests of
+# dv/layout run only when named.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -56,7 +57,7 @@ build_dir_of() {
 # The whole-design builds are the long pole, so they get half the cores
 build_slots() {
   local slots=1
-  if [[ $1 == dv/top/* ]]; then
+  if [[ $1 == dv/top/* || $1 == dv/layout/top_* ]]; then
     slots=$((jobs / 2))
     [[ $slots -gt 4 ]] && slots=4
     [[ $slots -lt 1 ]] && slots=1
@@ -131,10 +132,10 @@ fi
 declare -A build_of=()
 declare -A shared=()
 all=()
-for f in dv/top/*/files.f dv/unit/*/files.f; do
+for f in dv/top/*/files.f dv/unit/*/files.f dv/layout/*/files.f; do
   [[ -f $f ]] || continue
   d=$(dirname "$f")
-  all+=("$d")
+  [[ $d == dv/layout/* ]] || all+=("$d")
   build_of[$d]=$(build_dir_of "$d")
   [[ ${build_of[$d]} != "$d" ]] && shared[${build_of[$d]}]=1
 done
@@ -152,7 +153,7 @@ if [[ $# -gt 0 ]]; then
       only=${name#*/}
       name=${name%%/*}
     fi
-    for d in dv/unit/"$name" dv/top/"$name"; do
+    for d in dv/unit/"$name" dv/top/"$name" dv/layout/"$name"; do
       if [[ -f $d/files.f ]] && is_test "$d"; then
         [[ -n ${whole[$d]:-}${only_run[$d]:-} ]] || dirs+=("$d")
         if [[ -n $only ]]; then

@@ -1519,21 +1519,42 @@ module corr_env
   // Back-to-back lookups into one bank
   // --------------------------------------------------------------------------
 
+  // Key i of a burst, in bank 0 with buckets of its own on both halves
+  function automatic bit [63:0] burst_key(int i);
+    return (64'(i + 1) << 22) | (64'((3 * i + 1) % BPH) << 12) | (64'(i % BPH) << 2);
+  endfunction
+
   // Order descriptors arrive one per cycle, all in bank 0 and each in buckets
   // of its own, so the bank must issue one lookup per cycle and pass every
   // result on, or its queue fills and the intake stalls. Only the sweeps take
   // issue slots, a few in the whole burst, which the queue absorbs.
-  task automatic burst_traffic(int count, int group);
+  // With matched set, a committed tick waits on every key, so every order
+  // commit gives a sample. A bank queue too shallow to absorb the sweeps may
+  // stall the intake for at most sweep_stalls cycles per sweep of the burst.
+  task automatic burst_traffic(int count, int group, bit matched, int sweep_stalls);
     longint unsigned start_cycle;
     longint unsigned sof16;
     int stalls;
+    int allowed;
     bit [7:0] tags[$];
     int ports[$];
 
     reg_write(R_CONTROL, 32'd1);
     {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
 
-    sof16 = now16;
+    // Ticks on the burst keys
+    if (matched) begin
+      for (int i = 0; i < count; i++) begin
+        bit [63:0] k;
+        bit [ 7:0] tag;
+        k = burst_key(i);
+        send_desc(0, i % NP, k, group, now16, tag);
+        send_verdict(i % NP, tag, 1);
+      end
+      advance_to(now16 + 1000 * NS16);
+    end
+
+    sof16  = now16;
     stalls = 0;
     @(posedge clk);
     start_cycle = cycle;
@@ -1541,7 +1562,7 @@ module corr_env
       bit [63:0] k;
       int port;
       bit [7:0] tag;
-      k = (64'(i + 1) << 22) | (64'((3 * i + 1) % BPH) << 12) | (64'(i % BPH) << 2);
+      k = burst_key(i);
       port = i % NP;
       tag = tag_next[port];
       tag_next[port]++;
@@ -1556,9 +1577,13 @@ module corr_env
       ports.push_back(port);
     end
     desc_valid <= 1'b0;
+
+    // One sweep per bank every 64 core cycles
+    allowed = sweep_stalls * int'((cycle - start_cycle + 63) / 64);
     $display("burst: %0d lookups into bank 0 in %0d cycles, %0d descriptor stall cycles", count,
              cycle - start_cycle, stalls);
-    if (stalls != 0) fail($sformatf("burst: %0d descriptor stall cycles, want 0", stalls));
+    if (stalls > allowed)
+      fail($sformatf("burst: %0d descriptor stall cycles, want at most %0d", stalls, allowed));
 
     back_to_back = 1;
     foreach (tags[i]) send_verdict(ports[i], tags[i], 1);
@@ -1878,10 +1903,12 @@ module corr_env
         stream_traffic(per_port, group, 3 * US16);
         if (abort_stream) continue;
       end else if (c == 25) begin
-        int count, group;
+        int count, group, matched, sweep_stalls;
         if (!$value$plusargs("group=%d", group)) group = 0;
         if (!$value$plusargs("count=%d", count)) count = 256;
-        burst_traffic(count, group);
+        if (!$value$plusargs("matched=%d", matched)) matched = 0;
+        if (!$value$plusargs("sweep_stalls=%d", sweep_stalls)) sweep_stalls = 0;
+        burst_traffic(count, group, matched != 0, sweep_stalls);
       end else if (c == 26) begin
         int count, group, hold;
         if (!$value$plusargs("group=%d", group)) group = 2;
