@@ -566,7 +566,7 @@ entries per bank, a 4-entry bank queue and a 4-entry sample FIFO. The
 correlator unit testbench of ``dv/unit/corr_table`` is built at that
 configuration as ``dv/layout/corr_layout``, and each of its runs checks every
 sample and counter against the table model. The build takes about 170 s of
-CPU and the three runs about 36 s, so the test runs outside CI as
+CPU and the three runs about 35 s, so the test runs outside CI as
 ``make layout_test``. The runs are listed below.
 
 =============  =============================================================
