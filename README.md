@@ -141,10 +141,14 @@ These targets run outside CI:
 The gate-level configuration (`GSB_CFG_GATE`) has two ports, two stash entries
 per bank, shallower bank, sample, time and probe queues, and the table, rule
 and histogram sizes of the reduced configuration, all at the field widths of
-the full design. The top-level testbench follows the configured port count. A
-frame meant for an absent port p is sent on port p modulo the port count, the
-port register loops cover the present ports only, and the XGMII lanes of
-absent ports stay idle and are checked for idle on transmit.
+the full design. The system testbench's `basic` run follows the configured
+port count. A frame meant for an absent port p is sent on port p modulo the
+port count, the port register loops cover the present ports only, and the
+XGMII lanes of absent ports stay idle and are checked for idle on transmit.
+Several other runs of that testbench address registers of ports 2 to 7, or
+expect four stash entries, so they run only at the reduced and full sizes
+(at the layout configuration, `port_reset`, `random_a`, `ingress_jumbo`,
+`sweep_hold`, `flush` and `table_full` fail for that reason).
 
 The whole `GSB_CFG_GATE` netlist (653,908 cells) does not fit a Verilator
 build in the machine's memory, so `make netlist_test` runs one unit netlist at
