@@ -46,42 +46,42 @@ static void push(entry_t *list, int *count, uint32_t address, const char *name, 
  * ---------------------------------------------------------------------------- */
 
 /* A register array adds every element and, to the list of words beyond the
- * arrays, the element one past the end in each dimension. */
+ * arrays, the element one past the end in each dimension. The address is an
+ * expression in the element indices i and j. */
 #define ONE(base, name) push(registers, &register_count, (base) + (name), #name, -1, -1)
 
-#define ROW(base, name, count)                                               \
-  do {                                                                       \
-    for (int i = 0; i < (count); i++)                                        \
-      push(registers, &register_count, (base) + name(i), #name, i, -1);      \
-    push(beyond, &beyond_count, (base) + name(count), #name, (count), -1);   \
+#define ARRAY1(label, count, address)                                  \
+  do {                                                                 \
+    int i;                                                             \
+    for (i = 0; i < (count); i++)                                      \
+      push(registers, &register_count, (address), label, i, -1);       \
+    i = (count);                                                       \
+    push(beyond, &beyond_count, (address), label, i, -1);              \
   } while (0)
 
-#define GRID(base, name, count, size)                                            \
-  do {                                                                           \
-    for (int i = 0; i < (count); i++)                                            \
-      for (int j = 0; j < (size); j++)                                           \
-        push(registers, &register_count, (base) + name(i, j), #name, i, j);      \
-    push(beyond, &beyond_count, (base) + name(count, 0), #name, (count), 0);     \
-    push(beyond, &beyond_count, (base) + name(0, size), #name, 0, (size));       \
+#define ARRAY2(label, count, size, address)                            \
+  do {                                                                 \
+    int i, j;                                                          \
+    for (i = 0; i < (count); i++)                                      \
+      for (j = 0; j < (size); j++)                                     \
+        push(registers, &register_count, (address), label, i, j);     \
+    i = (count);                                                       \
+    j = 0;                                                             \
+    push(beyond, &beyond_count, (address), label, i, j);               \
+    i = 0;                                                             \
+    j = (size);                                                        \
+    push(beyond, &beyond_count, (address), label, i, j);               \
   } while (0)
+
+#define ROW(base, name, count)        ARRAY1(#name, count, (base) + name(i))
+#define GRID(base, name, count, size) ARRAY2(#name, count, size, (base) + name(i, j))
 
 /* Registers at a fixed offset inside a repeated group, named by the caller
  * because the offset macro is expanded before it gets here */
-#define REPEAT(base, stride_of, name, label, count)                               \
-  do {                                                                            \
-    for (int i = 0; i < (count); i++)                                             \
-      push(registers, &register_count, (base) + stride_of(i) + (name), label, i, -1); \
-    push(beyond, &beyond_count, (base) + stride_of(count) + (name), label, (count), -1); \
-  } while (0)
-
-#define SLOT_REPEAT(base, stride_of, name, label, slots, count)                        \
-  do {                                                                                 \
-    for (int n = 0; n < (slots); n++)                                                  \
-      for (int i = 0; i < (count); i++)                                                \
-        push(registers, &register_count, (base) + stride_of(n, i) + (name), label, n, i); \
-    push(beyond, &beyond_count, (base) + stride_of(slots, 0) + (name), label, (slots), 0); \
-    push(beyond, &beyond_count, (base) + stride_of(0, count) + (name), label, 0, (count)); \
-  } while (0)
+#define REPEAT(base, stride_of, name, label, count) \
+  ARRAY1(label, count, (base) + stride_of(i) + (name))
+#define SLOT_REPEAT(base, stride_of, name, label, slots, count) \
+  ARRAY2(label, slots, count, (base) + stride_of(i, j) + (name))
 
 #define PORT_REG(name, ports) REPEAT(0u, GSB_PORT_BASE, name, #name, ports)
 #define LANE_REG(name, lanes) REPEAT(GSB_BLK_PROBE_GEN, GSB_PGEN_LANE, name, #name, lanes)

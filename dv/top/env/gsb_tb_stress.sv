@@ -353,99 +353,7 @@ class gsb_stress_test extends gsb_ingress_test;
   // order starts long after its tick's deadline, so the outcome is the same
   // at every offset: four unmatched orders, one expired tick, no sample.
   task automatic scenario_sweep_wide();
-    int           age = 16;
-    int           trials = 16;
-    real          core_period = 2.0 * real'(CORE_HALF_FS) * 1.0e-6;
-    realtime      latency                                          [NUM_PORTS_TB];
-    realtime      snapshot = 0;
-    race_t        races                                            [           $];
-    corr_counts_t c = '{default: 0};
-    env.bring_up(age);
-    env.clear_counters();
-
-    // Descriptor latency of a 64-byte order on each order port, one port at
-    // a time so that no order waits behind another for the classifier
-    for (int p = 4; p < 8; p++)
-      env.send(p, env.make_frame("order_v4", 990000 + p),
-               $realtime + 100.0 + 200.0 * real'(p - 4));
-    env.wait_sent();
-    repeat (200) @(posedge env.ctl.clk_core);
-    for (int p = 4; p < 8; p++) begin
-      latency[p] = 0;
-      foreach (env.frames[i])
-      if (env.frames[i].port == p && env.frames[i].number == 990000 + p)
-        foreach (env.mon.descs[d])
-        if (env.mon.descs[d].d.port == p && env.mon.descs[d].t > env.frames[i].arrival)
-          latency[p] = env.mon.descs[d].t - env.frames[i].arrival;
-      if (latency[p] == 0) env.fail($sformatf("port %0d: no descriptor for the latency order", p));
-    end
-
-    // Ticks whose bucket pair is swept 1 to 4 ns after a 64 ns boundary
-    @(posedge env.ctl.clk_core);
-    #0.1ns;
-    snapshot = $realtime - 0.1;
-    for (int n = 0; n < 40000 && races.size() < trials; n++) begin
-      race_t    r;
-      gsb_frame scout = env.make_frame("tick_v4", 700000 + n);
-      int       cycles = 0;
-      real      fraction = 0;
-      bit       clash = 0;
-      classify(env.active[env.generation], scout);
-      r.number = 700000 + n;
-      r.bank = int'(scout.key[1:0]);
-      r.bucket = int'(scout.key[2+:16]) % env.sweep_buckets;
-      cycles = ((r.bucket - env.sweep_bucket[r.bank] + env.sweep_buckets) % env.sweep_buckets) * 64
-          + (63 - env.sweep_timer[r.bank]);
-      r.visit = snapshot + real'(cycles) * core_period;
-      while (r.visit < snapshot + 7000.0) r.visit += real'(env.sweep_buckets * 64) * core_period;
-      fraction = env.u_at(r.visit) - 64.0 * $floor(env.u_at(r.visit) / 64.0);
-      if (fraction < 1.0 || fraction > 4.0) continue;
-      foreach (races[i])
-      if ((races[i].bank == r.bank && races[i].bucket == r.bucket) ||
-            (r.visit > races[i].visit - 300.0 && r.visit < races[i].visit + 300.0))
-        clash = 1;
-      if (clash) continue;
-      races.push_back(r);
-    end
-    if (races.size() < trials)
-      env.fail($sformatf("only %0d sweep race trials placed", races.size()));
-
-    // Offsets -4 to +3 cycles, each used twice in every four trials
-    foreach (races[i]) begin
-      real d64 = $floor(env.u_at(races[i].visit) / 64.0) - real'(age) - 65.0;
-      races[i].tick = env.make_frame("tick_v4", races[i].number);
-      env.send(0, races[i].tick, env.time_of_u(d64 * 64.0 + 30.0));
-      for (int p = 4; p < 8; p++) begin
-        int offset = (4 * i + p - 4) % 8 - 4;
-        env.send(p, env.make_frame("order_v4", races[i].number),
-                 races[i].visit - latency[p] + real'(offset) * core_period);
-      end
-    end
-    env.wait_sent();
-    foreach (races[i]) begin
-      real    u_tick = env.model_u_est(races[i].tick);
-      real    u_visit = env.u_at(races[i].visit);
-      longint reclaim = longint'($floor(u_tick / 64.0)) + age + 1 + 64;
-      if (real'(reclaim) * 64.0 > u_visit || real'(reclaim) * 64.0 < u_visit - 64.0)
-        env.fail($sformatf(
-                 "sweep race %0d: reclaim at U %.1f is not in the unit before the visit at %.1f",
-                 i,
-                 real'(reclaim) * 64.0,
-                 u_visit
-                 ));
-    end
-
-    env.drain();
-    repeat (env.sweep_buckets * 64 + 1000) @(posedge env.ctl.clk_core);
-    sb.check_all();
-    env.read_corr(c);
-    $display("sweep_wide: %0d trials, EXPIRED %0d, UNMATCHED %0d, SAMPLES %0d", races.size(),
-             c.expired, c.unmatched, c.samples);
-    if (c.expired != races.size() || c.expired != model.exp_expired_max)
-      env.fail($sformatf("EXPIRED %0d, expected %0d", c.expired, races.size()));
-    if (c.unmatched != 4 * races.size() + 4)
-      env.fail($sformatf("UNMATCHED %0d, expected %0d", c.unmatched, 4 * races.size() + 4));
-    if (c.samples != 0) env.fail($sformatf("SAMPLES %0d, expected none", c.samples));
+    sweep_races("sweep_wide", 16, 700000, 40000, 1);
   endtask
 
   // --------------------------------------------------------------------------
@@ -520,22 +428,7 @@ class gsb_stress_test extends gsb_ingress_test;
     env.clear_counters();
     round = real'(env.sweep_buckets * 64) * core_period;
 
-    // Descriptor latency of each order port, one port at a time
-    for (int p = 4; p < 8; p++)
-      env.send(p, env.make_frame("order_all_v4", 990000 + p),
-               $realtime + 100.0 + 200.0 * real'(p - 4));
-    env.wait_sent();
-    repeat (200) @(posedge env.ctl.clk_core);
-    for (int p = 4; p < 8; p++) begin
-      latency[p] = 0;
-      foreach (env.frames[i])
-      if (env.frames[i].port == p && env.frames[i].number == 990000 + p)
-        foreach (env.mon.descs[d])
-        if (env.mon.descs[d].d.port == p && env.mon.descs[d].t > env.frames[i].arrival)
-          latency[p] = env.mon.descs[d].t - env.frames[i].arrival;
-      if (latency[p] == 0) env.fail($sformatf("port %0d: no descriptor for the latency order", p));
-      $display("sweep_hold: port %0d descriptor %.2f ns after arrival", p, latency[p]);
-    end
+    measure_order_latency("order_all_v4", "sweep_hold", latency);
 
     for (int k = 0; k < repeats; k++) begin
       for (int h = first_offset; h <= last_offset; h++) offsets.push_back(h);
@@ -555,25 +448,9 @@ class gsb_stress_test extends gsb_ingress_test;
     #0.1ns;
     snapshot = $realtime - 0.1;
     for (int n = 0; n < 40000 && races.size() < offsets.size(); n++) begin
-      race_t    r;
-      gsb_frame scout = env.make_frame("tick_all_v4", 800000 + n);
-      int       cycles = 0;
-      bit       clash = 0;
-      classify(env.active[env.generation], scout);
-      r.number = 800000 + n;
-      r.bank   = int'(scout.key[1:0]);
-      r.bucket = int'(scout.key[2+:16]) % env.sweep_buckets;
+      race_t r = sweep_visit(env.make_frame("tick_all_v4", 800000 + n), 800000 + n, snapshot);
       if (!lone_number.exists(r.bank * 65536 + r.bucket)) continue;
-      cycles = ((r.bucket - env.sweep_bucket[r.bank] + env.sweep_buckets) % env.sweep_buckets) * 64
-          + (63 - env.sweep_timer[r.bank]);
-      r.visit = snapshot + real'(cycles) * core_period;
-      while (r.visit < snapshot + 7000.0) r.visit += round;
-      if (r.visit > snapshot + 7000.0 + round - 2000.0) continue;
-      foreach (races[i])
-      if ((races[i].bank == r.bank && races[i].bucket == r.bucket) ||
-            (r.visit > races[i].visit - 300.0 && r.visit < races[i].visit + 300.0))
-        clash = 1;
-      if (clash) continue;
+      if (r.visit > snapshot + 7000.0 + round - 2000.0 || sweep_clash(r, races)) continue;
       races.push_back(r);
       if (r.visit > last_visit) last_visit = r.visit;
     end

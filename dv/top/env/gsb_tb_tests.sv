@@ -1115,28 +1115,13 @@ class gsb_top_test;
     gsb_frame tick;
   } race_t;
 
-  // Orders that reach the table in the cycle the sweeper frees their tick.
-  // Each tick is placed so that it becomes reclaimable 1 to 4 ns before the
-  // sweeper stands on its bucket pair, and four orders are aimed at that
-  // cycle. Every order starts after the deadline, so each trial must give
-  // four unmatched orders, one expired tick and no sample.
-  task automatic scenario_sweep_race();
-    int           age = 16;
-    int           trials = 12;
-    real          core_period = 2.0 * real'(CORE_HALF_FS) * 1.0e-6;
-    realtime      latency                                          [NUM_PORTS_TB];
-    realtime      snapshot = 0;
-    race_t        races                                            [           $];
-    corr_counts_t c = '{default: 0};
-    int           lead = 0;
-    env.bring_up(age);
-    env.clear_counters();
-
-    // Descriptor latency of a 64-byte order on each order port. The orders
-    // are sent 200 ns apart, because orders arriving together queue for the
-    // classifier and the wait would be counted as the latency of the port.
+  // Descriptor latency of a 64-byte order on each order port. The orders
+  // are sent 200 ns apart, because orders arriving together queue for the
+  // classifier and the wait would be counted as the latency of the port.
+  task automatic measure_order_latency(input string frame_name, input string label,
+                                       ref realtime latency[NUM_PORTS_TB]);
     for (int p = 4; p < 8; p++) begin
-      gsb_frame f = env.make_frame("order_v4", 990000 + p);
+      gsb_frame f = env.make_frame(frame_name, 990000 + p);
       env.send(p, f, $realtime + 100.0 + 200.0 * real'(p - 4));
     end
     env.wait_sent();
@@ -1149,47 +1134,80 @@ class gsb_top_test;
         if (env.mon.descs[d].d.port == p && env.mon.descs[d].t > env.frames[i].arrival)
           latency[p] = env.mon.descs[d].t - env.frames[i].arrival;
       if (latency[p] == 0) env.fail($sformatf("port %0d: no descriptor for the latency order", p));
-      $display("sweep race: port %0d descriptor %.2f ns after arrival", p, latency[p]);
+      if (label != "")
+        $display("%s: port %0d descriptor %.2f ns after arrival", label, p, latency[p]);
     end
+  endtask
 
-    // Pick ticks whose bucket pair is swept just after a 64 ns boundary
+  // Bank, bucket pair and first sweep visit at least 7 us after the
+  // snapshot of a scouted tick
+  function automatic race_t sweep_visit(gsb_frame scout, int number, realtime snapshot);
+    real   core_period = 2.0 * real'(CORE_HALF_FS) * 1.0e-6;
+    int    cycles = 0;
+    race_t r;
+    classify(env.active[env.generation], scout);
+    r.number = number;
+    r.bank = int'(scout.key[1:0]);
+    r.bucket = int'(scout.key[2+:16]) % env.sweep_buckets;
+    cycles = ((r.bucket - env.sweep_bucket[r.bank] + env.sweep_buckets) % env.sweep_buckets) * 64
+        + (63 - env.sweep_timer[r.bank]);
+    r.visit = snapshot + real'(cycles) * core_period;
+    while (r.visit < snapshot + 7000.0) r.visit += real'(env.sweep_buckets * 64) * core_period;
+    return r;
+  endfunction
+
+  // Set when a trial shares its pair with a placed one or is visited within
+  // 300 ns of it
+  function automatic bit sweep_clash(race_t r, const ref race_t races[$]);
+    foreach (races[i])
+    if ((races[i].bank == r.bank && races[i].bucket == r.bucket) ||
+          (r.visit > races[i].visit - 300.0 && r.visit < races[i].visit + 300.0))
+      return 1;
+    return 0;
+  endfunction
+
+  // Orders that reach the table in the cycle the sweeper frees their tick.
+  // Each tick is placed so that it becomes reclaimable 1 to 4 ns before the
+  // sweeper stands on its bucket pair, and four orders are aimed at that
+  // cycle, 2 ns apart or, with spread set, at offsets of -4 to +3 core
+  // cycles. Every order starts after the deadline, so each trial must give
+  // four unmatched orders, one expired tick and no sample.
+  task automatic sweep_races(input string label, input int trials, input int first_number,
+                             input int attempts, input bit spread);
+    int           age = 16;
+    real          core_period = 2.0 * real'(CORE_HALF_FS) * 1.0e-6;
+    realtime      latency                                          [NUM_PORTS_TB];
+    realtime      snapshot = 0;
+    race_t        races                                            [           $];
+    corr_counts_t c = '{default: 0};
+    env.bring_up(age);
+    env.clear_counters();
+    measure_order_latency("order_v4", label, latency);
+
+    // Ticks whose bucket pair is swept just after a 64 ns boundary
     @(posedge env.ctl.clk_core);
     #0.1ns;
     snapshot = $realtime - 0.1;
-    for (int n = 0; n < 20000 && races.size() < trials; n++) begin
-      race_t    r;
-      gsb_frame scout = env.make_frame("tick_v4", 600000 + n);
-      int       cycles = 0;
-      real      fraction = 0;
-      bit       clash = 0;
-      classify(env.active[env.generation], scout);
-      r.number = 600000 + n;
-      r.bank = int'(scout.key[1:0]);
-      r.bucket = int'(scout.key[2+:16]) % env.sweep_buckets;
-      cycles = ((r.bucket - env.sweep_bucket[r.bank] + env.sweep_buckets) % env.sweep_buckets) * 64
-          + (63 - env.sweep_timer[r.bank]);
-      r.visit = snapshot + real'(cycles) * core_period;
-      while (r.visit < snapshot + 7000.0) r.visit += real'(env.sweep_buckets * 64) * core_period;
-      fraction = env.u_at(r.visit) - 64.0 * $floor(env.u_at(r.visit) / 64.0);
-      if (fraction < 1.0 || fraction > 4.0) continue;
-      foreach (races[i])
-      if ((races[i].bank == r.bank && races[i].bucket == r.bucket) ||
-            (r.visit > races[i].visit - 300.0 && r.visit < races[i].visit + 300.0))
-        clash = 1;
-      if (clash) continue;
+    for (int n = 0; n < attempts && races.size() < trials; n++) begin
+      int    number = first_number + n;
+      race_t r = sweep_visit(env.make_frame("tick_v4", number), number, snapshot);
+      real   fraction = env.u_at(r.visit) - 64.0 * $floor(env.u_at(r.visit) / 64.0);
+      if (fraction < 1.0 || fraction > 4.0 || sweep_clash(r, races)) continue;
       races.push_back(r);
     end
     if (races.size() < trials)
       env.fail($sformatf("only %0d sweep race trials placed", races.size()));
 
-    // Tick one deadline plus guard before the visit, orders aimed at it
+    // Tick one deadline plus guard before the visit, orders aimed at it.
+    // Spread offsets are used twice in every four trials.
     foreach (races[i]) begin
       real d64 = $floor(env.u_at(races[i].visit) / 64.0) - real'(age) - 65.0;
       races[i].tick = env.make_frame("tick_v4", races[i].number);
       env.send(0, races[i].tick, env.time_of_u(d64 * 64.0 + 30.0));
-      for (int p = 4; p < 8; p++)
-      env.send(p, env.make_frame("order_v4", races[i].number),
-               races[i].visit - latency[p] + real'(2 * (p - 6)));
+      for (int p = 4; p < 8; p++) begin
+        real aim = spread ? real'((4 * i + p - 4) % 8 - 4) * core_period : real'(2 * (p - 6));
+        env.send(p, env.make_frame("order_v4", races[i].number), races[i].visit - latency[p] + aim);
+      end
     end
     env.wait_sent();
     foreach (races[i]) begin
@@ -1210,13 +1228,17 @@ class gsb_top_test;
     repeat (env.sweep_buckets * 64 + 1000) @(posedge env.ctl.clk_core);
     sb.check_all();
     env.read_corr(c);
-    $display("sweep race: %0d trials, EXPIRED %0d, UNMATCHED %0d, SAMPLES %0d", races.size(),
+    $display("%s: %0d trials, EXPIRED %0d, UNMATCHED %0d, SAMPLES %0d", label, races.size(),
              c.expired, c.unmatched, c.samples);
     if (c.expired != races.size() || c.expired != model.exp_expired_max)
       env.fail($sformatf("EXPIRED %0d, expected %0d", c.expired, races.size()));
     if (c.unmatched != 4 * races.size() + 4)
       env.fail($sformatf("UNMATCHED %0d, expected %0d", c.unmatched, 4 * races.size() + 4));
     if (c.samples != 0) env.fail($sformatf("SAMPLES %0d, expected none", c.samples));
+  endtask
+
+  task automatic scenario_sweep_race();
+    sweep_races("sweep race", 12, 600000, 20000, 0);
   endtask
 
   // Commits under full load, each followed at once by a shadow write, each
