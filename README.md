@@ -198,7 +198,7 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | Lookups into one bank at one per core cycle, results taken as they arrive | one operation per cycle per bank, no intake stall | 256 lookups in 256 cycles, 0 stall cycles, at full and reduced size | `make test`, `corr_table` and `corr_full` run `burst` |
 | Full-size top level, eight ports of 64-byte frames, four distinct tick feeds, 100 us age limit | nothing lost | 35,712 frames in 120 us of traffic (58,124 core cycles, 229 us simulated), 14,884 distinct ticks within one age limit, 35,712 frames, descriptors and verdicts, 13,315 samples and histogram requests and 1,024 bins checked, 0 table full, 0 ingress overruns, stash peak 0, bank use 0.319 to 0.325, 0 commits past 64 cycles | `make full_long` |
 | Further seeds of the top-level random run | every seed passes | 20 of 20 passed (seeds 1000 to 1019), 7,143 frames and 1,430 samples checked, after the scoreboard's first-match limit was made to follow the order's generation; before that fix seeds 1011, 1012 and 1016 failed on that check, with the design's samples as the specification gives them | `make seeds N=20` | pass, 20 of 20 seeds (rerun after the scoreboard fix in four streams at once, with `TEST_TIMEOUT=2400` because the machine was loaded; the first run of the default 600 s limit hit it in one seed) | 6,629 s for the first run: build 822 s, seeds 177 to 440 s each | 1,694 s for the first run: seeds 37 to 92 s each | 1.44 GB in the C++ compile, 0.03 GB in the simulator |
-| Correlator protocol and bank pipeline models | no error, each verifier within 300 s | no error found, `corr_protocol` 445,505 states in 21 s, `corr_pipeline` 2,080,362 states in 38 s | `make model` |
+| Correlator protocol and bank pipeline models | no error, each verifier within 300 s | no error found, `corr_protocol` 445,505 states in 10 s, `corr_pipeline` 2,080,362 states in 22 s (rerun on a shared machine with one verifier thread per core) | `make model` |
 | Lookups into one bank at one per core cycle while the merge serves each other bank once | no intake stall | 48 lookups in 48 cycles, 0 stall cycles, with a four-entry bank queue | `make test`, `corr_mut_merge_wait` run `merge_wait` |
 | Lookups into one bank at one per core cycle at the layout configuration (four-entry bank queue, four-entry sample FIFO), each on a committed tick | no hang, every sample once, intake stalls that clear | 256 lookups in 260 cycles, 4 stall cycles (one per sweep), 256 of 256 samples, every counter as the model | `make layout_test`, `corr_layout` run `burst_matched` |
 | Results of one bank held behind a stalled sample output | none lost | 48 of 48 samples after a 3,000-cycle hold, 48 order verdicts taken during the hold | `make test`, `corr_table` run `held` |
