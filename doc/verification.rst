@@ -98,6 +98,12 @@ core_reset     core reset alone in mid-traffic, an ID read in the first core
                correlator counter at their reset values
 commit_reset   commit while an order port is in reset, and a port reset
                released during a barrier
+reset_storm_a  twelve constrained-random port resets under traffic, each
+               placed in a frame's header window, past it, at its end,
+               between frames, near a commit or on a sweep cycle, with
+               exact correlator counters, a flush token per reset and a
+               tick and order pair through the port after each one
+reset_storm_b  the same with another seed
 review         restart generation, an order waiting on a retracted copy, and
                a fresh tick after an expired one
 map_commit     a commit that changes histogram maps in mid-interval
@@ -150,6 +156,44 @@ ticks get no order, and the two of them that were stored must count in
 EXPIRED after their deadline, the
 guard and one whole sweep, after which more ticks of the same pair must
 again fill exactly 12 entries.
+
+The ``reset_storm`` runs draw each reset from ``gsb_reset_item``. Its
+fields are the target port, the anchor, the offset from it, the duration in
+port cycles, the phase of assertion and release against the port clock, and
+what else lands with the reset. The anchor is a frame aimed at the port
+(a byte inside or past its header window, a port cycle near its terminate
+or after it), a commit write, or one value of a bank's sweep timer. Around
+the reset there may be a commit that changes the age and possibly the policy
+of group 1, a command swap, a reset of a second port, frames started during
+the reset, a start character in the first port cycle after the release, and
+a STATUS read in the first core cycle after it. The frame aimed at has
+partners on other ports, so its fate shows in the correlator. After each
+release the testbench polls the port's STATUS until IN_RESET is clear and
+SYNCED is set, waits 24 port cycles for the replica, and only then lets the
+port send again. A port without SYNC 6,000 core cycles after its release,
+or without a flush token 4,000 core cycles after its reset began, fails the
+run, and the cycle watchdog catches any other hang. Each reset is followed
+by a tick and an order through the port, which must give exactly one
+sample.
+
+The scoreboard sorts every frame of a reset port into three classes. A frame
+that ended more than 1.5 us before the reset began is checked as if there
+had been no reset. A frame whose start character came after the reset began
+and before the port was ready must have no descriptor. A frame in progress
+at the reset, or ended just before it, may be dropped without a descriptor,
+retracted by the flush token or given its verdict, and that verdict must be
+bad when the reset cut the frame. The fate seen on the channels is then
+given to the model, so a retracted tick counts in RETRACTS and is never a
+candidate, and every sample and correlator counter of the run is predicted
+exactly, within the order-free intervals of the specification. Each reset
+must be followed by exactly one flush token of its port, and no flush token
+may appear without a reset. After the storm four more commits must
+complete, LIVE_FLOOR must equal GENERATION, and once every tick has passed
+its deadline, the guard and one whole sweep, EXPIRED must equal the model's
+count. The port counters FRAMES, GOOD_FRAMES and BYTES are held to a range,
+because the specification does not say whether a frame in progress at a
+reset is counted. INGRESS_OVERRUNS and INGRESS_TRUNCATED must stay at zero.
+Core resets and port disables are not part of the storm.
 
 The ``unaligned`` run holds every block to the rule of the interface
 specification (Top-level ports) that an access with address bit 0 or 1 set is
@@ -274,6 +318,19 @@ cg_commit.cp_router        the same with a sample             as above
 cg_commit.cp_histogram     the same with a histogram request  as above
 cg_commit.cp_back_to_back  a commit within 64 cycles of the   commit_b2b
                            previous one
+cg_reset_storm.cp_anchor   reset in a header window, past     reset_storm_*
+                           it, at a frame's end, between
+                           frames, near a commit, on a
+                           sweep timer value
+cg_reset_storm.cp_fate     frame in progress at a reset       reset_storm_*
+                           dropped, retracted by the flush
+                           token, given its verdict
+cg_reset_storm.cp_commit   commit accepted while a port is    reset_storm_*
+                           in reset, and after its release
+                           before it is ready
+cg_reset_storm.cp_length   reset of one port cycle, and       reset_storm_*
+                           longer
+cg_reset_storm.cp_ports    one port in reset, two at once     reset_storm_*
 =========================  =================================  ================
 
 In each of ``untagged``, ``one_tag`` and ``two_tags``, bin 0 is a frame

@@ -76,7 +76,12 @@ class gsb_model;
     return epoch;
   endfunction
 
+  // Set once every frame near a port reset has its fate decided from the
+  // channels, after which the model predicts exactly
+  bit resets_resolved;
+
   function automatic bit near_reset(gsb_frame f);
+    if (f.resolved) return 0;
     foreach (env.reset_windows[i])
     if (env.reset_windows[i].port == f.port && f.sof_edge >= env.reset_windows[i].start - 4000.0 &&
         f.sof_edge <= env.reset_windows[i].stop)

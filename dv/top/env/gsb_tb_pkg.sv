@@ -246,6 +246,8 @@ package gsb_tb_pkg;
     real              hw_ts;
     int               verdicts;
     bit               hw_good;
+    bit               flushed;  // retracted by a flush token
+    bit               resolved;  // fate around a port reset decided from the channels
 
     function new();
       id = next_id++;
@@ -508,6 +510,15 @@ package gsb_tb_pkg;
 
     function bit busy();
       return queue.size() != 0 || stream.size() != 0;
+    endfunction
+
+    // Frame on the wire and the XGMII bytes of it still to send
+    function gsb_frame on_wire();
+      return (stream.size() != 0) ? current : null;
+    endfunction
+
+    function int bytes_left();
+      return stream.size();
     endfunction
 
     // XGMII bytes of one frame: start, preamble, SFD, frame, terminate

@@ -190,6 +190,7 @@ class gsb_scoreboard;
             env.fail($sformatf(
                      "frame %0d port %0d retracted by a flush outside a reset", f.id, f.port));
           f.verdicts++;
+          f.flushed = 1;
         end
         continue;
       end
@@ -623,7 +624,7 @@ class gsb_scoreboard;
         model.exp_repeats_min, model.exp_repeats_max, c.duplicates, model.exp_duplicates,
         c.retracts, model.exp_retracts, c.samples, model.exp_samples_min, model.exp_samples_max,
         c.table_full, c.stale, c.expired);
-    if (env.reset_windows.size() == 0) begin
+    if (env.reset_windows.size() == 0 || model.resets_resolved) begin
       if (c.unmatched < model.exp_unmatched_min || c.unmatched > model.exp_unmatched_max)
         env.fail("UNMATCHED outside the model's range");
       if (c.repeats < model.exp_repeats_min || c.repeats > model.exp_repeats_max)

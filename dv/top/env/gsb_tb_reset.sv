@@ -1,0 +1,781 @@
+// ============================================================================
+// gsb_tb_reset.sv : constrained-random port resets under traffic
+// ============================================================================
+
+typedef enum int {
+  ANCHOR_IN_WINDOW,
+  ANCHOR_PAST_WINDOW,
+  ANCHOR_AT_END,
+  ANCHOR_IDLE,
+  ANCHOR_COMMIT,
+  ANCHOR_SWEEP
+} reset_anchor_e;
+
+typedef enum int {
+  FATE_DROPPED,
+  FATE_FLUSHED,
+  FATE_VERDICT
+} reset_fate_e;
+
+// ----------------------------------------------------------------------------
+// Reset item
+// ----------------------------------------------------------------------------
+
+class gsb_reset_item;
+  rand int            port;
+  rand reset_anchor_e anchor;
+  rand int            offset;
+  rand int            victim_length;
+  rand int            phase_ps;
+  rand int            duration;
+  rand bit            traffic_during;
+  rand bit            first_cycle_frame;
+  rand bit            read_after;
+  rand bit            commit;
+  rand int            commit_offset;
+  rand int            commit_age;
+  rand bit            commit_flip;
+  rand bit            swap;
+  rand bit            second;
+  rand int            second_port;
+  rand int            second_delay;
+  rand int            second_duration;
+  rand int            sweep_bank;
+  rand int            sweep_timer;
+  rand int            pairs;
+
+  constraint c_target {
+    port inside {[0 : 7]};
+    anchor dist {
+      ANCHOR_IN_WINDOW   := 3,
+      ANCHOR_PAST_WINDOW := 3,
+      ANCHOR_AT_END      := 3,
+      ANCHOR_IDLE        := 1,
+      ANCHOR_COMMIT      := 2,
+      ANCHOR_SWEEP       := 1
+    };
+  }
+
+  // Offset is in frame bytes inside the window or past it, in port cycles
+  // from the terminate at the end or after it, and in core cycles from the
+  // commit write, negative when the reset comes first
+  constraint c_offset {
+    (anchor == ANCHOR_PAST_WINDOW) -> victim_length inside {[600 : 1500]};
+    (anchor != ANCHOR_PAST_WINDOW) -> victim_length dist {
+      64         := 2,
+      [65 : 127] := 1,
+      [128 : 600] := 1
+    };
+    (anchor == ANCHOR_IN_WINDOW) -> offset inside {[8 : 120]};
+    (anchor == ANCHOR_PAST_WINDOW) -> offset inside {[136 : victim_length - 16]};
+    (anchor == ANCHOR_AT_END) -> offset inside {[-3 : 3]};
+    (anchor == ANCHOR_IDLE) -> offset inside {[1 : 8]};
+    (anchor == ANCHOR_COMMIT) -> offset inside {[-40 : 80]};
+    (anchor == ANCHOR_SWEEP) -> offset == 0;
+    phase_ps inside {[100 : 2400]};
+  }
+
+  constraint c_duration {
+    duration dist {
+      1          := 2,
+      [2 : 8]    := 2,
+      [9 : 100]  := 3,
+      [101 : 400] := 1
+    };
+    second_duration inside {[1 : 200]};
+  }
+
+  constraint c_alongside {
+    (anchor == ANCHOR_COMMIT) -> commit == 1'b1;
+    (anchor != ANCHOR_COMMIT) -> commit dist {
+      1 := 1,
+      0 := 2
+    };
+    commit_offset inside {[0 : 300]};
+    commit_age inside {[90 : 160]};
+    commit_flip dist {
+      1 := 1,
+      0 := 3
+    };
+    swap dist {
+      1 := 1,
+      0 := 3
+    };
+    second dist {
+      1 := 1,
+      0 := 3
+    };
+    second_port inside {[0 : 7]};
+    second_port != port;
+    second_delay inside {[0 : 40]};
+    sweep_bank inside {[0 : 3]};
+    sweep_timer inside {[0 : 63]};
+    pairs inside {[4 : 12]};
+  }
+endclass
+
+// ----------------------------------------------------------------------------
+// Cover points of the reset runs
+// ----------------------------------------------------------------------------
+
+class gsb_reset_coverage;
+  int anchor;
+  int fate;
+  int commit_phase;
+  int duration_kind;
+  int ports_in_reset;
+
+  covergroup cg_reset_storm;
+    cp_anchor: coverpoint anchor {bins kind[] = {[0 : 5]};}
+    cp_fate: coverpoint fate {bins kind[] = {[0 : 2]};}
+    cp_commit: coverpoint commit_phase {bins in_reset = {0}; bins before_ready = {1};}
+    cp_length: coverpoint duration_kind {bins one_cycle = {0}; bins longer = {1};}
+    cp_ports: coverpoint ports_in_reset {bins one = {1}; bins two = {2};}
+  endgroup
+
+  function new();
+    cg_reset_storm = new();
+  endfunction
+
+  function void sample_reset(reset_anchor_e kind, int cycles, int ports);
+    anchor         = int'(kind);
+    duration_kind  = (cycles == 1) ? 0 : 1;
+    ports_in_reset = ports;
+    fate           = -1;
+    commit_phase   = -1;
+    cg_reset_storm.sample();
+  endfunction
+
+  function void sample_fate(reset_fate_e kind);
+    anchor         = -1;
+    duration_kind  = -1;
+    ports_in_reset = 0;
+    fate           = int'(kind);
+    commit_phase   = -1;
+    cg_reset_storm.sample();
+  endfunction
+
+  function void sample_commit(bit before_ready);
+    anchor         = -1;
+    duration_kind  = -1;
+    ports_in_reset = 0;
+    fate           = -1;
+    commit_phase   = before_ready ? 1 : 0;
+    cg_reset_storm.sample();
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Reset storm
+// ----------------------------------------------------------------------------
+
+class gsb_reset_test extends gsb_regmap_test;
+
+  // A frame that ended this long before a reset began has left the port,
+  // the assembler and the verdict lane, whatever barriers were pending
+  localparam real AFFECT_NS = 1500.0;
+  localparam int READY_CYCLES = 6000;
+  localparam int FLUSH_CYCLES = 4000;
+  localparam int ANCHOR_PORT_CYCLES = 20000;
+  localparam int SYNC_SETTLE_CYCLES = 24;
+  localparam int STORM_AGE = 100;
+
+  typedef struct {
+    int            port;
+    realtime       start;
+    realtime       release_time;
+    realtime       ready;
+    int            cycles;
+    reset_anchor_e anchor;
+    int            ports;
+  } storm_reset_t;
+
+  gsb_reset_item     reset_item;
+  gsb_reset_coverage reset_cov;
+  storm_reset_t      storm_resets   [$];
+  int                longest_ready;
+  int                longest_flush;
+  int                missed_anchors;
+  int                first_cycle_frames;
+  int                storm_commits;
+  bit                commit_written;
+
+  function new(gsb_env env);
+    super.new(env);
+    reset_cov = new();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+
+  function automatic bit all_match_port(int port);
+    return (port == 2 || port == 3);
+  endfunction
+
+  // The frame aimed at, on the target port, with its partners elsewhere so
+  // that its fate shows in the correlator
+  function automatic gsb_frame send_victim(int port, int length);
+    realtime  at = $realtime + 300.0;
+    int       number = env.next_number++;
+    gsb_frame victim;
+    if (port < 4) begin
+      bit all = all_match_port(port);
+      victim = env.make_frame(all ? "tick_all_v4" : "tick_v4", number, ERR_NONE, length);
+      env.send(port, victim, at);
+      for (int k = 0; k < 2; k++)
+      env.send(4 + $urandom_range(0, 3), env.make_frame(all ? "order_all_v4" : "order_v4", number),
+               at + real'(length) * LANE_NS + 500.0 + 400.0 * k);
+    end else begin
+      bit all = ($urandom_range(0, 1) == 1);
+      env.send(all ? 2 : 0, env.make_frame(all ? "tick_all_v4" : "tick_v4", number), at - 100.0);
+      victim = env.make_frame(all ? "order_all_v4" : "order_v4", number, ERR_NONE, length);
+      env.send(port, victim, at + 400.0);
+    end
+    return victim;
+  endfunction
+
+  task automatic wait_port_cycles(int port, int cycles);
+    repeat (cycles) @(posedge env.pcs[port].vif.clk);
+  endtask
+
+  // Wait for the anchor point of the item; false when it was not reached
+  task automatic wait_anchor(gsb_reset_item it, gsb_frame victim, output bit reached);
+    gsb_pcs pcs = env.pcs[it.port];
+    int     cycles = 0;
+    reached = 0;
+    case (it.anchor)
+      ANCHOR_IN_WINDOW, ANCHOR_PAST_WINDOW: begin
+        while (cycles++ < ANCHOR_PORT_CYCLES && !reached) begin
+          @(posedge pcs.vif.clk);
+          if (pcs.on_wire() == victim && victim.length + 1 - pcs.bytes_left() >= it.offset)
+            reached = 1;
+        end
+      end
+      ANCHOR_AT_END: begin
+        while (cycles++ < ANCHOR_PORT_CYCLES && !reached) begin
+          @(posedge pcs.vif.clk);
+          if (it.offset < 0) reached = (pcs.on_wire() == victim && pcs.bytes_left() <= -8 * it.offset);
+          else reached = (victim.sent && pcs.on_wire() != victim);
+        end
+        if (reached && it.offset > 0) wait_port_cycles(it.port, it.offset);
+      end
+      ANCHOR_IDLE: begin
+        while (cycles++ < ANCHOR_PORT_CYCLES && !reached) begin
+          @(posedge pcs.vif.clk);
+          reached = (victim.sent && !pcs.in_frame());
+        end
+        if (reached) wait_port_cycles(it.port, it.offset);
+      end
+      ANCHOR_SWEEP: begin
+        while (cycles++ < 400 && !reached) begin
+          @(posedge env.ctl.clk_core);
+          reached = (env.sweep_timer[it.sweep_bank] == it.sweep_timer);
+        end
+      end
+      default: reached = 1;
+    endcase
+    if (!reached) missed_anchors++;
+  endtask
+
+  // Settings change for the commit. A shadow write waits out any barrier.
+  task automatic storm_settings(gsb_reset_item it);
+    bit all = env.shadow.groups[1].all_match;
+    env.set_group(1, it.commit_age, it.commit_flip ? !all : all);
+  endtask
+
+  task automatic storm_commit();
+    env.commit();
+    storm_commits++;
+    commit_written = 1;
+  endtask
+
+  // One port through reset: assertion, release, a start character in the
+  // first cycle after it and a register read in the first core cycle after it
+  task automatic pulse_port(int port, int cycles, bit traffic_during, bit first_frame,
+                            bit read_after, int phase_ps, output realtime start,
+                            output realtime release_time);
+    gsb_pcs      pcs = env.pcs[port];
+    gsb_frame    first = null;
+    logic [31:0] value = '0;
+    logic [ 1:0] resp = '0;
+    #(real'(phase_ps) * 1ps);
+    env.ctl.rst_port_n[port] = 1'b0;
+    start = $realtime;
+    env.cov.sample_reset(port);
+    pcs.hold = !traffic_during;
+    wait_port_cycles(port, cycles);
+    #(real'(phase_ps) * 1ps);
+
+    // A frame still on the wire at the release would put the start late
+    if (first_frame && !pcs.in_frame()) begin
+      first = env.make_frame("order_v4", 850000 + env.next_number++);
+      first.port = port;
+      first.arrival = 1.0;
+      pcs.queue.push_front(first);
+      env.frames.push_back(first);
+      pcs.hold = 0;
+      first_cycle_frames++;
+    end else pcs.hold = 1;
+    env.ctl.rst_port_n[port] = 1'b1;
+    release_time = $realtime;
+    fork
+      begin
+        if (first != null) begin
+          while (!first.sent) @(posedge pcs.vif.clk);
+          pcs.hold = 1;
+          if (first.sof_edge - release_time > 2.0 * env.port_period[port])
+            env.fail($sformatf(
+                     "port %0d: first-cycle frame started %.2f ns after the release",
+                     port,
+                     first.sof_edge - release_time
+                     ));
+        end
+      end
+      begin
+        if (read_after) begin
+          @(posedge env.ctl.clk_core);
+          env.bus.read(reg_addr(GSB_PORT_BASE(port), GSB_PORT_STATUS), value, resp);
+          if (resp != RESP_OKAY)
+            env.fail($sformatf("port %0d STATUS right after its reset: response %0d", port, resp));
+        end
+      end
+    join
+  endtask
+
+  // The port leaves reset, takes its SYNC and waits the replica's 20 cycles
+  task automatic wait_port_ready(int port, realtime release_time, output realtime ready);
+    logic [31:0] value = '0;
+    bit          done = 0;
+    int          cycles = 0;
+    while (!done) begin
+      env.bus.rd(reg_addr(GSB_PORT_BASE(port), GSB_PORT_STATUS), value);
+      done = ((value & GSB_PORT_STATUS_IN_RESET) == 0) && ((value & GSB_PORT_STATUS_SYNCED) != 0);
+      cycles = int'(($realtime - release_time) / CORE_PERIOD);
+      if (!done && cycles > READY_CYCLES) begin
+        env.fail($sformatf(
+                 "port %0d: STATUS 0x%08h %0d core cycles after its reset ended", port, value, cycles
+                 ));
+        break;
+      end
+      if (!done) repeat (4) @(posedge env.ctl.clk_core);
+    end
+    if (cycles > longest_ready) longest_ready = cycles;
+    wait_port_cycles(port, SYNC_SETTLE_CYCLES);
+    ready = $realtime;
+  endtask
+
+  // Exactly one flush token per port reset, within the bound
+  task automatic wait_flush(int port, realtime start);
+    int cycles = 0;
+    bit seen = 0;
+    while (!seen && cycles <= FLUSH_CYCLES) begin
+      for (int v = env.mon.verdicts.size() - 1; v >= 0 && env.mon.verdicts[v].t >= start; v--)
+      if (env.mon.verdicts[v].v.kind == VERDICT_FLUSH && int'(env.mon.verdicts[v].v.port) == port) begin
+        seen = 1;
+        if (int'((env.mon.verdicts[v].t - start) / CORE_PERIOD) > longest_flush)
+          longest_flush = int'((env.mon.verdicts[v].t - start) / CORE_PERIOD);
+      end
+      if (!seen) @(posedge env.ctl.clk_core);
+      cycles = int'(($realtime - start) / CORE_PERIOD);
+    end
+    if (!seen)
+      env.fail($sformatf("port %0d: no flush token %0d core cycles after its reset", port, cycles));
+  endtask
+
+  // Traffic on the port right after it is ready must be accepted and pair
+  task automatic send_witness(int port);
+    int       number = env.next_number++;
+    bit       all = (port < 4) ? all_match_port(port) : ($urandom_range(0, 1) == 1);
+    int       tick_port = (port < 4) ? port : (all ? 2 : 0);
+    int       order_port = (port < 4) ? 4 + $urandom_range(0, 3) : port;
+    gsb_frame tick = env.make_frame(all ? "tick_all_v4" : "tick_v4", number);
+    gsb_frame order = env.make_frame(all ? "order_all_v4" : "order_v4", number);
+    int       cycles = 0;
+    env.send(tick_port, tick, $realtime + 50.0);
+    while (!tick.sent && cycles++ < ANCHOR_PORT_CYCLES) @(posedge env.pcs[tick_port].vif.clk);
+    env.send(order_port, order, $realtime + 800.0);
+    cycles = 0;
+    while (!(order.sent && order.eof_time != 0) && cycles++ < ANCHOR_PORT_CYCLES)
+      @(posedge env.pcs[order_port].vif.clk);
+    if (!order.sent) env.fail($sformatf("witness order on port %0d was never sent", order_port));
+    sb.expect_pair(order, tick);
+  endtask
+
+  task automatic reset_event(int index);
+    gsb_reset_item it = reset_item;
+    gsb_frame      victim = null;
+    bit            reached = 0;
+    realtime       start[2];
+    realtime       release_time[2];
+    realtime       ready[2];
+    int            ports[2];
+    int            cycles[2];
+    int            count = 1;
+
+    if (it.randomize() == 0) env.fail("reset item did not randomize");
+    ports[0]  = it.port;
+    cycles[0] = it.duration;
+    if (it.second) begin
+      ports[1]  = it.second_port;
+      cycles[1] = it.second_duration;
+      count     = 2;
+    end
+
+    // Traffic, the frame aimed at, and the anchor
+    mixed_traffic(it.pairs, 300.0);
+    if (it.anchor != ANCHOR_COMMIT && it.anchor != ANCHOR_SWEEP)
+      victim = send_victim(it.port, it.victim_length);
+    else repeat (400 + $urandom_range(0, 800)) @(posedge env.ctl.clk_core);
+    commit_written = 0;
+    if (it.commit) storm_settings(it);
+    if (it.anchor == ANCHOR_COMMIT && it.offset >= 0) begin
+      fork
+        storm_commit();
+      join_none
+      repeat (it.offset) @(posedge env.ctl.clk_core);
+    end else wait_anchor(it, victim, reached);
+    @(posedge env.pcs[it.port].vif.clk);
+    $display("[%0t] reset %0d: port %0d %s offset %0d, %0d port cycles%s%s%s%s", $realtime, index,
+             it.port, it.anchor.name(), it.offset, it.duration,
+             it.second ? $sformatf(", port %0d alongside", it.second_port) : "",
+             it.commit ? $sformatf(", commit at +%0d", it.commit_offset) : "",
+             it.swap ? ", swap" : "", it.traffic_during ? ", traffic in reset" : "");
+
+    // Resets, and what else lands with them
+    fork
+      pulse_port(it.port, it.duration, it.traffic_during, it.first_cycle_frame, it.read_after,
+                 it.phase_ps, start[0], release_time[0]);
+      begin
+        if (it.second) begin
+          wait_port_cycles(it.second_port, it.second_delay);
+          pulse_port(it.second_port, it.second_duration, !it.traffic_during, 1'b0, 1'b0,
+                     2500 - it.phase_ps, start[1], release_time[1]);
+        end
+      end
+      begin
+        if (it.anchor == ANCHOR_COMMIT && it.offset < 0) begin
+          repeat (-it.offset) @(posedge env.ctl.clk_core);
+          storm_commit();
+        end else if (it.commit && it.anchor != ANCHOR_COMMIT) begin
+          repeat (it.commit_offset) @(posedge env.ctl.clk_core);
+          storm_commit();
+        end
+      end
+      begin
+        if (it.swap) env.bus.wr(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_CONTROL), GSB_ROUTER_CONTROL_SWAP);
+      end
+    join
+    if (it.commit) begin
+      while (!commit_written) @(posedge env.ctl.clk_core);
+      env.wait_barrier();
+    end
+
+    // Every port back, every flush token seen, then traffic again
+    for (int k = 0; k < count; k++) begin
+      wait_port_ready(ports[k], release_time[k], ready[k]);
+      wait_flush(ports[k], start[k]);
+    end
+    for (int k = 0; k < count; k++) begin
+      storm_resets.push_back('{ports[k], start[k], release_time[k], ready[k], cycles[k], it.anchor, count});
+      env.reset_windows.push_back('{ports[k], start[k], ready[k]});
+      env.pcs[ports[k]].hold = 0;
+    end
+    for (int k = 0; k < count; k++) send_witness(ports[k]);
+
+    // The witnesses leave the ports before the next reset can reach them
+    repeat (1000) @(posedge env.ctl.clk_core);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Checks
+  // --------------------------------------------------------------------------
+
+  // First reset of the frame's port that can have touched it, or -1
+  function automatic int reset_of(gsb_frame f);
+    foreach (storm_resets[r])
+    if (storm_resets[r].port == f.port && f.sof_edge <= storm_resets[r].ready &&
+        f.eof_time + AFFECT_NS >= storm_resets[r].start)
+      return r;
+    return -1;
+  endfunction
+
+  int normal_frames  [NUM_PORTS_TB];
+  int affected_frames[NUM_PORTS_TB];
+  int ignored_frames [NUM_PORTS_TB];
+  int fates          [3];
+
+  // Decide each frame's fate from the channels where the specification lets
+  // a reset decide it, check that it is one the specification allows, and
+  // hand the model the outcome
+  function automatic void resolve_resets();
+    foreach (normal_frames[p]) begin
+      normal_frames[p]   = 0;
+      affected_frames[p] = 0;
+      ignored_frames[p]  = 0;
+    end
+    foreach (fates[k]) fates[k] = 0;
+    foreach (env.frames[i]) begin
+      gsb_frame     f = env.frames[i];
+      int           r = 0;
+      bit           real_verdict = 0;
+      bit           cut = 0;
+      bit           complete = 0;
+      storm_reset_t rs;
+      if (!f.sent) continue;
+      f.resolved = 1;
+      real_verdict = f.desc_seen && !f.flushed && f.verdicts == 1;
+      r = reset_of(f);
+      if (r < 0) begin
+        normal_frames[f.port]++;
+        if (f.flushed)
+          env.fail($sformatf("frame %0d port %0d retracted by a flush, no reset near it", f.id, f.port));
+        if (!f.desc_seen && (f.role == int'(ROLE_TICK) || f.role == int'(ROLE_ORDER)))
+          env.fail($sformatf("frame %0d port %0d away from every reset: no descriptor", f.id, f.port));
+        if (real_verdict && f.hw_good != f.expected_good())
+          env.fail($sformatf(
+                   "frame %0d port %0d away from every reset: verdict good=%0d", f.id, f.port, f.hw_good));
+        if (f.desc_seen && (f.hw_ts - f.sof_u > env.tol_of(f) || f.sof_u - f.hw_ts > env.tol_of(f)))
+          env.fail($sformatf(
+                   "frame %0d port %0d: SOF %.3f ns, model %.3f ns", f.id, f.port, f.hw_ts, f.sof_u));
+        continue;
+      end
+      rs = storm_resets[r];
+
+      // Started in reset or before the port took its SYNC: ignored
+      if (f.sof_edge >= rs.start) begin
+        ignored_frames[f.port]++;
+        if (f.desc_seen)
+          env.fail($sformatf(
+                   "frame %0d port %0d started %.2f ns after its reset began (released at %.2f ns) and was classified",
+                   f.id,
+                   f.port,
+                   f.sof_edge - rs.start,
+                   rs.release_time - rs.start
+                   ));
+        continue;
+      end
+
+      // In progress or just ended: dropped, flushed or given its verdict
+      affected_frames[f.port]++;
+      cut = (f.eof_time > rs.start + env.port_period[f.port]);
+      complete = (f.eof_time + env.port_period[f.port] < rs.start);
+      if (!f.desc_seen) begin
+        fates[FATE_DROPPED]++;
+        reset_cov.sample_fate(FATE_DROPPED);
+      end else if (f.flushed) begin
+        fates[FATE_FLUSHED]++;
+        reset_cov.sample_fate(FATE_FLUSHED);
+      end else if (real_verdict) begin
+        fates[FATE_VERDICT]++;
+        reset_cov.sample_fate(FATE_VERDICT);
+        if (cut && f.hw_good)
+          env.fail($sformatf(
+                   "frame %0d port %0d cut by the reset %.2f ns before its end: good verdict",
+                   f.id,
+                   f.port,
+                   f.eof_time - rs.start
+                   ));
+        if (complete && f.hw_good != f.expected_good())
+          env.fail($sformatf(
+                   "frame %0d port %0d complete before the reset: verdict good=%0d, expected %0d",
+                   f.id,
+                   f.port,
+                   f.hw_good,
+                   f.expected_good()
+                   ));
+      end
+      if (f.desc_seen && (f.hw_ts - f.sof_u > env.tol_of(f) || f.sof_u - f.hw_ts > env.tol_of(f)))
+        env.fail($sformatf(
+                 "frame %0d port %0d: SOF %.3f ns, model %.3f ns", f.id, f.port, f.hw_ts, f.sof_u));
+      if (f.desc_seen && !(real_verdict && f.hw_good)) f.err = ERR_TRUNC;
+      if (cut) f.eof_time = rs.start;
+    end
+    model.resets_resolved = 1;
+  endfunction
+
+  // One flush token for each reset of a port, after the reset and before the next
+  function automatic void check_flush_tokens();
+    foreach (storm_resets[r]) begin
+      realtime next = 1.0e15;
+      int      seen = 0;
+      foreach (storm_resets[n])
+      if (n != r && storm_resets[n].port == storm_resets[r].port &&
+          storm_resets[n].start > storm_resets[r].start && storm_resets[n].start < next)
+        next = storm_resets[n].start;
+      foreach (env.mon.verdicts[v])
+      if (env.mon.verdicts[v].v.kind == VERDICT_FLUSH &&
+          int'(env.mon.verdicts[v].v.port) == storm_resets[r].port &&
+          env.mon.verdicts[v].t >= storm_resets[r].start && env.mon.verdicts[v].t < next)
+        seen++;
+      if (seen != 1)
+        env.fail($sformatf(
+                 "reset of port %0d at %.1f ns: %0d flush tokens", storm_resets[r].port,
+                 storm_resets[r].start, seen));
+    end
+    foreach (env.mon.verdicts[v])
+    if (env.mon.verdicts[v].v.kind == VERDICT_FLUSH) begin
+      bit owned = 0;
+      foreach (storm_resets[r])
+      if (storm_resets[r].port == int'(env.mon.verdicts[v].v.port) &&
+          env.mon.verdicts[v].t >= storm_resets[r].start)
+        owned = 1;
+      if (!owned)
+        env.fail($sformatf(
+                 "flush token of port %0d at %.1f ns before any reset of the port",
+                 env.mon.verdicts[v].v.port,
+                 env.mon.verdicts[v].t
+                 ));
+    end
+  endfunction
+
+  // Commits accepted while a port was in reset or before it was ready
+  function automatic void cover_commits();
+    foreach (env.mon.commits[c])
+    foreach (storm_resets[r]) begin
+      if (env.mon.commits[c].t >= storm_resets[r].start &&
+          env.mon.commits[c].t < storm_resets[r].release_time)
+        reset_cov.sample_commit(1'b0);
+      else if (env.mon.commits[c].t >= storm_resets[r].release_time &&
+               env.mon.commits[c].t < storm_resets[r].ready)
+        reset_cov.sample_commit(1'b1);
+    end
+  endfunction
+
+  // Port counters: frames away from resets exactly, those in progress at a
+  // reset at most once, those ignored never
+  task automatic check_port_counters();
+    for (int p = 0; p < env.num_ports; p++) begin
+      logic   [63:0] frames = '0;
+      logic   [63:0] good = '0;
+      logic   [63:0] bytes = '0;
+      logic   [31:0] overruns = '0;
+      logic   [31:0] truncated = '0;
+      longint        lo_frames = 0;
+      longint        lo_good = 0;
+      longint        lo_bytes = 0;
+      longint        hi_frames = 0;
+      longint        hi_good = 0;
+      longint        hi_bytes = 0;
+      foreach (env.frames[i]) begin
+        gsb_frame f = env.frames[i];
+        int       r = 0;
+        if (!f.sent || f.port != p) continue;
+        r = reset_of(f);
+        if (r >= 0 && f.sof_edge >= storm_resets[r].start) continue;
+        hi_frames++;
+        hi_bytes += f.length;
+        if (f.expected_good()) hi_good++;
+
+        // A frame ended by an error character may count only its bytes so far
+        if (r < 0) begin
+          lo_frames++;
+          if (f.err != ERR_CODE) lo_bytes += f.length;
+          if (f.expected_good()) lo_good++;
+        end
+      end
+      env.bus.rd64(reg_addr(GSB_PORT_BASE(p), GSB_PORT_FRAMES_LO), frames);
+      env.bus.rd64(reg_addr(GSB_PORT_BASE(p), GSB_PORT_GOOD_FRAMES_LO), good);
+      env.bus.rd64(reg_addr(GSB_PORT_BASE(p), GSB_PORT_BYTES_LO), bytes);
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_INGRESS_OVERRUNS), overruns);
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_INGRESS_TRUNCATED), truncated);
+      $display("reset storm: port %0d FRAMES %0d [%0d..%0d] GOOD %0d [%0d..%0d] BYTES %0d [%0d..%0d]", p,
+               frames, lo_frames, hi_frames, good, lo_good, hi_good, bytes, lo_bytes, hi_bytes);
+      if (frames < 64'(lo_frames) || frames > 64'(hi_frames))
+        env.fail($sformatf("port %0d: FRAMES %0d outside [%0d..%0d]", p, frames, lo_frames, hi_frames));
+      if (good < 64'(lo_good) || good > 64'(hi_good))
+        env.fail($sformatf("port %0d: GOOD_FRAMES %0d outside [%0d..%0d]", p, good, lo_good, hi_good));
+      if (bytes < 64'(lo_bytes) || bytes > 64'(hi_bytes))
+        env.fail($sformatf("port %0d: BYTES %0d outside [%0d..%0d]", p, bytes, lo_bytes, hi_bytes));
+      if (overruns != 0) env.fail($sformatf("port %0d: INGRESS_OVERRUNS %0d", p, overruns));
+      if (truncated != 0) env.fail($sformatf("port %0d: INGRESS_TRUNCATED %0d", p, truncated));
+    end
+  endtask
+
+  // Four commits after the storm need every older generation drained
+  task automatic check_generations();
+    logic [31:0] value = '0;
+    for (int i = 0; i < 4; i++) begin
+      env.commit();
+      env.wait_barrier();
+    end
+    repeat (200) @(posedge env.ctl.clk_core);
+    env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_GENERATION), value);
+    if (int'(value[7:0]) != env.generation)
+      env.fail($sformatf("GENERATION %0d, %0d commits written", value[7:0], env.generation));
+    if (value[15:8] != value[7:0])
+      env.fail($sformatf("LIVE_FLOOR %0d with nothing in flight, generation %0d", value[15:8],
+                         value[7:0]));
+    env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_COMMIT_COUNT), value);
+    if (int'(value) != env.generation)
+      env.fail($sformatf("COMMIT_COUNT %0d, %0d commits written", value, env.generation));
+    env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_COMMIT_STATUS), value);
+    if (value[3:0] != 0) env.fail($sformatf("COMMIT_STATUS 0x%08h after the last barrier", value));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scenario
+  // --------------------------------------------------------------------------
+
+  task automatic scenario_reset_storm();
+    int           events = 12;
+    int           max_age = STORM_AGE;
+    corr_counts_t c = '{default: 0};
+    void'($value$plusargs("resets=%d", events));
+    reset_item = new();
+    reset_item.srandom($urandom());
+    env.bring_up(STORM_AGE);
+    env.clear_counters();
+    storm_resets.delete();
+
+    for (int n = 0; n < events; n++) reset_event(n);
+    env.drain(6000);
+    env.wait_locked();
+    check_generations();
+
+    // Every tick past its deadline and guard, then one whole sweep
+    foreach (env.active[g]) if (env.active[g] != null && env.active[g].groups[1].age > max_age)
+      max_age = env.active[g].groups[1].age;
+    repeat (int'(real'(max_age + 64 + 2) * 64.0 / CORE_PERIOD) + env.sweep_buckets * 64 + 1000)
+      @(posedge env.ctl.clk_core);
+
+    model.close_windows();
+    sb.check_descriptors();
+    sb.check_verdicts();
+    check_port_counters();
+    resolve_resets();
+    model.model_correlate();
+    sb.check_samples();
+    sb.check_counters();
+    env.read_corr(c);
+    if (c.expired != model.exp_expired_max)
+      env.fail($sformatf("EXPIRED %0d, model %0d", c.expired, model.exp_expired_max));
+    env.swap_and_scan();
+    sb.check_hist_stream();
+    for (int h = 0; h < sb.hists_checked; h++) sb.check_frozen(h);
+    sb.check_directed();
+    check_flush_tokens();
+    cover_commits();
+    foreach (storm_resets[r])
+      reset_cov.sample_reset(storm_resets[r].anchor, storm_resets[r].cycles, storm_resets[r].ports);
+
+    $display("reset storm: %0d resets, %0d commits in the storm, %0d anchors not reached, %0d first-cycle frames",
+             storm_resets.size(), storm_commits, missed_anchors, first_cycle_frames);
+    $display("reset storm: frames in progress %0d dropped, %0d flushed, %0d given a verdict",
+             fates[FATE_DROPPED], fates[FATE_FLUSHED], fates[FATE_VERDICT]);
+    $display("reset storm: longest wait for SYNC %0d core cycles, for a flush token %0d",
+             longest_ready, longest_flush);
+    $display("reset storm: EXPIRED %0d, model %0d", c.expired, model.exp_expired_max);
+    $display(
+        "checked: %0d frames, %0d descriptors, %0d verdicts, %0d samples, %0d histogram requests, %0d bins",
+        env.frames.size(), sb.checked_descs, sb.checked_verdicts, sb.samples_checked,
+        sb.hist_samples_checked, sb.bins_checked);
+  endtask
+
+  task run(string name);
+    case (name)
+      "reset_storm": scenario_reset_storm();
+      default:       super.run(name);
+    endcase
+  endtask
+endclass
