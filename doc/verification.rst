@@ -98,7 +98,7 @@ core_reset     core reset alone in mid-traffic, an ID read in the first core
                correlator counter at their reset values
 commit_reset   commit while an order port is in reset, and a port reset
                released during a barrier
-reset_storm_a  twelve constrained-random port resets under traffic, each
+reset_storm_a  nine constrained-random port resets under traffic, each
                placed in a frame's header window, past it, at its end,
                between frames, near a commit or on a sweep cycle, with
                exact correlator counters, a flush token per reset and a

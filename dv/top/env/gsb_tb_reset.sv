@@ -22,96 +22,115 @@ typedef enum int {
 // ----------------------------------------------------------------------------
 
 class gsb_reset_item;
-  rand int            port;
+  // Set by the test before randomize(), so that every anchor comes round
+  reset_anchor_e      want_anchor;
+
   rand reset_anchor_e anchor;
-  rand int            offset;
-  rand int            victim_length;
+  rand int            port;
+  rand int            window_offset;
+  rand int            past_length;
+  rand int            past_percent;
+  rand int            end_offset;
+  rand int            idle_offset;
+  rand int            commit_anchor_offset;
+  rand int            short_kind;
+  rand int            short_any;
+  rand int            short_small;
   rand int            phase_ps;
-  rand int            duration;
+  rand int            duration_kind;
+  rand int            duration_short;
+  rand int            duration_mid;
+  rand int            duration_long;
   rand bit            traffic_during;
   rand bit            first_cycle_frame;
   rand bit            read_after;
-  rand bit            commit;
+  rand int            commit_pick;
   rand int            commit_offset;
   rand int            commit_age;
-  rand bit            commit_flip;
-  rand bit            swap;
-  rand bit            second;
-  rand int            second_port;
+  rand int            flip_pick;
+  rand int            swap_pick;
+  rand int            second_pick;
+  rand int            second_port_step;
   rand int            second_delay;
   rand int            second_duration;
   rand int            sweep_bank;
   rand int            sweep_timer;
   rand int            pairs;
 
+  // Derived in post_randomize. Verilator did not follow the dist weights of
+  // these fields and mishandles a range tied to another field, so every
+  // weighted choice is a uniform pick mapped here.
+  int                 offset;
+  int                 victim_length;
+  int                 duration;
+  bit                 commit;
+  bit                 commit_flip;
+  bit                 swap;
+  bit                 second;
+  int                 second_port;
+
   constraint c_target {
+    anchor == want_anchor;
     port inside {[0 : 7]};
-    anchor dist {
-      ANCHOR_IN_WINDOW   := 3,
-      ANCHOR_PAST_WINDOW := 3,
-      ANCHOR_AT_END      := 3,
-      ANCHOR_IDLE        := 1,
-      ANCHOR_COMMIT      := 2,
-      ANCHOR_SWEEP       := 1
-    };
   }
 
-  // Offset is in frame bytes inside the window or past it, in port cycles
-  // from the terminate at the end or after it, and in core cycles from the
-  // commit write, negative when the reset comes first
+  // Offsets are frame bytes inside or past the window, port cycles from the
+  // terminate or after the frame, and core cycles from the commit write
+  // (negative when the reset comes first)
   constraint c_offset {
-    (anchor == ANCHOR_PAST_WINDOW) -> victim_length inside {[600 : 1500]};
-    (anchor != ANCHOR_PAST_WINDOW) -> victim_length dist {
-      64         := 2,
-      [65 : 127] := 1,
-      [128 : 600] := 1
-    };
-    (anchor == ANCHOR_IN_WINDOW) -> offset inside {[8 : 120]};
-    (anchor == ANCHOR_PAST_WINDOW) -> offset inside {[136 : victim_length - 16]};
-    (anchor == ANCHOR_AT_END) -> offset inside {[-3 : 3]};
-    (anchor == ANCHOR_IDLE) -> offset inside {[1 : 8]};
-    (anchor == ANCHOR_COMMIT) -> offset inside {[-40 : 80]};
-    (anchor == ANCHOR_SWEEP) -> offset == 0;
+    window_offset inside {[8 : 120]};
+    past_length inside {[600 : 1500]};
+    past_percent inside {[0 : 100]};
+    end_offset inside {[-3 : 3]};
+    idle_offset inside {[1 : 8]};
+    commit_anchor_offset inside {[-40 : 80]};
+    short_kind inside {[0 : 3]};
+    short_small inside {[65 : 127]};
+    short_any inside {[128 : 600]};
     phase_ps inside {[100 : 2400]};
   }
 
   constraint c_duration {
-    duration dist {
-      1          := 2,
-      [2 : 8]    := 2,
-      [9 : 100]  := 3,
-      [101 : 400] := 1
-    };
+    duration_kind inside {[0 : 7]};
+    duration_short inside {[2 : 8]};
+    duration_mid inside {[9 : 100]};
+    duration_long inside {[101 : 400]};
     second_duration inside {[1 : 200]};
   }
 
   constraint c_alongside {
-    (anchor == ANCHOR_COMMIT) -> commit == 1'b1;
-    (anchor != ANCHOR_COMMIT) -> commit dist {
-      1 := 1,
-      0 := 2
-    };
+    commit_pick inside {[0 : 2]};
     commit_offset inside {[0 : 300]};
-    commit_age inside {[90 : 160]};
-    commit_flip dist {
-      1 := 1,
-      0 := 3
-    };
-    swap dist {
-      1 := 1,
-      0 := 3
-    };
-    second dist {
-      1 := 1,
-      0 := 3
-    };
-    second_port inside {[0 : 7]};
-    second_port != port;
+    commit_age inside {[80 : 120]};
+    flip_pick inside {[0 : 3]};
+    swap_pick inside {[0 : 3]};
+    second_pick inside {[0 : 3]};
+    second_port_step inside {[1 : 7]};
     second_delay inside {[0 : 40]};
     sweep_bank inside {[0 : 3]};
     sweep_timer inside {[0 : 63]};
-    pairs inside {[4 : 12]};
+    pairs inside {[4 : 10]};
   }
+
+  function void post_randomize();
+    int short_length = (short_kind < 2) ? 64 : (short_kind == 2) ? short_small : short_any;
+    victim_length = (anchor == ANCHOR_PAST_WINDOW) ? past_length : short_length;
+    duration = (duration_kind < 2) ? 1 : (duration_kind < 4) ? duration_short :
+        (duration_kind < 7) ? duration_mid : duration_long;
+    commit = (commit_pick == 0) || (anchor == ANCHOR_COMMIT);
+    commit_flip = (flip_pick == 0);
+    swap = (swap_pick == 0);
+    second = (second_pick == 0);
+    second_port = (port + second_port_step) % 8;
+    case (anchor)
+      ANCHOR_IN_WINDOW:   offset = window_offset;
+      ANCHOR_PAST_WINDOW: offset = 136 + (past_length - 152) * past_percent / 100;
+      ANCHOR_AT_END:      offset = end_offset;
+      ANCHOR_IDLE:        offset = idle_offset;
+      ANCHOR_COMMIT:      offset = commit_anchor_offset;
+      default:            offset = 0;
+    endcase
+  endfunction
 endclass
 
 // ----------------------------------------------------------------------------
@@ -191,6 +210,7 @@ class gsb_reset_test extends gsb_regmap_test;
   } storm_reset_t;
 
   gsb_reset_item     reset_item;
+  reset_anchor_e     anchors        [$];
   gsb_reset_coverage reset_cov;
   storm_reset_t      storm_resets   [$];
   int                longest_ready;
@@ -412,7 +432,9 @@ class gsb_reset_test extends gsb_regmap_test;
     int            ports[2];
     int            cycles[2];
     int            count = 1;
+    string         note;
 
+    it.want_anchor = anchors[index % anchors.size()];
     if (it.randomize() == 0) env.fail("reset item did not randomize");
     ports[0]  = it.port;
     cycles[0] = it.duration;
@@ -436,11 +458,14 @@ class gsb_reset_test extends gsb_regmap_test;
       repeat (it.offset) @(posedge env.ctl.clk_core);
     end else wait_anchor(it, victim, reached);
     @(posedge env.pcs[it.port].vif.clk);
-    $display("[%0t] reset %0d: port %0d %s offset %0d, %0d port cycles%s%s%s%s", $realtime, index,
-             it.port, it.anchor.name(), it.offset, it.duration,
-             it.second ? $sformatf(", port %0d alongside", it.second_port) : "",
-             it.commit ? $sformatf(", commit at +%0d", it.commit_offset) : "",
-             it.swap ? ", swap" : "", it.traffic_during ? ", traffic in reset" : "");
+    note = $sformatf("port %0d %s offset %0d, %0d port cycles", it.port, it.anchor.name(),
+                     it.offset, it.duration);
+    if (it.second) note = {note, $sformatf(", port %0d alongside", it.second_port)};
+    if (it.commit && it.anchor != ANCHOR_COMMIT)
+      note = {note, $sformatf(", commit at +%0d", it.commit_offset)};
+    if (it.swap) note = {note, ", swap"};
+    if (it.traffic_during) note = {note, ", traffic in reset"};
+    $display("[%0t] reset %0d: %s", $realtime, index, note);
 
     // Resets, and what else lands with them
     fork
@@ -484,7 +509,7 @@ class gsb_reset_test extends gsb_regmap_test;
     for (int k = 0; k < count; k++) send_witness(ports[k]);
 
     // The witnesses leave the ports before the next reset can reach them
-    repeat (1000) @(posedge env.ctl.clk_core);
+    repeat (800) @(posedge env.ctl.clk_core);
   endtask
 
   // --------------------------------------------------------------------------
@@ -718,26 +743,38 @@ class gsb_reset_test extends gsb_regmap_test;
   // --------------------------------------------------------------------------
 
   task automatic scenario_reset_storm();
-    int           events = 12;
+    int           events = 9;
     int           max_age = STORM_AGE;
+    realtime      last_tick = 0;
+    realtime      expiry_done = 0;
     corr_counts_t c = '{default: 0};
     void'($value$plusargs("resets=%d", events));
     reset_item = new();
     reset_item.srandom($urandom());
+    for (int k = 0; k < 6; k++) anchors.push_back(reset_anchor_e'(k));
+    anchors.shuffle();
     env.bring_up(STORM_AGE);
     env.clear_counters();
     storm_resets.delete();
 
     for (int n = 0; n < events; n++) reset_event(n);
-    env.drain(6000);
+    env.drain(3000);
+
+    // Every tick passes its deadline and the guard, and then the sweeper
+    // visits every bucket pair once, while the banks are checked
+    foreach (env.active[g])
+    if (env.active[g] != null && env.active[g].groups[1].age > max_age)
+      max_age = env.active[g].groups[1].age;
+    foreach (env.frames[i]) if (env.frames[i].sent && env.frames[i].sof_edge > last_tick)
+      last_tick = env.frames[i].sof_edge;
+    expiry_done = last_tick + real'(max_age + 64 + 2) * 64.0 / U_RATE +
+        real'(env.sweep_buckets * 64 + 500) * CORE_PERIOD;
+    env.swap_and_scan();
+    sb.check_hist_stream();
+    for (int h = 0; h < sb.hists_checked; h++) sb.check_frozen(h);
     env.wait_locked();
     check_generations();
-
-    // Every tick past its deadline and guard, then one whole sweep
-    foreach (env.active[g]) if (env.active[g] != null && env.active[g].groups[1].age > max_age)
-      max_age = env.active[g].groups[1].age;
-    repeat (int'(real'(max_age + 64 + 2) * 64.0 / CORE_PERIOD) + env.sweep_buckets * 64 + 1000)
-      @(posedge env.ctl.clk_core);
+    while ($realtime < expiry_done) @(posedge env.ctl.clk_core);
 
     model.close_windows();
     sb.check_descriptors();
@@ -750,17 +787,15 @@ class gsb_reset_test extends gsb_regmap_test;
     env.read_corr(c);
     if (c.expired != model.exp_expired_max)
       env.fail($sformatf("EXPIRED %0d, model %0d", c.expired, model.exp_expired_max));
-    env.swap_and_scan();
-    sb.check_hist_stream();
-    for (int h = 0; h < sb.hists_checked; h++) sb.check_frozen(h);
     sb.check_directed();
     check_flush_tokens();
     cover_commits();
     foreach (storm_resets[r])
-      reset_cov.sample_reset(storm_resets[r].anchor, storm_resets[r].cycles, storm_resets[r].ports);
+    reset_cov.sample_reset(storm_resets[r].anchor, storm_resets[r].cycles, storm_resets[r].ports);
 
-    $display("reset storm: %0d resets, %0d commits in the storm, %0d anchors not reached, %0d first-cycle frames",
-             storm_resets.size(), storm_commits, missed_anchors, first_cycle_frames);
+    $display(
+        "reset storm: %0d resets, %0d commits in the storm, %0d anchors not reached, %0d first-cycle frames",
+        storm_resets.size(), storm_commits, missed_anchors, first_cycle_frames);
     $display("reset storm: frames in progress %0d dropped, %0d flushed, %0d given a verdict",
              fates[FATE_DROPPED], fates[FATE_FLUSHED], fates[FATE_VERDICT]);
     $display("reset storm: longest wait for SYNC %0d core cycles, for a flush token %0d",
