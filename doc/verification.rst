@@ -193,7 +193,11 @@ its deadline, the guard and one whole sweep, EXPIRED must equal the model's
 count. The port counters FRAMES, GOOD_FRAMES and BYTES are held to a range,
 because the specification does not say whether a frame in progress at a
 reset is counted. INGRESS_OVERRUNS and INGRESS_TRUNCATED must stay at zero.
-Core resets and port disables are not part of the storm.
+Core resets and port disables are not part of the storm, and neither are
+probe frames or records, because ``top_sys`` has no cross-connect and no
+enabled ring. In the runs with seeds 51 and 52 (``make test``) the longest
+wait from a release to SYNCED was 463 core cycles, and the longest from a
+reset to its flush token 499.
 
 The ``unaligned`` run holds every block to the rule of the interface
 specification (Top-level ports) that an access with address bit 0 or 1 set is
@@ -428,9 +432,12 @@ count is not zero. The RTL's own cover properties are not cover points of
 this plan.
 
 Over every top-level test (``top_sys``, ``top_probe``, ``top_dma``,
-``top_full`` and ``top_env``), with their fixed seeds, all 128 bins of this
-plan and of the probe and DMA cover points below are hit (``make coverage
-TESTS="top_sys top_probe top_dma top_full top_env"``). The unit tests hold
+``top_full`` and ``top_env``), with their fixed seeds, the 128 bins of this
+plan outside ``cg_reset_storm`` and of the probe and DMA cover points below
+are hit (``make coverage TESTS="top_sys top_probe top_dma top_full
+top_env"``). The 15 bins of ``cg_reset_storm`` are hit by the two
+``reset_storm`` runs, read from their own coverage files. ``make coverage``
+over every top-level test has not been run since these bins were added. The unit tests hold
 no cover points. The ``late[1]`` and ``late[2]`` bins of ``cg_sweep`` are hit
 by the ``sweep_hold`` run alone (22 and 10 descriptors).
 
