@@ -259,7 +259,7 @@ class gsb_reset_test extends gsb_regmap_test;
     repeat (cycles) @(posedge env.pcs[port].vif.clk);
   endtask
 
-  // Wait for the anchor point of the item; false when it was not reached
+  // Wait for the anchor point of the item, false when it was not reached
   task automatic wait_anchor(gsb_reset_item it, gsb_frame victim, output bit reached);
     gsb_pcs pcs = env.pcs[it.port];
     int     cycles = 0;
@@ -567,7 +567,7 @@ class gsb_reset_test extends gsb_regmap_test;
       end
       rs = storm_resets[r];
 
-      // Started in reset or before the port took its SYNC: ignored
+      // Started in reset or before the port took its SYNC, so ignored
       if (f.sof_edge >= rs.start) begin
         ignored_frames[f.port]++;
         if (f.desc_seen)
@@ -581,7 +581,7 @@ class gsb_reset_test extends gsb_regmap_test;
         continue;
       end
 
-      // In progress or just ended: dropped, flushed or given its verdict
+      // In progress or just ended, so dropped, flushed or given its verdict
       affected_frames[f.port]++;
       cut = (f.eof_time > rs.start + env.port_period[f.port]);
       complete = (f.eof_time + env.port_period[f.port] < rs.start);
