@@ -48,6 +48,7 @@ module gsb_corr_regs
   localparam int unsigned WIDE_CYCLES = 1;
   localparam int unsigned WIDE_BANK = 2;
   localparam int unsigned NUM_WIDE = WIDE_BANK + NB;
+  localparam int unsigned WIDE_SEL_W = $clog2(NUM_WIDE);
   localparam int unsigned AGE_LSB = 0;
   localparam int unsigned POLICY_BIT = 16;
   localparam int unsigned RESTART_BIT = 17;
@@ -132,7 +133,7 @@ module gsb_corr_regs
   logic [NUM_WIDE-1:0] wide_carry_q;
   logic [NUM_WIDE-1:0] wide_step;
   logic [     SCW-1:0] peak_q       [          NB];
-  logic [   CNT_W-1:0] hi_latch_q;
+  logic [   CNT_W-1:0] hi_latch_q   [    NUM_WIDE];
 
   always_comb begin
     for (int c = 0; c < NUM_COUNTERS; c++) increment[c] = '0;
@@ -228,7 +229,7 @@ module gsb_corr_regs
   logic       [     CNT_W-1:0] read_data;
   logic                        read_error;
   logic                        latch_hi;
-  logic       [     CNT_W-1:0] hi_value;
+  logic       [WIDE_SEL_W-1:0] wide_sel;
   logic       [REG_DATA_W-1:0] rdata_q;
   logic                        error_q;
 
@@ -239,7 +240,7 @@ module gsb_corr_regs
     read_data    = '0;
     read_error   = 1'b0;
     latch_hi     = 1'b0;
-    hi_value     = '0;
+    wide_sel     = WIDE_SEL_W'(WIDE_SAMPLES);
     shadow_write = 1'b0;
     shadow_group = offset[2+:GROUP_W];
     clear        = 1'b0;
@@ -255,27 +256,29 @@ module gsb_corr_regs
     end else if (offset == REG_SAMPLES_LO) begin
       read_data  = wide_lo_q[WIDE_SAMPLES];
       latch_hi   = 1'b1;
-      hi_value   = wide_hi[WIDE_SAMPLES];
       read_error = reg_req.write;
     end else if (offset == REG_CYCLES_LO) begin
       read_data  = wide_lo_q[WIDE_CYCLES];
       latch_hi   = 1'b1;
-      hi_value   = wide_hi[WIDE_CYCLES];
+      wide_sel   = WIDE_SEL_W'(WIDE_CYCLES);
       read_error = reg_req.write;
-    end else if ((offset == REG_SAMPLES_HI) || (offset == REG_CYCLES_HI)) begin
-      read_data  = hi_latch_q;
+    end else if (offset == REG_SAMPLES_HI) begin
+      read_data  = hi_latch_q[WIDE_SAMPLES];
+      read_error = reg_req.write;
+    end else if (offset == REG_CYCLES_HI) begin
+      read_data  = hi_latch_q[WIDE_CYCLES];
       read_error = reg_req.write;
     end else if ((offset >= REG_STASH_PEAK) && (offset < REG_STASH_PEAK + 16'(4 * NB))) begin
       read_data  = CNT_W'(peak_q[offset[3:2]]);
       read_error = reg_req.write;
     end else if ((offset >= REG_BANK_OPS) && (offset < REG_BANK_OPS + 16'(8 * NB))) begin
       read_error = reg_req.write;
+      wide_sel   = WIDE_SEL_W'(WIDE_BANK) + WIDE_SEL_W'(offset[4:3]);
       if (!offset[2]) begin
-        read_data = wide_lo_q[WIDE_BANK+32'(offset[4:3])];
+        read_data = wide_lo_q[wide_sel];
         latch_hi  = 1'b1;
-        hi_value  = wide_hi[WIDE_BANK+32'(offset[4:3])];
       end else begin
-        read_data = hi_latch_q;
+        read_data = hi_latch_q[wide_sel];
       end
     end else if ((offset >= REG_GROUP_ACTIVE) &&
                  (offset < REG_GROUP_ACTIVE + 16'(NUM_SLOTS << SLOT_STRIDE_LSB)) &&
@@ -297,10 +300,10 @@ module gsb_corr_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= REG_IDLE;
-      rdata_q    <= '0;
-      error_q    <= 1'b0;
-      hi_latch_q <= '0;
+      state_q <= REG_IDLE;
+      rdata_q <= '0;
+      error_q <= 1'b0;
+      for (int w = 0; w < NUM_WIDE; w++) hi_latch_q[w] <= '0;
     end else begin
       unique case (state_q)
         REG_IDLE:    if (accept) state_q <= REG_RESPOND;
@@ -311,7 +314,7 @@ module gsb_corr_regs
       if (accept) begin
         rdata_q <= reg_req.write ? '0 : read_data;
         error_q <= read_error;
-        if (latch_hi && !reg_req.write) hi_latch_q <= hi_value;
+        if (latch_hi && !reg_req.write) hi_latch_q[wide_sel] <= wide_hi[wide_sel];
       end
     end
   end

@@ -1824,6 +1824,14 @@ module corr_env
     reg_read(R_CYCLES, lo);
     reg_read(R_CYCLES_HI, hi);
     if (hi != 0) fail($sformatf("cycles high word %0d after reading CYCLES_LO", hi));
+
+    // Each LO read latches its own HI word, so another LO read in between
+    // leaves the sample count's high word in place
+    reg_read(R_SAMPLES, lo);
+    reg_read(R_CYCLES, lo);
+    reg_read(R_OPS, lo);
+    reg_read(R_SAMPLES_HI, hi);
+    if (hi != 1) fail($sformatf("samples high word %0d after other LO reads, want 1", hi));
   endtask
 
   // --------------------------------------------------------------------------
