@@ -33,10 +33,12 @@ module gsb_corr_ring
     input corr_rsp_t commit_rsp,
 
     // Retirement of every port
-    input  logic [TAG_W-1:0] retired_tag     [NP],
-    input  logic [   NP-1:0] retired_seen,
+    input  logic [TAG_W-1:0] retired_tag    [NP],
+    input  logic [TAG_W-1:0] newest_tag     [NP],
+    input  logic [   NP-1:0] ring_empty,
     output logic [TAG_W-1:0] own_retired_tag,
-    output logic             own_retired_seen,
+    output logic [TAG_W-1:0] own_newest_tag,
+    output logic             own_empty,
 
     // Table operations
     output logic      op_valid,
@@ -73,10 +75,17 @@ module gsb_corr_ring
     SLOT_WAITING
   } slot_state_e;
 
-  function automatic logic retired(logic [TAG_W-1:0] last_tag, logic seen, logic [TAG_W-1:0] tag);
-    logic [TAG_W-1:0] diff;
-    diff = last_tag - tag;
-    return seen && !diff[TAG_W-1];
+  // A tick has retired once it has left the ring of its port, which holds
+  // the tags after the last retired one up to the newest pushed one. Frames
+  // that never reach the correlator take tags too, so the last retired tag
+  // alone can lag the ring by more than half the tag range.
+  function automatic logic retired(logic [TAG_W-1:0] last_tag, logic [TAG_W-1:0] newest,
+                                   logic empty, logic [TAG_W-1:0] tag);
+    logic [TAG_W-1:0] span;
+    logic [TAG_W-1:0] distance;
+    span     = newest - last_tag;
+    distance = newest - tag;
+    return empty || (distance >= span);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -294,7 +303,8 @@ module gsb_corr_ring
   corr_req_t              head_req;
   logic                   take_head;
   logic      [ TAG_W-1:0] last_tag_q;
-  logic                   seen_q;
+  logic      [ TAG_W-1:0] newest_tag_q;
+  logic                   ring_drains;
 
   assign {head_wait_valid, head_wait_port, head_wait_tag} = wait_q;
 
@@ -305,11 +315,18 @@ module gsb_corr_ring
       head_checked_q <= 1'b0;
     end else begin
       for (int s = 0; s < RETRY_SLOTS; s++) begin
-        slot_retired_q[s] <= (slot_state_q[s] == SLOT_WAITING) &&
-            retired(retired_tag[slot_port_q[s]], retired_seen[slot_port_q[s]], slot_tag_q[s]);
+        slot_retired_q[s] <= (slot_state_q[s] == SLOT_WAITING) && retired(
+            retired_tag[slot_port_q[s]],
+            newest_tag[slot_port_q[s]],
+            ring_empty[slot_port_q[s]],
+            slot_tag_q[s]
+        );
       end
       head_retired_q <= retired(
-          retired_tag[head_wait_port], retired_seen[head_wait_port], head_wait_tag
+          retired_tag[head_wait_port],
+          newest_tag[head_wait_port],
+          ring_empty[head_wait_port],
+          head_wait_tag
       );
       head_checked_q <= head_state_q == HEAD_READY;
     end
@@ -347,6 +364,7 @@ module gsb_corr_ring
     take_head = op_grant && !reissue;
     advance = head_drops || (take_head && head_wants_op);
     slot_take = take_head && head_wants_op && entry_q.is_order;
+    ring_drains = !has_entry || (advance && (pointer_t'(tail_q - head_q) == pointer_t'(1)));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -354,7 +372,7 @@ module gsb_corr_ring
       head_state_q <= HEAD_IDLE;
       head_q       <= '0;
       last_tag_q   <= '0;
-      seen_q       <= 1'b0;
+      newest_tag_q <= '0;
     end else begin
       unique case (head_state_q)
         HEAD_IDLE:  if (ring_ren) head_state_q <= HEAD_READ;
@@ -363,9 +381,18 @@ module gsb_corr_ring
         default:    head_state_q <= HEAD_IDLE;
       endcase
       if (advance) begin
-        head_q     <= head_q + 1'b1;
+        head_q <= head_q + 1'b1;
+      end
+
+      // A frame pushed into a ring that is left empty has no older frame of
+      // the port still in the ring
+      if (push && ring_drains) begin
+        last_tag_q <= push_entry.tag - 1'b1;
+      end else if (advance) begin
         last_tag_q <= entry_q.tag;
-        seen_q     <= 1'b1;
+      end
+      if (push) begin
+        newest_tag_q <= push_entry.tag;
       end
     end
   end
@@ -415,10 +442,11 @@ module gsb_corr_ring
     end
   end
 
-  assign own_retired_tag  = last_tag_q;
-  assign own_retired_seen = seen_q;
-  assign release_valid    = head_drops;
-  assign release_gen      = entry_q.gen;
+  assign own_retired_tag = last_tag_q;
+  assign own_newest_tag  = newest_tag_q;
+  assign own_empty       = !has_entry;
+  assign release_valid   = head_drops;
+  assign release_gen     = entry_q.gen;
 
   logic unused;
   assign unused = ^{vrd, lookup_rsp, commit_rsp, vrd_count};

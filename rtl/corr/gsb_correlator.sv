@@ -239,7 +239,8 @@ module gsb_correlator
   // --------------------------------------------------------------------------
 
   logic      [TAG_W-1:0] retired_tag   [NP];
-  logic      [   NP-1:0] retired_seen;
+  logic      [TAG_W-1:0] newest_tag    [NP];
+  logic      [   NP-1:0] ring_empty;
   logic                  port_op_valid [NP];
   corr_req_t             port_op_req   [NP];
   logic      [   NP-1:0] port_grant;
@@ -256,31 +257,33 @@ module gsb_correlator
         .CFG       (CFG),
         .PORT_INDEX(p)
     ) u_ring (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .push            (ring_push[p]),
-        .push_entry      (desc_entry),
-        .full            (ring_full[p]),
-        .almost_full     (ring_almost_full[p]),
-        .push_index      (ring_index[p]),
-        .vrd_valid       (vrd_valid && vrd_ready && (PW'(vrd.port) == PW'(p))),
-        .vrd             (vrd),
-        .vrd_ready       (ring_vrd_ready[p]),
-        .flush_ahead     (flush_ahead[p]),
-        .lookup_valid    (lookup_valid[p]),
-        .lookup_rsp      (merged_rsp),
-        .commit_valid    (commit_valid[p]),
-        .commit_rsp      (merged_rsp),
-        .retired_tag     (retired_tag),
-        .retired_seen    (retired_seen),
-        .own_retired_tag (retired_tag[p]),
-        .own_retired_seen(retired_seen[p]),
-        .op_valid        (port_op_valid[p]),
-        .op_req          (port_op_req[p]),
-        .op_grant        (port_grant[p]),
-        .release_valid   (release_valid[p]),
-        .release_gen     (release_gen[p]),
-        .idle            (ring_idle[p])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .push           (ring_push[p]),
+        .push_entry     (desc_entry),
+        .full           (ring_full[p]),
+        .almost_full    (ring_almost_full[p]),
+        .push_index     (ring_index[p]),
+        .vrd_valid      (vrd_valid && vrd_ready && (PW'(vrd.port) == PW'(p))),
+        .vrd            (vrd),
+        .vrd_ready      (ring_vrd_ready[p]),
+        .flush_ahead    (flush_ahead[p]),
+        .lookup_valid   (lookup_valid[p]),
+        .lookup_rsp     (merged_rsp),
+        .commit_valid   (commit_valid[p]),
+        .commit_rsp     (merged_rsp),
+        .retired_tag    (retired_tag),
+        .newest_tag     (newest_tag),
+        .ring_empty     (ring_empty),
+        .own_retired_tag(retired_tag[p]),
+        .own_newest_tag (newest_tag[p]),
+        .own_empty      (ring_empty[p]),
+        .op_valid       (port_op_valid[p]),
+        .op_req         (port_op_req[p]),
+        .op_grant       (port_grant[p]),
+        .release_valid  (release_valid[p]),
+        .release_gen    (release_gen[p]),
+        .idle           (ring_idle[p])
     );
   end
 

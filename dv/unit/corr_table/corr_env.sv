@@ -829,6 +829,7 @@ module corr_env
     EV_FLUSH,
     EV_COMMIT,
     EV_IDLE,
+    EV_TAG_GAP,
     EV_SWEEP_SYNC
   } ev_kind_e;
 
@@ -994,6 +995,9 @@ module corr_env
           do_commit();
         end
         EV_IDLE:  idle_time(events[i].amount);
+        // Frames of the port that never reach the correlator (ignored or
+        // probe frames) still take tags
+        EV_TAG_GAP: tag_next[events[i].id] += 8'(events[i].amount);
         default:  sweep_sync(events[i].key);
       endcase
     end
@@ -1006,7 +1010,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 28;
+  localparam int NUM_CASES = 29;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1037,7 +1041,8 @@ module corr_env
         "commits between copies",
         "burst",
         "held results",
-        "merge wait"
+        "merge wait",
+        "tag gap before a pending tick"
     };
     return names[c];
   endfunction
@@ -1261,6 +1266,17 @@ module corr_env
         add_commit(t1 + 2600 * NS16, 4, 0, 1563, 0);
         add_frame(0, 3, k3, 4, t1 + 2800 * NS16, 64, 1);
         add_frame(1, 6, k3, 4, t1 + 3000 * NS16, 64, 1);
+      end
+      // After a retired tick, 200 frames of port 0 take tags without reaching
+      // the correlator. The order of port 1 then finds the long tick PENDING
+      // and must hold its ring until port 0 retires that tick, so only its
+      // lookup counts a wait.
+      28: begin
+        add_frame(0, 0, k2, 1, t0, 64, 1);
+        add_simple(EV_TAG_GAP, t0 + 500 * NS16, 0, 200);
+        add_frame(0, 0, k1, 1, t0 + 1000 * NS16, 9000, 1);
+        add_frame(1, 1, k1, 1, t0 + 1200 * NS16, 64, 1);
+        add_simple(EV_IDLE, t0 + 5000 * NS16, 0, 20 * US16);
       end
       13: random_traffic(frames_total);
       15: add_simple(EV_IDLE, now16 + 100 * NS16, 0, 300 * US16);
