@@ -214,9 +214,10 @@ Code review
 
 Reviews of the landed RTL and tests found the cases below. C1 to C6 came
 from the first code review, C7 to C13 from later code reviews of the units
-and testbenches, C14 to C16 from the closing review, and C17 from a later
-reading of the port reset path. Each fix of C1 to C6 and of C17 has a test
-that failed on the earlier design. For the later rows the test or
+and testbenches, C14 to C16 from the closing review, C17 from a later
+reading of the port reset path, and C18 and C19 from a review of the
+correlator against its registers and retirement rules. Each fix of C1 to C6
+and of C17 to C19 has a test that failed on the earlier design. For the later rows the test or
 run named covers the case in the present design.
 
 .. list-table::
@@ -410,3 +411,28 @@ run named covers the case in the present design.
      - Unit test ``port_reset`` (run ``reset_ready_window``), which failed on
        the earlier design with no flush token 2,000 core cycles after the
        reset.
+   * - C18
+     - A port carries 128 or more frames that never reach the correlator
+       (ignored or probe frames) between a retired tick and a long tick, and
+       an order of another port finds the long tick PENDING. The rings judged
+       retirement from the port's last retired tag modulo 256, so the PENDING
+       tick read as retired. The order issued its commit at once and then
+       reissued it from a retry slot every few cycles until the tick's
+       verdict came, taking bank cycles from every other operation.
+     - serious
+     - A tick has retired when its port's ring is empty or its tag lies
+       outside the span from the last retired tag to the newest pushed one.
+       A frame pushed into a ring that is left empty sets the last retired
+       tag to the one before its own, which also covers the tag restart
+       after a port reset.
+     - Unit test ``corr_table`` (run ``tag_gap``), which timed out on the
+       earlier design because the banks never went quiet.
+   * - C19
+     - Software reads SAMPLES_LO, then CYCLES_LO or a BANK_OPS_LO, then
+       SAMPLES_HI. The correlator kept one high-word latch for all its 64-bit
+       counters, so SAMPLES_HI returned the high word of the other counter.
+     - minor
+     - Each 64-bit counter has its own high-word latch, loaded by a read of
+       its LO word.
+     - Unit test ``corr_table`` (run ``directed_e``, counter high word case),
+       which failed on the earlier design.
