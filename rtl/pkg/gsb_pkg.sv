@@ -212,6 +212,7 @@ package gsb_pkg;
   localparam int unsigned GUARD64       = 64;  // reclaim guard, 64 ns units
   localparam int unsigned COMMIT_LEAD   = 32;  // core cycles from accept to T_c
   localparam int unsigned SAMPLE_PERIOD = 64;  // core cycles between time samples
+  localparam int unsigned ARM_GUARD_NS  = 1024;  // re-arm refused this close to U_apply
 
   // 320 ps per byte lane in 1/65536 ns, rounded to nearest
   localparam logic [TIME_FRAC_W+1:0] LANE_OFFSET[LANES] = '{

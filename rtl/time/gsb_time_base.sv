@@ -132,6 +132,10 @@ module gsb_time_base
   incr_t                     rate_incr_armed_q;
   gsb_time_t                 rate_time_q;
   logic                      rate_hit;
+  logic                      step_guard_busy;
+  logic                      step_near;
+  logic                      rate_guard_busy;
+  logic                      rate_near;
 
   gsb_time_base_adjust #(
       .INCR_NOMINAL(INCR_NOMINAL),
@@ -159,7 +163,11 @@ module gsb_time_base
       .rate_announce (rate_announce),
       .rate_incr     (rate_incr_armed_q),
       .rate_time     (rate_time_q),
-      .rate_hit      (rate_hit)
+      .rate_hit       (rate_hit),
+      .step_guard_busy(step_guard_busy),
+      .step_near      (step_near),
+      .rate_guard_busy(rate_guard_busy),
+      .rate_near      (rate_near)
   );
 
   assign now = now_q;
@@ -330,6 +338,9 @@ module gsb_time_base
   logic                         read_hit;
   logic                         write_hit;
   logic                         arm_request;
+  logic                         arm_write;
+  logic                         arm_wait;
+  logic                         arm_refused;
   logic       [           31:0] read_data;
   logic       [    EVENT_W-1:0] event_set;
   logic                         offset_reg;
@@ -338,14 +349,20 @@ module gsb_time_base
 
   assign offset = reg_req.addr[15:0];
   assign is_write = reg_req.write;
-  assign access = reg_req.valid && (bus_state_q == BUS_IDLE);
+  assign arm_write    = reg_req.valid && is_write && reg_req.wdata[0]
+                      && ((offset == REG_RATE_ARM) || (offset == REG_STEP_ARM));
+
+  // An ARM write waits while the guard of its kind settles after an
+  // announce, and is refused while the armed change of its kind is near.
+  assign arm_wait     = arm_write && ((offset == REG_STEP_ARM) ? step_guard_busy : rate_guard_busy);
+  assign arm_refused  = (offset == REG_STEP_ARM) ? step_near : rate_near;
+  assign access = reg_req.valid && (bus_state_q == BUS_IDLE) && !arm_wait;
   assign arm_busy = (bus_state_q == BUS_ARM);
   assign offset_reg   = (offset[15:6] == REG_OFFSET_BASE[15:6]) && (offset[3:2] != 2'd3)
                       && (offset[1:0] == 2'd0);
   assign offset_epoch = offset[5:4];
   assign offset_word = offset[3:2];
-  assign arm_request  = access && is_write && reg_req.wdata[0]
-                      && ((offset == REG_RATE_ARM) || (offset == REG_STEP_ARM));
+  assign arm_request  = access && arm_write;
 
   always_comb begin
     read_hit  = 1'b1;
@@ -451,11 +468,15 @@ module gsb_time_base
 
       unique case (bus_state_q)
         BUS_IDLE: begin
-          if (arm_request) begin
+          if (arm_request && arm_refused) begin
+            bus_state_q <= BUS_RESP;
+            rsp_q.ready <= 1'b1;
+            rsp_q.error <= 1'b1;
+          end else if (arm_request) begin
             bus_state_q   <= BUS_ARM;
             arm_is_step_q <= (offset == REG_STEP_ARM);
             arm_count_q   <= '0;
-          end else if (reg_req.valid) begin
+          end else if (access) begin
             bus_state_q <= BUS_RESP;
             rsp_q.ready <= 1'b1;
             rsp_q.error <= reg_req.addr[SHADOW_BIT] || (is_write ? !write_hit : !read_hit);

@@ -38,7 +38,13 @@ module gsb_time_base_adjust
     output logic                    rate_announce,
     output logic      [ INCR_W-1:0] rate_incr,
     output gsb_time_t               rate_time,
-    output logic                    rate_hit
+    output logic                    rate_hit,
+
+    // Re-arm guard
+    output logic                    step_guard_busy,
+    output logic                    step_near,
+    output logic                    rate_guard_busy,
+    output logic                    rate_near
 );
 
   localparam int unsigned ACC_W = TIME_NS_W + INCR_FRAC_W;
@@ -136,6 +142,50 @@ module gsb_time_base_adjust
       rate_cmp_ok_q <= (rate_hit || rate_arming) ? '0 : {rate_cmp_ok_q[ADD_LAT-2:0], rate_armed_q};
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Re-arm guard
+  // --------------------------------------------------------------------------
+  // A change of one kind that is armed and due within ARM_GUARD_NS of now.u is
+  // near, and an ARM write of that kind is then refused. The apply compare
+  // gives U - U_apply, so near is a test of its upper bits. The flags follow
+  // now.u of their own cycle and settle ADD_LAT + 1 cycles after an announce.
+  localparam int unsigned GUARD_BIT = TIME_FRAC_W + $clog2(ARM_GUARD_NS);
+
+  logic [ADD_LAT-1:0] step_guard_ok_q;
+  logic [ADD_LAT-1:0] rate_guard_ok_q;
+  logic               step_guard_valid_q;
+  logic               rate_guard_valid_q;
+  logic               step_near_q;
+  logic               rate_near_q;
+  logic               step_within;
+  logic               rate_within;
+
+  assign step_within = !step_diff[TIME_W-1] || (&step_diff[TIME_W-1:GUARD_BIT]);
+  assign rate_within = !rate_diff[TIME_W-1] || (&rate_diff[TIME_W-1:GUARD_BIT]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_guard_ok_q    <= '0;
+      rate_guard_ok_q    <= '0;
+      step_guard_valid_q <= 1'b0;
+      rate_guard_valid_q <= 1'b0;
+      step_near_q        <= 1'b0;
+      rate_near_q        <= 1'b0;
+    end else begin
+      step_guard_ok_q    <= step_announce ? '0 : {step_guard_ok_q[ADD_LAT-2:0], 1'b1};
+      rate_guard_ok_q    <= rate_announce ? '0 : {rate_guard_ok_q[ADD_LAT-2:0], 1'b1};
+      step_guard_valid_q <= step_guard_ok_q[ADD_LAT-1] && !step_announce;
+      rate_guard_valid_q <= rate_guard_ok_q[ADD_LAT-1] && !rate_announce;
+      step_near_q        <= step_armed_q && !step_hit && !step_announce && step_within;
+      rate_near_q        <= rate_armed_q && !rate_hit && !rate_announce && rate_within;
+    end
+  end
+
+  assign step_guard_busy = step_armed_q && !step_guard_valid_q;
+  assign rate_guard_busy = rate_armed_q && !rate_guard_valid_q;
+  assign step_near       = step_near_q;
+  assign rate_near       = rate_near_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,6 +306,15 @@ module gsb_time_base_adjust
 
   a_rate_not_while_arming :
   assert property (@(posedge clk) disable iff (!rst_n) rate_arming |-> !rate_hit);
+
+  // a replaced change never falls due while its replacement is armed
+  a_step_replaced_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_arming && step_armed_q |-> step_diff[TIME_W-1]);
+
+  a_rate_replaced_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rate_arming && rate_armed_q |-> rate_diff[TIME_W-1]);
 `endif
 
 endmodule

@@ -813,6 +813,103 @@ module tb_time_base;
       $display("arming around a step: %0d writes with the step later, in the old epoch", used_old);
     end
 
+    // Re-arm guard. A step or rate change re-armed while its U_apply is at
+    // most ARM_GUARD_NS ahead of now.u in the accept cycle is refused with
+    // SLVERR and applies as first announced, which the per-cycle model
+    // checks. The writes are accepted at cycle offsets around the boundary.
+    begin
+      localparam gsb_time_t GUARD_U = TIME_W'(ARM_GUARD_NS) << TIME_FRAC_W;
+      int refused;
+      int replaced;
+      refused  = 0;
+      replaced = 0;
+      for (int trial = 0; trial < 12; trial++) begin
+        bit          is_step;
+        bit          error;
+        bit          expect_refused;
+        int          accept_cycle;
+        int          lead;
+        gsb_time_t   due_u;
+        logic [41:0] new_incr;
+        is_step  = (trial % 2 == 0);
+        lead     = int'(ARM_GUARD_NS * 480 / 1000) - 1 + trial / 2;
+        new_incr = INCR_NOMINAL + 42'(500_000 * (trial % 3));
+        read_wall(wall_ns);
+        if (is_step) begin
+          arm_step({64'd2_000, 16'h0}, wall_ns + 3_000);
+          set_step({64'd700, 16'h0}, wall_ns + 6_000);
+          due_u = model_step_u;
+        end else begin
+          arm_rate(new_incr, wall_ns + 3_000);
+          set_rate(INCR_NOMINAL, wall_ns + 6_000);
+          due_u = model_rate_u;
+        end
+        extra_steps += int'(is_step);
+        extra_rates += int'(!is_step);
+        wait_until_near(due_u, lead);
+        @(posedge clk);
+        #1ps;
+        accept_cycle = cycle;
+        reg_req = '{valid: 1'b1, write: 1'b1, addr: {BLK_TIME, is_step ? 16'h074 : 16'h050},
+                    wdata: 32'h1};
+        // the model follows in the cycle after the accept
+        @(negedge clk);
+        @(negedge clk);
+        expect_refused = (due_u - now_hist[accept_cycle].u <= GUARD_U);
+        if (!expect_refused) begin
+          if (is_step) begin
+            model_step_u = {wall_ns + 64'd6_000, 16'h0} - model_offset[model_epoch];
+            model_offset[model_step_epoch] = model_offset[model_epoch] + {64'd700, 16'h0};
+            for (int p = 0; p < NP; p++) expect_step[p] = 1'b1;
+            extra_steps++;
+          end else begin
+            model_rate_incr = INCR_NOMINAL;
+            model_rate_u    = {wall_ns + 64'd6_000, 16'h0} - model_offset[model_epoch];
+            for (int p = 0; p < NP; p++) expect_rate[p] = 1'b1;
+            extra_rates++;
+          end
+        end
+        do @(posedge clk); while (!reg_rsp.ready);
+        error = reg_rsp.error;
+        #1ps;
+        reg_req = '0;
+        if (error != expect_refused) begin
+          $display("ERROR: %s re-armed %0d ns ahead answered error %0d, expected %0d",
+                   is_step ? "step" : "rate change",
+                   int'((due_u - now_hist[accept_cycle].u) >> TIME_FRAC_W), error,
+                   expect_refused);
+          errors++;
+        end
+        $display("re-arm guard: %s %0d ns ahead, error %0d", is_step ? "step" : "rate change",
+                 int'((due_u - now_hist[accept_cycle].u) >> TIME_FRAC_W), error);
+        refused += int'(error);
+        replaced += int'(!error);
+        wait (!model_step_armed && !model_rate_armed);
+        wait_cycles(20);
+      end
+
+      // An ARM write right after the response to the previous one waits for
+      // the guard to settle and then replaces the change with itself
+      read_wall(wall_ns);
+      arm_step({64'd900, 16'h0}, wall_ns + 3_000);
+      for (int p = 0; p < NP; p++) expect_step[p] = 1'b1;
+      reg_write(16'h074, 32'h1);
+      arm_rate(INCR_NOMINAL + 42'd700_000, wall_ns + 3_000);
+      for (int p = 0; p < NP; p++) expect_rate[p] = 1'b1;
+      reg_write(16'h050, 32'h1);
+      extra_steps += 2;
+      extra_rates += 2;
+      wait (!model_step_armed && !model_rate_armed);
+      wait_cycles(20);
+      check_snapshot();
+
+      if (refused < 4 || replaced < 4) begin
+        $display("ERROR: re-arm guard: %0d refused, %0d replaced", refused, replaced);
+        errors++;
+      end
+      $display("re-arm guard: %0d writes refused, %0d replaced", refused, replaced);
+    end
+
     // With PPS_OUT_EN clear the pin stays low, while EVENT.PPS_OUT and the
     // time_event source still mark every whole second, one cycle ahead of
     // where the pulse would rise. No other event is due in this window.
