@@ -228,6 +228,17 @@ module tb_time_replica;
     reg_req = '0;
   endtask
 
+  task automatic reg_write_result(input logic [15:0] offset, input logic [31:0] data,
+                                  output bit error);
+    @(posedge clk_core);
+    #1ps;
+    reg_req = '{valid: 1'b1, write: 1'b1, addr: {BLK_TIME, offset}, wdata: data};
+    do @(posedge clk_core); while (!reg_rsp.ready);
+    error = reg_rsp.error;
+    #1ps;
+    reg_req = '0;
+  endtask
+
   task automatic reg_read(input logic [15:0] offset, output logic [31:0] data);
     @(posedge clk_core);
     #1ps;
@@ -363,6 +374,60 @@ module tb_time_replica;
     end
   end
 
+  // U_apply of every step and rate change that the core replaced while it
+  // was armed. No replica may apply one of them.
+  gsb_time_t replaced_step_u[$];
+  gsb_time_t replaced_rate_u[$];
+  int        replica_step_hits     [NP];
+  int        replica_rate_hits     [NP];
+
+  function automatic bit listed(ref gsb_time_t list[$], input gsb_time_t u);
+    foreach (list[i]) if (list[i] == u) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      replaced_step_u.delete();
+      replaced_rate_u.delete();
+    end else begin
+      if (u_time_base.step_announce && u_time_base.step_armed_q
+          && u_time_base.u_adjust.arm_time != u_time_base.step_time_q) begin
+        replaced_step_u.push_back(u_time_base.step_time_q);
+      end
+      if (u_time_base.rate_announce && u_time_base.rate_armed_q
+          && u_time_base.u_adjust.arm_time != u_time_base.rate_time_q) begin
+        replaced_rate_u.push_back(u_time_base.rate_time_q);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_replaced
+    initial begin
+      replica_step_hits[p] = 0;
+      replica_rate_hits[p] = 0;
+    end
+
+    always @(posedge clk_port[p]) begin
+      if (rst_port_n[p] && g_port[p].u_replica.step_hit) begin
+        replica_step_hits[p]++;
+        if (listed(replaced_step_u, g_port[p].u_replica.step_time_q)) begin
+          $display("ERROR: port %0d applied the replaced step of U %.3f", p, to_ns(
+                   g_port[p].u_replica.step_time_q));
+          errors++;
+        end
+      end
+      if (rst_port_n[p] && g_port[p].u_replica.rate_hit) begin
+        replica_rate_hits[p]++;
+        if (listed(replaced_rate_u, g_port[p].u_replica.rate_time_q)) begin
+          $display("ERROR: port %0d applied the replaced rate change of U %.3f", p, to_ns(
+                   g_port[p].u_replica.rate_time_q));
+          errors++;
+        end
+      end
+    end
+  end
+
   // Replicas in the new epoch while the core is still in the old one
   bit        early_checking = 1'b0;
   gsb_time_t early_core_u = '0;
@@ -409,9 +474,10 @@ module tb_time_replica;
   endtask
 
   // Arm a step at wall_ns + 5 us, then re-arm it 3 us later than that, with
-  // the ARM write lead_ns ahead of the first apply time in U.
+  // the ARM write lead_ns ahead of the first apply time in U. A re-arm that
+  // is refused leaves the first step armed.
   task automatic rearm_step(input real lead_ns, output gsb_time_t first_u,
-                            output gsb_time_t second_u);
+                            output gsb_time_t second_u, output bit refused);
     logic [63:0] wall_ns;
     int          announced;
     read_wall(wall_ns);
@@ -420,16 +486,104 @@ module tb_time_replica;
     reg_write(16'h074, 32'h1);
     wait (steps_announced == announced + 1);
     first_u = announced_step_u;
+    if (early_checking) begin
+      early_core_u  = first_u;
+      step_apply_u  = first_u;
+      step_switches = 0;
+      step_checking = 1'b1;
+    end
     program_step(32'd500, wall_ns + 8_000);
     second_u = first_u + {64'd3_000, 16'h0};
     while (to_ns(core_now.u) + lead_ns < to_ns(first_u)) @(negedge clk_core);
-    reg_write(16'h074, 32'h1);
-    wait (steps_announced == announced + 2);
-    if (announced_step_u != second_u) begin
-      $display("ERROR: re-armed step at U %.3f, expected %.3f", to_ns(announced_step_u), to_ns(
-               second_u));
+    reg_write_result(16'h074, 32'h1, refused);
+    if (!refused) begin
+      wait (steps_announced == announced + 2);
+      if (announced_step_u != second_u) begin
+        $display("ERROR: re-armed step at U %.3f, expected %.3f", to_ns(announced_step_u), to_ns(
+                 second_u));
+        errors++;
+      end
+    end else begin
+      wait_ns(50.0);
+      if (steps_announced != announced + 1) begin
+        $display("ERROR: refused re-arm sent a TC_STEP");
+        errors++;
+      end
+    end
+  endtask
+
+  // A re-arm of a step refused lead_ns ahead: the first step applies at its
+  // own time in the core and in every replica, and no replica is early. The
+  // checks start once the first step is announced.
+  task automatic refused_rearm(input real lead_ns);
+    gsb_time_t first_u;
+    gsb_time_t second_u;
+    bit        refused;
+    step_checking  = 1'b0;
+    step_new_epoch = step_new_epoch + 1'b1;
+    for (int p = 0; p < NP; p++) early_epoch_seen[p] = 1'b0;
+    early_core_u   = '1;
+    early_checking = 1'b1;
+    rearm_step(lead_ns, first_u, second_u, refused);
+    while (to_ns(core_now.u) < to_ns(first_u) + 100.0) @(negedge clk_core);
+    wait_ns(100.0);
+    early_checking = 1'b0;
+    if (!refused || step_switches != NP || core_now.epoch != step_new_epoch) begin
+      $display("ERROR: step re-armed %.1f ns ahead: refused %0d, %0d replicas switched, epoch %0d",
+               lead_ns, refused, step_switches, core_now.epoch);
       errors++;
     end
+    for (int p = 0; p < NP; p++) begin
+      if (early_epoch_seen[p]) begin
+        $display("ERROR: step re-armed %.1f ns ahead: port %0d entered the epoch early", lead_ns,
+                 p);
+        errors++;
+      end
+    end
+    $display("%.1f us: step re-armed %.1f ns ahead refused %0d, applied at the first time",
+             $realtime / 1.0e6, lead_ns, refused);
+  endtask
+
+  // A rate change re-armed lead_ns ahead of its first apply time. A refused
+  // one applies at its first time in the core and in every replica.
+  task automatic rearm_rate(input real lead_ns, input bit expect_refused);
+    logic [63:0] wall_ns;
+    logic [63:0] incr_old;
+    logic [31:0] word;
+    gsb_time_t   first_u;
+    bit          refused;
+    int          hits_before[NP];
+    incr_old = 64'(u_time_base.incr_q);
+    for (int p = 0; p < NP; p++) hits_before[p] = replica_rate_hits[p];
+    read_wall(wall_ns);
+    reg_write(16'h040, incr_old[31:0] + 32'd2_000);
+    reg_write(16'h044, incr_old[63:32]);
+    reg_write(16'h048, wall_ns[31:0] + 32'd5_000);
+    reg_write(16'h04C, wall_ns[63:32]);
+    reg_write(16'h050, 32'h1);
+    first_u = u_time_base.rate_time_q;
+    reg_write(16'h040, incr_old[31:0]);
+    reg_write(16'h048, wall_ns[31:0] + 32'd8_000);
+    while (to_ns(core_now.u) + lead_ns < to_ns(first_u)) @(negedge clk_core);
+    reg_write_result(16'h050, 32'h1, refused);
+    while (to_ns(core_now.u) < to_ns(first_u) + 3_100.0) @(negedge clk_core);
+    wait_ns(200.0);
+    reg_read(16'h030, word);
+    for (int p = 0; p < NP; p++) begin
+      if (replica_rate_hits[p] != hits_before[p] + 1) begin
+        $display("ERROR: rate re-armed %.1f ns ahead: port %0d applied %0d rate changes", lead_ns,
+                 p, replica_rate_hits[p] - hits_before[p]);
+        errors++;
+      end
+    end
+    if (refused != expect_refused || word != (refused ? incr_old[31:0] + 32'd2_000 : incr_old[31:0]))
+    begin
+      $display("ERROR: rate re-armed %.1f ns ahead: refused %0d, INCR_LO 0x%0h", lead_ns, refused,
+               word);
+      errors++;
+    end
+    $display("%.1f us: rate change re-armed %.1f ns ahead refused %0d", $realtime / 1.0e6, lead_ns,
+             refused);
   endtask
 
   initial begin
@@ -505,61 +659,38 @@ module tb_time_replica;
       errors++;
     end
 
-    // A step re-armed 1 us before its apply time applies only at the new
-    // time, in the core and in every replica.
+    // A step re-armed just outside the guard applies only at the new time,
+    // in the core and in every replica.
     begin
       gsb_time_t first_u;
       gsb_time_t second_u;
-      gsb_time_t end_u;
+      bit        refused;
       step_checking  = 1'b0;
       step_new_epoch = step_new_epoch + 1'b1;
-      rearm_step(1000.0, first_u, second_u);
+      rearm_step(real'(ARM_GUARD_NS) + 30.0, first_u, second_u, refused);
       step_apply_u  = second_u;
       step_switches = 0;
       step_checking = 1'b1;
       while (to_ns(core_now.u) < to_ns(second_u) + 100.0) @(negedge clk_core);
       wait_ns(100.0);
-      if (step_switches != NP || core_now.epoch != step_new_epoch) begin
-        $display("ERROR: step re-armed 1 us ahead: %0d replicas switched, core epoch %0d",
-                 step_switches, core_now.epoch);
+      if (refused || step_switches != NP || core_now.epoch != step_new_epoch) begin
+        $display("ERROR: step re-armed outside the guard: refused %0d, %0d replicas switched, %s",
+                 refused, step_switches, $sformatf("core epoch %0d", core_now.epoch));
         errors++;
       end
-      $display("%.1f us: step re-armed 1 us ahead applied at the new time only", $realtime / 1.0e6);
-
-      // Re-armed so late that the old time falls in the arming cycles: the
-      // core skips it, and the replicas, which reach it before the new
-      // TC_STEP arrives, enter the new epoch early.
-      step_checking  = 1'b0;
-      step_new_epoch = step_new_epoch + 1'b1;
-      for (int p = 0; p < NP; p++) early_epoch_seen[p] = 1'b0;
-      early_core_u   = '1;
-      early_checking = 1'b1;
-      rearm_step(3.5 * real'(CORE_PERIOD_FS) / 1.0e6, first_u, second_u);
-      early_core_u = second_u;
-      end_u        = second_u + {64'd100, 16'h0};
-      do begin
-        @(negedge clk_core);
-        if (core_now.epoch == step_new_epoch && core_now.u < second_u) begin
-          $display("ERROR: core applied the replaced step at U %.3f", to_ns(core_now.u));
-          errors++;
-        end
-      end while (core_now.u < end_u);
-      early_checking = 1'b0;
-      wait_ns(100.0);
-      for (int p = 0; p < NP; p++) begin
-        if (!early_epoch_seen[p] || rep_now[p].epoch != step_new_epoch) begin
-          $display("ERROR: late re-arm: port %0d early epoch %0d, epoch %0d at the end", p,
-                   early_epoch_seen[p], rep_now[p].epoch);
-          errors++;
-        end
-      end
-      if (core_now.epoch != step_new_epoch) begin
-        $display("ERROR: late re-arm: core epoch %0d", core_now.epoch);
-        errors++;
-      end
-      $display("%.1f us: step re-armed in its apply cycles, replicas early %0d %0d",
-               $realtime / 1.0e6, early_epoch_seen[0], early_epoch_seen[1]);
+      $display("%.1f us: step re-armed outside the guard applied at the new time only",
+               $realtime / 1.0e6);
     end
+
+    // Re-armed just inside the guard, and so late that the old time falls
+    // in the arming cycles: both are refused.
+    refused_rearm(real'(ARM_GUARD_NS) - 30.0);
+    refused_rearm(3.5 * real'(CORE_PERIOD_FS) / 1.0e6);
+
+    // The same for a rate change
+    rearm_rate(real'(ARM_GUARD_NS) + 30.0, 1'b0);
+    rearm_rate(real'(ARM_GUARD_NS) - 30.0, 1'b1);
+    rearm_rate(3.5 * real'(CORE_PERIOD_FS) / 1.0e6, 1'b1);
 
     // port reset alone on port 1, relock through SYNC
     reset_port(1);
