@@ -375,11 +375,14 @@ module tb_time_replica;
   end
 
   // U_apply of every step and rate change that the core replaced while it
-  // was armed. No replica may apply one of them.
+  // was armed. No replica may apply one of them, before or after the
+  // replacement.
   gsb_time_t replaced_step_u[$];
   gsb_time_t replaced_rate_u[$];
   int        replica_step_hits     [NP];
   int        replica_rate_hits     [NP];
+  gsb_time_t replica_step_u        [NP];
+  gsb_time_t replica_rate_u        [NP];
 
   function automatic bit listed(ref gsb_time_t list[$], input gsb_time_t u);
     foreach (list[i]) if (list[i] == u) return 1'b1;
@@ -394,10 +397,24 @@ module tb_time_replica;
       if (u_time_base.step_announce && u_time_base.step_armed_q
           && u_time_base.u_adjust.arm_time != u_time_base.step_time_q) begin
         replaced_step_u.push_back(u_time_base.step_time_q);
+        for (int p = 0; p < NP; p++) begin
+          if (replica_step_u[p] == u_time_base.step_time_q) begin
+            $display("ERROR: port %0d had applied the step of U %.3f that the core replaced", p,
+                     to_ns(u_time_base.step_time_q));
+            errors++;
+          end
+        end
       end
       if (u_time_base.rate_announce && u_time_base.rate_armed_q
           && u_time_base.u_adjust.arm_time != u_time_base.rate_time_q) begin
         replaced_rate_u.push_back(u_time_base.rate_time_q);
+        for (int p = 0; p < NP; p++) begin
+          if (replica_rate_u[p] == u_time_base.rate_time_q) begin
+            $display("ERROR: port %0d had applied the rate change of U %.3f that the core replaced",
+                     p, to_ns(u_time_base.rate_time_q));
+            errors++;
+          end
+        end
       end
     end
   end
@@ -406,11 +423,14 @@ module tb_time_replica;
     initial begin
       replica_step_hits[p] = 0;
       replica_rate_hits[p] = 0;
+      replica_step_u[p]    = '1;
+      replica_rate_u[p]    = '1;
     end
 
     always @(posedge clk_port[p]) begin
       if (rst_port_n[p] && g_port[p].u_replica.step_hit) begin
         replica_step_hits[p]++;
+        replica_step_u[p] = g_port[p].u_replica.step_time_q;
         if (listed(replaced_step_u, g_port[p].u_replica.step_time_q)) begin
           $display("ERROR: port %0d applied the replaced step of U %.3f", p, to_ns(
                    g_port[p].u_replica.step_time_q));
@@ -419,6 +439,7 @@ module tb_time_replica;
       end
       if (rst_port_n[p] && g_port[p].u_replica.rate_hit) begin
         replica_rate_hits[p]++;
+        replica_rate_u[p] = g_port[p].u_replica.rate_time_q;
         if (listed(replaced_rate_u, g_port[p].u_replica.rate_time_q)) begin
           $display("ERROR: port %0d applied the replaced rate change of U %.3f", p, to_ns(
                    g_port[p].u_replica.rate_time_q));
