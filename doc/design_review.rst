@@ -491,11 +491,8 @@ statement.
        core, while the replicas, which learn of the replacement later, enter
        the new epoch at the old apply time and carry it until the new one.
      - minor
-     - No RTL change. The behaviour is stated, and software re-arms a step
-       only while it is at least 1 us ahead or after STEP_APPLIED.
-     - Unit test ``time_replica`` (a re-arm 1 us ahead applies only at the
-       new time, and a re-arm in the apply cycles moves both replicas
-       early while the core waits).
+     - First stated as a software rule, then fixed in the RTL (R9).
+     - See R9.
    * - R8
      - A replica error of exactly -256 ns does not cause a coarse set while
        +256 ns does, and the text gave the rule as symmetric.
@@ -504,3 +501,17 @@ statement.
        error from -256 ns up to but not including +256 ns. The difference
        is one count of 2^-16 ns.
      - Not covered by a test.
+   * - R9
+     - A register write could still cause R7, and the same for a rate
+       change, where a replica takes the old increment at the old apply
+       time while the core never does. Samples of that port then carry the
+       wrong wall time or rate until the new announcement arrives.
+     - major
+     - An ARM write is refused with SLVERR while a change of its kind is
+       armed and due within 1,024 ns, which is more than twice the longest
+       delay from the write to the new announcement taking effect in a
+       replica. The armed change then applies everywhere as announced.
+     - Unit tests ``time_base`` (SLVERR boundary to the cycle for steps and
+       rate changes) and ``time_replica`` (re-arms just outside and inside
+       the guard and in the apply cycles, and no replica applies a change
+       the core replaced).

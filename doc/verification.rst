@@ -622,11 +622,14 @@ hist_engine        every scan timed from ``hist_swap`` to ``quantile_ready``
                    against CFG.num_hists x (CFG.num_bins + 19) cycles plus
                    one cycle per overlapping bin read, with one scan that has
                    no bin read held to the bound exactly
-time_base          whole seconds with PPS_OUT_EN clear, and rate changes
+time_base          whole seconds with PPS_OUT_EN clear, rate changes
                    armed at ten cycle offsets around the apply cycle of a
-                   3,000 ns step
-time_replica       a step re-armed 1 us before its apply time, and one
-                   re-armed in its apply cycles
+                   3,000 ns step, and steps and rate changes re-armed at
+                   cycle offsets around the re-arm guard, with the SLVERR
+                   boundary checked to the cycle
+time_replica       steps and rate changes re-armed just outside the re-arm
+                   guard, just inside it and in their apply cycles, with no
+                   replica applying a change that the core replaced
 =================  ==========================================================
 
 Layout configuration

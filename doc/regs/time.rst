@@ -36,7 +36,8 @@ TC_STEP with the new epoch, both with U_apply). The epoch e is ``now.epoch``
 of the cycle after the one in which the ARM write is accepted. A step that
 applies in that cycle or earlier is therefore taken into account, and a step
 that applies while a rate change is being armed is not. Arming while a change
-of the same kind is armed replaces it. The write is answered once U_apply is
+of the same kind is armed replaces it, unless that change is inside the
+re-arm guard described below. An accepted write is answered once U_apply is
 known, within 8 cycles.
 
 The core applies a step in the first cycle whose ``now.u`` is at or after
@@ -46,19 +47,42 @@ the same way. If cycle k is the first with ``now.u`` at or after U_apply,
 every later cycle advances by the new one. An armed time in the past applies
 at once.
 
-Re-arming a step replaces it in the core, and the core does not apply a step
-that falls due while the step is being armed. If the first cycle whose
-``now.u`` reaches the old U_apply comes two or more cycles after the one in
-which the ARM write is accepted, the core never applies the old step. A port
-replica applies the step it holds when its own U reaches that U_apply, and
-learns of the replacement only when the new TC_STEP arrives. A replica that
-reaches the old U_apply before then enters epoch e + 1 there, while the core
-stays in epoch e until the new U_apply. Timestamps of the port in between
-carry epoch e + 1, whose offset is already the re-armed one, so their wall
-times include the new step amount too early, and pairs with timestamps of
-other ports get the step flag. To avoid this, software re-arms a step only
-while its apply time is at least 1 us ahead of the current wall time, or
-after STEP_APPLIED.
+An ARM write is refused with SLVERR, and changes nothing, when in the cycle in
+which it is accepted a change of the same kind is armed and its U_apply is at
+most G = 1,024 ns (``ARM_GUARD_NS``) ahead of ``now.u`` or already reached.
+The armed change then applies as announced, in the core and in every port.
+A refused write is answered in the cycle after it is accepted, like other
+register accesses, and sets ``UNIT_ERROR`` in the control unit's
+ERROR_STATUS as every unit error does. The guard takes 5 cycles to cover a newly announced
+U_apply, so an ARM write of the same kind that arrives sooner after the
+announcing cycle is held for up to 3 cycles before it is accepted. A change
+that has applied is no longer armed, and arming again after STEP_APPLIED or
+RATE_APPLIED is never refused.
+
+The guard exists because a port replica applies the change it holds when its
+own U reaches that U_apply, and learns of a replacement only when the new
+TC_STEP or TC_RATE takes effect there. A replica that applied the old change
+would run in a state that the core never enters. G exceeds the longest time
+from the accept cycle of an ARM write to the moment the new announcement
+takes effect in a replica, counted in U, which is made up of the terms below.
+
+* 5 core cycles until the message is loaded into the channel (10 ns).
+* At most 17 messages ahead of it, the output register and a full
+  time/control FIFO of 16 entries, read at one per port cycle (44 ns).
+* COMMIT messages among them, held at the FIFO head until an earlier commit
+  has been retired. Every T_c ahead is at most 35 core cycles after the
+  accept cycle (73 ns), and a commit is retired at most one header window
+  (16 port cycles, 41 ns) after the replica reaches its T_c.
+* The crossing, the replica intake and the replica's five-cycle rate
+  feed-forward pipeline (8 port cycles, 20 ns).
+* The lead of a replica over the core, up to 256 ns before a sample sets its
+  time, and its drift over this interval at the largest loop correction
+  (under 10 ns).
+
+Taken together as if all could occur at once, the terms come to less than
+460 ns, under half of G. A port in reset holds no change, and after its
+TC_SYNC it is sent only the change armed at that time, so a port reset adds
+no term.
 
 A commit pulse sets the commit time T_c = ``now.u`` + (INCR >> 19), the
 ``now.u`` of the commit cycle plus 32 core cycles of the current increment
@@ -312,7 +336,8 @@ in one cycle, and ``U_NS_HI``, ``U_FRAC``, ``W_NS_LO``, ``W_NS_HI``,
      - RATE_ARM
      - WO
      - 0
-     - [0] ARM, write 1 to arm the rate change
+     - [0] ARM, write 1 to arm the rate change. SLVERR while an armed rate
+       change is due within G.
    * - 0x060
      - STEP_DELTA_FRAC
      - RW
@@ -343,7 +368,8 @@ in one cycle, and ``U_NS_HI``, ``U_FRAC``, ``W_NS_LO``, ``W_NS_HI``,
      - STEP_ARM
      - WO
      - 0
-     - [0] ARM, write 1 to arm the step
+     - [0] ARM, write 1 to arm the step. SLVERR while an armed step is due
+       within G.
    * - 0x080 + 0x10 e
      - OFFSET_FRAC[e]
      - RO

@@ -141,28 +141,28 @@ module gsb_time_base
       .INCR_NOMINAL(INCR_NOMINAL),
       .ADD_LAT     (ADD_LAT)
   ) u_adjust (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .arm_busy      (arm_busy),
-      .arm_done      (arm_done),
-      .arm_is_step   (arm_is_step_q),
-      .rate_incr_reg (rate_incr_reg_q),
-      .rate_time_reg (rate_time_reg_q),
-      .step_delta_reg(step_delta_reg_q),
-      .step_time_reg (step_time_reg_q),
-      .now           (now_q),
-      .incr          (incr_q),
-      .epoch         (epoch_q),
-      .offsets       (offsets_q),
-      .step_armed    (step_armed_q),
-      .step_announce (step_announce),
-      .step_epoch    (step_epoch_q),
-      .step_time     (step_time_q),
-      .step_hit      (step_hit),
-      .rate_armed    (rate_armed_q),
-      .rate_announce (rate_announce),
-      .rate_incr     (rate_incr_armed_q),
-      .rate_time     (rate_time_q),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arm_busy       (arm_busy),
+      .arm_done       (arm_done),
+      .arm_is_step    (arm_is_step_q),
+      .rate_incr_reg  (rate_incr_reg_q),
+      .rate_time_reg  (rate_time_reg_q),
+      .step_delta_reg (step_delta_reg_q),
+      .step_time_reg  (step_time_reg_q),
+      .now            (now_q),
+      .incr           (incr_q),
+      .epoch          (epoch_q),
+      .offsets        (offsets_q),
+      .step_armed     (step_armed_q),
+      .step_announce  (step_announce),
+      .step_epoch     (step_epoch_q),
+      .step_time      (step_time_q),
+      .step_hit       (step_hit),
+      .rate_armed     (rate_armed_q),
+      .rate_announce  (rate_announce),
+      .rate_incr      (rate_incr_armed_q),
+      .rate_time      (rate_time_q),
       .rate_hit       (rate_hit),
       .step_guard_busy(step_guard_busy),
       .step_near      (step_near),
@@ -354,15 +354,15 @@ module gsb_time_base
 
   // An ARM write waits while the guard of its kind settles after an
   // announce, and is refused while the armed change of its kind is near.
-  assign arm_wait     = arm_write && ((offset == REG_STEP_ARM) ? step_guard_busy : rate_guard_busy);
-  assign arm_refused  = (offset == REG_STEP_ARM) ? step_near : rate_near;
+  assign arm_wait = arm_write && ((offset == REG_STEP_ARM) ? step_guard_busy : rate_guard_busy);
+  assign arm_refused = (offset == REG_STEP_ARM) ? step_near : rate_near;
   assign access = reg_req.valid && (bus_state_q == BUS_IDLE) && !arm_wait;
   assign arm_busy = (bus_state_q == BUS_ARM);
   assign offset_reg   = (offset[15:6] == REG_OFFSET_BASE[15:6]) && (offset[3:2] != 2'd3)
                       && (offset[1:0] == 2'd0);
   assign offset_epoch = offset[5:4];
   assign offset_word = offset[3:2];
-  assign arm_request  = access && arm_write;
+  assign arm_request = access && arm_write;
 
   always_comb begin
     read_hit  = 1'b1;
@@ -536,6 +536,10 @@ module gsb_time_base
 `ifndef SYNTHESIS
   a_rsp_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.ready |=> !reg_rsp.ready);
+
+  a_refused_arm_changes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arm_request && arm_refused |=> !arm_busy && reg_rsp.ready && reg_rsp.error);
 
   a_rsp_only_for_request :
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.ready |-> reg_req.valid);

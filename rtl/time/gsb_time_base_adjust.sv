@@ -41,10 +41,10 @@ module gsb_time_base_adjust
     output logic                    rate_hit,
 
     // Re-arm guard
-    output logic                    step_guard_busy,
-    output logic                    step_near,
-    output logic                    rate_guard_busy,
-    output logic                    rate_near
+    output logic step_guard_busy,
+    output logic step_near,
+    output logic rate_guard_busy,
+    output logic rate_near
 );
 
   localparam int unsigned ACC_W = TIME_NS_W + INCR_FRAC_W;

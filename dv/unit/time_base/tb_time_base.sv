@@ -824,13 +824,13 @@ module tb_time_base;
       refused  = 0;
       replaced = 0;
       for (int trial = 0; trial < 12; trial++) begin
-        bit          is_step;
-        bit          error;
-        bit          expect_refused;
-        int          accept_cycle;
-        int          lead;
-        gsb_time_t   due_u;
-        logic [41:0] new_incr;
+        bit               is_step;
+        bit               error;
+        bit               expect_refused;
+        int               accept_cycle;
+        int               lead;
+        gsb_time_t        due_u;
+        logic      [41:0] new_incr;
         is_step  = (trial % 2 == 0);
         lead     = int'(ARM_GUARD_NS * 480 / 1000) - 1 + trial / 2;
         new_incr = INCR_NOMINAL + 42'(500_000 * (trial % 3));
@@ -850,8 +850,12 @@ module tb_time_base;
         @(posedge clk);
         #1ps;
         accept_cycle = cycle;
-        reg_req = '{valid: 1'b1, write: 1'b1, addr: {BLK_TIME, is_step ? 16'h074 : 16'h050},
-                    wdata: 32'h1};
+        reg_req = '{
+            valid: 1'b1,
+            write: 1'b1,
+            addr: {BLK_TIME, is_step ? 16'h074 : 16'h050},
+            wdata: 32'h1
+        };
         // the model follows in the cycle after the accept
         @(negedge clk);
         @(negedge clk);
@@ -876,8 +880,7 @@ module tb_time_base;
         if (error != expect_refused) begin
           $display("ERROR: %s re-armed %0d ns ahead answered error %0d, expected %0d",
                    is_step ? "step" : "rate change",
-                   int'((due_u - now_hist[accept_cycle].u) >> TIME_FRAC_W), error,
-                   expect_refused);
+                   int'((due_u - now_hist[accept_cycle].u) >> TIME_FRAC_W), error, expect_refused);
           errors++;
         end
         $display("re-arm guard: %s %0d ns ahead, error %0d", is_step ? "step" : "rate change",

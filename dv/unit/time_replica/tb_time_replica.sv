@@ -377,12 +377,12 @@ module tb_time_replica;
   // U_apply of every step and rate change that the core replaced while it
   // was armed. No replica may apply one of them, before or after the
   // replacement.
-  gsb_time_t replaced_step_u[$];
-  gsb_time_t replaced_rate_u[$];
-  int        replica_step_hits     [NP];
-  int        replica_rate_hits     [NP];
-  gsb_time_t replica_step_u        [NP];
-  gsb_time_t replica_rate_u        [NP];
+  gsb_time_t replaced_step_u  [ $];
+  gsb_time_t replaced_rate_u  [ $];
+  int        replica_step_hits[NP];
+  int        replica_rate_hits[NP];
+  gsb_time_t replica_step_u   [NP];
+  gsb_time_t replica_rate_u   [NP];
 
   function automatic bit listed(ref gsb_time_t list[$], input gsb_time_t u);
     foreach (list[i]) if (list[i] == u) return 1'b1;
@@ -568,12 +568,12 @@ module tb_time_replica;
   // A rate change re-armed lead_ns ahead of its first apply time. A refused
   // one applies at its first time in the core and in every replica.
   task automatic rearm_rate(input real lead_ns, input bit expect_refused);
-    logic [63:0] wall_ns;
-    logic [63:0] incr_old;
-    logic [31:0] word;
-    gsb_time_t   first_u;
-    bit          refused;
-    int          hits_before[NP];
+    logic      [63:0] wall_ns;
+    logic      [63:0] incr_old;
+    logic      [31:0] word;
+    gsb_time_t        first_u;
+    bit               refused;
+    int               hits_before[NP];
     incr_old = 64'(u_time_base.incr_q);
     for (int p = 0; p < NP; p++) hits_before[p] = replica_rate_hits[p];
     read_wall(wall_ns);
