@@ -53,11 +53,11 @@ most G = 1,024 ns (``ARM_GUARD_NS``) ahead of ``now.u`` or already reached.
 The armed change then applies as announced, in the core and in every port.
 A refused write is answered in the cycle after it is accepted, like other
 register accesses, and sets ``UNIT_ERROR`` in the control unit's
-ERROR_STATUS as every unit error does. The guard takes 5 cycles to cover a newly announced
-U_apply, so an ARM write of the same kind that arrives sooner after the
-announcing cycle is held for up to 3 cycles before it is accepted. A change
-that has applied is no longer armed, and arming again after STEP_APPLIED or
-RATE_APPLIED is never refused.
+ERROR_STATUS as every unit error does. The guard takes 5 cycles to cover a
+newly announced U_apply, so an ARM write of the same kind that arrives sooner
+after the announcing cycle is held for up to 3 cycles before it is accepted.
+A change that has applied is no longer armed, and arming again after
+STEP_APPLIED or RATE_APPLIED is never refused.
 
 The guard exists because a port replica applies the change it holds when its
 own U reaches that U_apply, and learns of a replacement only when the new
