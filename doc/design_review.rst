@@ -416,8 +416,9 @@ Specification review
 
 A review of the time base, histogram engine and record DMA chapters of the
 interface specification against the RTL found the passages below wrong or
-unclear. The RTL was kept in each case, and the specification now states its
-behaviour. Each row except R8 names the test that shows the corrected
+unclear. The RTL was kept in each case except R9, where a register write
+could misfile samples and the RTL was changed, and the specification now
+states its behaviour. Each row except R8 names the test that shows the corrected
 statement.
 
 .. list-table::
@@ -506,7 +507,7 @@ statement.
        change, where a replica takes the old increment at the old apply
        time while the core never does. Samples of that port then carry the
        wrong wall time or rate until the new announcement arrives.
-     - major
+     - serious
      - An ARM write is refused with SLVERR while a change of its kind is
        armed and due within 1,024 ns, which is more than twice the longest
        delay from the write to the new announcement taking effect in a
@@ -514,4 +515,4 @@ statement.
      - Unit tests ``time_base`` (SLVERR boundary to the cycle for steps and
        rate changes) and ``time_replica`` (re-arms just outside and inside
        the guard and in the apply cycles, and no replica applies a change
-       the core replaced).
+       the core replaced), both of which failed on the earlier design.
