@@ -592,6 +592,20 @@ reset hold                  no window is taken while ``port_in_reset`` is
                             verdict
 ==========================  ==================================================
 
+The runs ``port_rx/marker`` and ``port_rx/marker_probe`` time every
+generation marker from the first port cycle whose replica time is at or past
+its T_c to the core cycle in which the marker is first offered on the window
+lane, where it leaves the port. No delay may exceed the shortest delay of the
+run, that of a marker from an idle port, by more than 24 core cycles
+(50.0 ns). The specification lets a marker leave one header window
+(23 core cycles) later than from an idle port, and one cycle is added because
+the record crossing rounds each delay up to a core clock edge. The delay is
+not timed at the take, because the take also contains the classifier's own
+wait. The same runs check that every window and marker is taken 1 to 8 core
+cycles after its first offer, the classifier's wait with no barrier pending.
+Both runs print the range of each figure, and a marker that misses the limit
+is reported with the wait of the offer taken ahead of it.
+
 The run ``port_reset/reset_ready_window`` also checks that the windows held
 when the reset begins are dropped, with their verdicts, and that the flush
 token arrives within 2,000 core cycles. The run ``port_reset/reset_flush_hold``
