@@ -421,8 +421,10 @@ passes, in order, ahead of the frame. Otherwise a marker is pushed as soon as
 the replica U reaches its T_c, no header window is being pushed and no START
 is in the receive pipeline. Inside a probe frame past its window the marker
 rides on that cycle's data entry (section 3.3). A marker therefore leaves at
-most one header window later than it would from an idle port, whatever the
-lengths and EtherTypes of the frames. A fifth announcement waits in the
+most one header window later than it would from an idle port, plus the cycle
+in which the classifier takes that window (a window is taken at the earliest
+in the cycle after its first offer, and the marker is offered only after it),
+whatever the lengths and EtherTypes of the frames. A fifth announcement waits in the
 time/control FIFO until the oldest pending T_c has been reached.
 
 The classifier classifies windows of older generations with its active rule

@@ -660,9 +660,10 @@ The runs ``port_rx/marker`` and ``port_rx/marker_probe`` time every
 generation marker from the first port cycle whose replica time is at or past
 its T_c to the core cycle in which the marker is first offered on the window
 lane, where it leaves the port. No delay may exceed the shortest delay of the
-run, that of a marker from an idle port, by more than 24 core cycles
-(50.0 ns). The specification lets a marker leave one header window
-(23 core cycles) later than from an idle port, and one cycle is added because
+run, that of a marker from an idle port, by more than 25 core cycles
+(52.1 ns). The specification lets a marker leave one header window
+(23 core cycles) and the take cycle of that window later than from an idle
+port, and one cycle is added because
 the record crossing rounds each delay up to a core clock edge. The delay is
 not timed at the take, because the take also contains the classifier's own
 wait. The same runs check that every window and marker is taken 1 to 8 core

@@ -13,14 +13,16 @@ module tb_port_env;
   // --------------------------------------------------------------------------
   // Marker skew
   // --------------------------------------------------------------------------
-  // A port may hold its marker behind one header window at most, so the
-  // marker leaves at most 23 core cycles later than it would from an idle
-  // port. The idle delay is the shortest one seen in the run. One core cycle
-  // is added because the record crossing rounds each delay up to a core edge.
+  // A port may hold its marker behind one header window at most, and the
+  // marker is offered only after the classifier has taken that window, at
+  // the earliest one cycle after its first offer. The marker thus leaves at
+  // most 23 + 1 core cycles later than it would from an idle port. The idle
+  // delay is the shortest one seen in the run. One core cycle is added
+  // because the record crossing rounds each delay up to a core edge.
   // The marker leaves the port at its first offer on the window lane, so the
   // delay is timed there and not at the classifier's take.
   localparam real CORE_PERIOD = 2.083;
-  localparam real SKEW_LIMIT = 24 * CORE_PERIOD;
+  localparam real SKEW_LIMIT = 25 * CORE_PERIOD;
   localparam int GEN_COUNT = 2 ** GEN_W;
 
   // With no barrier pending the classifier takes an offer 1 to 8 core cycles
