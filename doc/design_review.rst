@@ -214,9 +214,10 @@ Code review
 
 Reviews of the landed RTL and tests found the cases below. C1 to C6 came
 from the first code review, C7 to C13 from later code reviews of the units
-and testbenches, C14 to C16 from the closing review, and C17 from a later
-reading of the port reset path. Each fix of C1 to C6 and of C17 has a test
-that failed on the earlier design. For the later rows the test or
+and testbenches, C14 to C16 from the closing review, C17 from a later
+reading of the port reset path, and C18 from a run of the port benches with
+the classifier's ready timing of the specification. Each fix of C1 to C6, C17
+and C18 has a test that failed on the earlier design. For the later rows the test or
 run named covers the case in the present design.
 
 .. list-table::
@@ -410,3 +411,18 @@ run named covers the case in the present design.
      - Unit test ``port_reset`` (run ``reset_ready_window``), which failed on
        the earlier design with no flush token 2,000 core cycles after the
        reset.
+   * - C18
+     - A window lane stall longer than the record FIFO covers cuts a frame
+       whose START is still in the FIFO. When the stall ends, that START can
+       reach the head while both window buffers are taken and 8 or fewer
+       entries are free, and the assembler drops it. The frame counts as cut
+       and as an overrun, and its window and bad verdict are never delivered.
+     - serious
+     - The START of a cut frame is kept from the assembler's drop and waits
+       for a window buffer. No START is admitted behind it until it has left
+       the record FIFO, so counts of STARTs written and read identify it. A
+       cut of a frame whose START the assembler has already dropped is not
+       counted, so that frame counts only as the overrun.
+     - Unit test ``port_overrun`` (run ``marker_stall``), which failed on the
+       earlier design with tags 8 to 11 counted as 4 overruns, tag 8 also
+       counted in INGRESS_TRUNCATED, and no verdict with the truncated flag.

@@ -275,7 +275,8 @@ Entry and free entries   Action
 =======================  ==================================================
 MARKER, any              admitted
 end fields, any          admitted
-START, 22 or more        admitted with its frame
+START, 22 or more        admitted with its frame while no START of a cut
+                         frame is in the FIFO, otherwise dropped as below
 START, fewer than 22     frame dropped whole, counted as an ingress overrun
 DATA, more than 5        admitted
 DATA, 5 or fewer         frame cut. An END entry with the truncated flag and
@@ -288,11 +289,15 @@ admitted frame           entry in its place.
 
 The assembler also drops a frame whole, as an ingress overrun, when its START
 entry is at the head while both window buffers wait for the classifier and 8
-or fewer entries are free. A START is admitted only with room for its whole
-window, so a cut frame always has its window delivered and then a bad
-verdict, which retracts it everywhere. A cut is counted in INGRESS_TRUNCATED
-and every count of INGRESS_OVERRUNS or INGRESS_TRUNCATED raises the error
-interrupt. No entry is lost without a count.
+or fewer entries are free, unless the frame has been cut. The START of a cut
+frame waits at the head for a free window buffer instead. A START is admitted
+only with room for its whole window, so a cut frame always has its window
+delivered and then a bad verdict, which retracts it everywhere. A cut is
+counted in INGRESS_TRUNCATED. A frame whose START the assembler has already
+dropped can still meet the cut rule at admission. Its END entry is then
+written to close it, and the frame counts only as the overrun. Every count of
+INGRESS_OVERRUNS or INGRESS_TRUNCATED raises the error interrupt. No entry is
+lost without a count.
 
 The assembler waits only for a free window buffer (START and MARKER entries,
 and entries that carry a marker) and for room in its four-entry verdict queue

@@ -98,9 +98,10 @@ an ingress overrun passes its count on to the frame after it.
 A frame is dropped whole as an ingress overrun in three cases. The receiver
 drops it at its start character when the clock-crossing FIFO has fewer than
 four free entries. The record FIFO drops it when its START entry arrives with
-fewer than 22 free entries. The assembler drops it when its START entry
-reaches the head of the record FIFO while both window buffers are still
-waiting for the classifier and 8 or fewer entries are free. A frame is cut,
+fewer than 22 free entries, or while the START of a cut frame is still in
+the FIFO. The assembler drops it when its START entry reaches the head of the
+record FIFO while both window buffers are still waiting for the classifier
+and 8 or fewer entries are free, unless the frame has been cut. A frame is cut,
 and counted in INGRESS_TRUNCATED, only when the assembler waits at a marker
 or on the verdict lane for longer than the record FIFO covers (section 3.3).
 None of these happens at line rate within the waits of the budget.
@@ -131,10 +132,11 @@ Resets
 ~~~~~~
 
 A port reset (``rst_port_n``) empties the three FIFOs of the port and drops
-the frame in progress. Windows that were complete before the reset are still
-delivered, verdicts already queued are delivered after their windows, and
-then one VERDICT_FLUSH token retracts every frame of the port whose window
-was delivered without a verdict. A probe frame cut by the reset is closed on
+the frame in progress. A window that is complete but not yet taken by the
+classifier when the reset begins is dropped with the verdict of its frame.
+Queued verdicts of delivered windows are still sent, and then one
+VERDICT_FLUSH token retracts every frame of the port whose window was
+delivered without a verdict. A probe frame cut by the reset is closed on
 the probe word lane by a word with ``eof`` set, no bytes and the
 ``truncated`` flag. After the reset the port accepts no start of frame until
 it receives a TC_SYNC, which also sets its generation. A core reset also

@@ -317,6 +317,8 @@ module gsb_port
   gsb_frec_t                  rec_rdata;
   logic                       rec_pop;
   logic                       rec_near_full;
+  logic                       rec_drop;
+  logic                       rec_keep_start;
   logic                       locked_q;
   logic                       synced_core;
 
@@ -358,7 +360,9 @@ module gsb_port
       .rec_valid      (rec_valid),
       .rec_data       (rec_rdata),
       .rec_pop        (rec_pop),
+      .rec_drop       (rec_drop),
       .rec_near_full  (rec_near_full),
+      .rec_keep_start (rec_keep_start),
       .event_overruns (event_overruns),
       .event_truncated(event_truncated),
       .level          (record_level)
@@ -367,25 +371,27 @@ module gsb_port
   gsb_port_asm #(
       .PORT_INDEX(PORT_INDEX)
   ) u_asm (
-      .clk          (clk_core),
-      .rst_n        (rst_core_n),
-      .port_reset   (port_was_up_q && !port_up),
-      .rec_valid    (rec_valid),
-      .rec_data     (rec_rdata),
-      .rec_near_full(rec_near_full),
-      .rec_pop      (rec_pop),
-      .win_valid    (win_valid),
-      .win          (win),
-      .win_ready    (win_ready),
-      .vrd_valid    (vrd_valid),
-      .vrd          (vrd),
-      .vrd_ready    (vrd_ready),
-      .pword_valid  (pword_valid),
-      .pword        (pword),
-      .event_valid  (event_valid),
-      .event_end    (event_end),
-      .event_dropped(event_dropped),
-      .busy_slot    (busy_slot)
+      .clk           (clk_core),
+      .rst_n         (rst_core_n),
+      .port_reset    (port_was_up_q && !port_up),
+      .rec_valid     (rec_valid),
+      .rec_data      (rec_rdata),
+      .rec_near_full (rec_near_full),
+      .rec_keep_start(rec_keep_start),
+      .rec_pop       (rec_pop),
+      .rec_drop      (rec_drop),
+      .win_valid     (win_valid),
+      .win           (win),
+      .win_ready     (win_ready),
+      .vrd_valid     (vrd_valid),
+      .vrd           (vrd),
+      .vrd_ready     (vrd_ready),
+      .pword_valid   (pword_valid),
+      .pword         (pword),
+      .event_valid   (event_valid),
+      .event_end     (event_end),
+      .event_dropped (event_dropped),
+      .busy_slot     (busy_slot)
   );
 
   gsb_sync #(

@@ -17,7 +17,9 @@ module gsb_port_asm
     input  logic      rec_valid,
     input  gsb_frec_t rec_data,
     input  logic      rec_near_full,
+    input  logic      rec_keep_start,
     output logic      rec_pop,
+    output logic      rec_drop,
 
     // Windows and markers
     output logic        win_valid,
@@ -134,7 +136,7 @@ module gsb_port_asm
             do_marker = fill_free;
           end else begin
             do_start = fill_free;
-            do_drop  = !fill_free && rec_near_full;
+            do_drop  = !fill_free && rec_near_full && !rec_keep_start;
             rec_pop  = fill_free || do_drop;
           end
         end
@@ -152,6 +154,8 @@ module gsb_port_asm
     window_complete = do_word && word_in_window &&
                       (rec_data.end_valid || frame_index_q == INDEX_W'(WIN_WORDS - 1));
   end
+
+  assign rec_drop = do_drop;
 
   // --------------------------------------------------------------------------
   // Buffer and frame state

@@ -23,7 +23,9 @@ module gsb_port_rx_admit
     output logic      rec_valid,
     output gsb_frec_t rec_data,
     input  logic      rec_pop,
+    input  logic      rec_drop,
     output logic      rec_near_full,
+    output logic      rec_keep_start,
 
     // Counter events
     output logic [      7:0] event_overruns,
@@ -169,6 +171,7 @@ module gsb_port_rx_admit
   logic                         cut;
   logic                         frame_end;
   logic                         discard_end;
+  logic                         cut_start_held;
 
   assign gap_sum    = (GAP_ERR_W + 1)'(gap_carry_q) + (GAP_ERR_W + 1)'(in_q.fend.gap_errors);
   assign gap_merged = gap_sum[GAP_ERR_W] ? '1 : gap_sum[GAP_ERR_W-1:0];
@@ -187,7 +190,7 @@ module gsb_port_rx_admit
           write = 1'b1;
         end
         FREC_START: begin
-          admit_start = free >= LEVEL_W'(START_ROOM);
+          admit_start = free >= LEVEL_W'(START_ROOM) && !cut_start_held;
           drop_start  = !admit_start;
           write       = admit_start;
         end
@@ -258,6 +261,53 @@ module gsb_port_rx_admit
   end
 
   // --------------------------------------------------------------------------
+  // Cut frames in the FIFO
+  // --------------------------------------------------------------------------
+  // A cut frame can still have its START in the FIFO. That START is kept from
+  // the assembler's drop, and no START is admitted behind it, because the cut
+  // is already counted. A cut of a frame the assembler has dropped is not.
+  logic [LEVEL_W-1:0] starts_written_q;
+  logic [LEVEL_W-1:0] starts_read_q;
+  logic               start_pop;
+  logic               last_start_dropped_q;
+  logic               cut_q;
+  logic               cut_held_q;
+  logic               cut_start_in_fifo;
+  logic               cut_dropped;
+
+  assign start_pop         = rec_pop && rec_data.kind == FREC_START;
+  assign cut_start_in_fifo = starts_written_q != starts_read_q;
+  assign cut_start_held    = (cut_held_q || cut_q) && cut_start_in_fifo;
+  assign cut_dropped       = cut_q && !cut_start_in_fifo && last_start_dropped_q;
+  assign rec_keep_start    = cut_start_held && starts_written_q == starts_read_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starts_written_q     <= '0;
+      starts_read_q        <= '0;
+      last_start_dropped_q <= 1'b0;
+      cut_q                <= 1'b0;
+      cut_held_q           <= 1'b0;
+    end else if (clear) begin
+      starts_written_q     <= '0;
+      starts_read_q        <= '0;
+      last_start_dropped_q <= 1'b0;
+      cut_q                <= cut;
+      cut_held_q           <= 1'b0;
+    end else begin
+      if (admit_start) begin
+        starts_written_q <= starts_written_q + 1'b1;
+      end
+      if (start_pop) begin
+        starts_read_q        <= starts_read_q + 1'b1;
+        last_start_dropped_q <= rec_drop;
+      end
+      cut_q      <= cut;
+      cut_held_q <= cut_start_held;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // RAM FIFO
   // --------------------------------------------------------------------------
   logic [RAM_ENTRY_W-1:0] ram_rdata;
@@ -297,7 +347,7 @@ module gsb_port_rx_admit
     end else begin
       rec_near_full   <= free <= LEVEL_W'(NEAR_FULL_FREE);
       event_overruns  <= (drop_start && overruns_in != '1) ? overruns_in + 1'b1 : overruns_in;
-      event_truncated <= cut;
+      event_truncated <= cut_q && !cut_dropped;
       level           <= ram_level;
     end
   end
@@ -315,6 +365,16 @@ module gsb_port_rx_admit
 
   a_cut_only_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n || clear) cut |-> state_q == ADMIT_FRAME);
+
+  a_start_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      rec_valid && rec_data.kind == FREC_START |-> starts_written_q != starts_read_q);
+
+  a_cut_start_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) rec_keep_start |-> !rec_drop);
+
+  a_one_cut_start :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) cut_start_held |-> !admit_start);
 
   a_carried_marker_kept :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
