@@ -215,15 +215,11 @@ Code review
 Reviews of the landed RTL and tests found the cases below. C1 to C6 came
 from the first code review, C7 to C13 from later code reviews of the units
 and testbenches, C14 to C16 from the closing review, C17 from a later
-<<<<<<< HEAD
-reading of the port reset path, and C18 and C19 from a review of the
-correlator against its registers and retirement rules. Each fix of C1 to C6
-and of C17 to C19 has a test that failed on the earlier design. For the later rows the test or
-=======
-reading of the port reset path, and C18 from a run of the port benches with
-the classifier's ready timing of the specification. Each fix of C1 to C6, C17
-and C18 has a test that failed on the earlier design. For the later rows the test or
->>>>>>> portfix
+reading of the port reset path, C18 and C19 from a review of the
+correlator against its registers and retirement rules, and C20 from a run of
+the port benches with the classifier's ready timing of the specification.
+Each fix of C1 to C6 and of C17 to C20 has a test that failed on the earlier
+design. For the later rows the test or
 run named covers the case in the present design.
 
 .. list-table::
@@ -418,7 +414,6 @@ run named covers the case in the present design.
        the earlier design with no flush token 2,000 core cycles after the
        reset.
    * - C18
-<<<<<<< HEAD
      - A port carries 128 or more frames that never reach the correlator
        (ignored or probe frames) between a retired tick and a long tick, and
        an order of another port finds the long tick PENDING. The rings judged
@@ -443,6 +438,21 @@ run named covers the case in the present design.
        its LO word.
      - Unit test ``corr_table`` (run ``directed_e``, counter high word case),
        which failed on the earlier design.
+   * - C20
+     - A window lane stall longer than the record FIFO covers cuts a frame
+       whose START is still in the FIFO. When the stall ends, that START can
+       reach the head while both window buffers are taken and 8 or fewer
+       entries are free, and the assembler drops it. The frame counts as cut
+       and as an overrun, and its window and bad verdict are never delivered.
+     - serious
+     - The START of a cut frame is kept from the assembler's drop and waits
+       for a window buffer. No START is admitted behind it until it has left
+       the record FIFO, so counts of STARTs written and read identify it. A
+       cut of a frame whose START the assembler has already dropped is not
+       counted, so that frame counts only as the overrun.
+     - Unit test ``port_overrun`` (run ``marker_stall``), which failed on the
+       earlier design with tags 8 to 11 counted as 4 overruns, tag 8 also
+       counted in INGRESS_TRUNCATED, and no verdict with the truncated flag.
 
 Specification review
 ====================
@@ -549,19 +559,3 @@ statement.
        rate changes) and ``time_replica`` (re-arms just outside and inside
        the guard and in the apply cycles, and no replica applies a change
        the core replaced), both of which failed on the earlier design.
-=======
-     - A window lane stall longer than the record FIFO covers cuts a frame
-       whose START is still in the FIFO. When the stall ends, that START can
-       reach the head while both window buffers are taken and 8 or fewer
-       entries are free, and the assembler drops it. The frame counts as cut
-       and as an overrun, and its window and bad verdict are never delivered.
-     - serious
-     - The START of a cut frame is kept from the assembler's drop and waits
-       for a window buffer. No START is admitted behind it until it has left
-       the record FIFO, so counts of STARTs written and read identify it. A
-       cut of a frame whose START the assembler has already dropped is not
-       counted, so that frame counts only as the overrun.
-     - Unit test ``port_overrun`` (run ``marker_stall``), which failed on the
-       earlier design with tags 8 to 11 counted as 4 overruns, tag 8 also
-       counted in INGRESS_TRUNCATED, and no verdict with the truncated flag.
->>>>>>> portfix
