@@ -134,6 +134,18 @@ unaligned      one write and one read with address bits 1:0 set in every
 regmap         every register address of ``sw/gsb_regs.h`` at the reduced
                sizes answers OKAY, and the words around the registers answer
                the error of the specification
+port_counters  frames with FCS, runt, code, preamble and oversize errors and
+               gap error words on every port, each port with its own
+               MAX_LENGTH, exact port and classifier counters
+irq_sources    each interrupt source of the control unit that ``top_sys``
+               can raise, twice, seen in IRQ_STATUS and on ``irq``, masked by
+               IRQ_ENABLE and cleared by writing 1
+rate           a rate change armed in wall time, PPS captures before and
+               after it against the programmed increments, then traffic
+               timed at the new rate
+interval_swap  interval timer swaps across traffic, the spacing of the
+               frozen intervals against INTERVAL_PERIOD, SWAPS, and every
+               sample counted in exactly one interval
 =============  =============================================================
 
 The ``table_full`` run uses the key hash being linear over GF(2). The
@@ -202,6 +214,54 @@ OKAY read, a register in the design at an address that the header does not
 give fails the probe of its word when it lies in a probed page or just past
 an array, and a register missing from the header stops the build of the DPI
 function. The probe set is not a sweep of the whole address space.
+
+The ``port_counters`` run draws for every port a MAX_LENGTH from 256 to 2,000
+bytes and 30 to 50 frames, each good or with one error (bad FCS, a runt of 20
+to 63 bytes with a good FCS, an error character, a bad preamble byte, or a
+length up to 600 bytes past MAX_LENGTH), with up to 20 gap error words ahead
+of it. The PCS model places each gap error word as an error character in lane
+0 of an otherwise idle word, and every port ends with a good frame, because a
+gap count is reported with the next frame. The expected counts come from the
+stimulus and the port rules of the interface specification (Port registers,
+Frame rules). A frame past MAX_LENGTH counts its length up to the end of the
+eight-byte word in which it passes MAX_LENGTH, and a frame with an error
+character counts the bytes before it. TICK_COUNT, ORDER_COUNT, IGNORE_COUNT,
+MISS_COUNT and DEMOTE_COUNT come from the classification function of the
+testbench under the committed rules. The run checks no correlator outcome,
+because the reference model has no oversize frame or gap error.
+
+The ``irq_sources`` run clears IRQ_STATUS after bring-up and then raises each
+source twice in random order: a commit (COMMIT_DONE), a command swap and its
+scan (HIST_SWAP and QUANTILE_READY), a ``pps_in`` edge (TIME_EVENT), a port
+reset and the relock of its replica (LOCK_CHANGE), a DECERR read and a write
+to a read-only register (ERROR). IRQ_STATUS must then hold exactly the bits of
+that source. With IRQ_ENABLE set ``irq`` must be high, and with it clear
+``irq`` must stay low until the bits are enabled and then rise within 12 core
+cycles. A write of 1 to the other bits must leave the status and ``irq``
+unchanged, and a write of 1 to the bits must clear them and drop ``irq``
+within 12 core cycles. PROBE_EVENT and DMA_RING cannot be raised in
+``top_sys``, and TABLE_FULL is read in IRQ_STATUS by the ``table_full`` run.
+
+The ``rate`` run draws a rate of 20 to 150 ppm either way and arms it 3 to
+12 us ahead in wall time. A capture 0.3 to 1.5 us before U_apply must equal
+the bring-up capture plus the nominal increment for every core cycle between
+the two edges, and a capture 100 to 2,000 cycles after it must follow the time
+register rule that cycle k and the seven cycles after it advance by the old
+increment and later cycles by the new one, both to within the 24 fraction bits
+that the bring-up capture does not show. INCR, STATUS.RATE_ARMED and
+EVENT.RATE_APPLIED are checked on either side. The time anchor is then moved to
+the second capture at the new rate, and 40 tick groups of ``basic`` traffic
+must pass every check of the scoreboard with every replica still locked.
+
+The ``interval_swap`` run sets INTERVAL_PERIOD to 3,000 to 6,000 core cycles
+and sends 60 to 80 tick groups 300 to 500 ns apart. FROZEN_INTERVAL is polled
+every 24 cycles, and each frozen interval must follow the previous one by one
+and at the programmed period within 100 cycles. Its COUNT of every histogram
+is read at once and added up. After the timer is turned off no interval may
+freeze, SWAPS must equal the timer swaps seen, and a command swap closes the
+last interval. The counts over all intervals must then equal the correlator's
+SAMPLES and the model's sample count, histograms 2 and 3 must stay empty, and
+the last frozen bank must match the model.
 
 A histogram index at or past the reduced build's histogram count is expected
 to answer SLVERR, as the register map section of the interface specification
@@ -555,3 +615,128 @@ response that brings the count to IRQ_COUNT, or IRQ_TIMEOUT cycles after
 the response that took the count from zero. The specification gives no
 delay from that event to ``irq``, so the testbench accepts a rise from 1 to
 12 core cycles after it (4 cycles were seen in both phases).
+
+Traceability
+============
+
+Each functional requirement of the Grassbird-XLM requirements statement is
+listed below with the top-level runs that check it at the ports of
+``gsb_top`` (``xgmii_*``, ``s_axil_*``, ``m_axi_*``, ``irq``, ``pps_*``)
+against the reference model or the programmed settings. Register read-back
+counts as a port check. A comparison made only on the internal channels of
+``top_sys`` (descriptors, verdicts, samples, histogram requests), in a unit
+testbench or by a cover point does not appear in the table. Runs are named
+by testbench and run, and ``top_sys`` is left out of the names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Requirement
+     - Checked at the ports
+     - Runs
+   * - Requirements 1, XGMII ports and 320 ps byte-lane timestamps
+     - probe latency of every probe within 1 ns, record latency and wall
+       time of every correlator record within 1 ns, histogram bins of the
+       latencies
+     - top_probe/latency, top_dma/basic, top_dma/peak, basic, random_a to c
+   * - Requirements 1, classification from the first 128 bytes, FCS verdict
+       commits or retracts
+     - classifier counters, correlator RETRACTS, SAMPLES and UNMATCHED,
+       histogram read-back, no record for a bad frame
+     - port_counters, basic, shapes, ip_options, random_a to c, top_dma/basic
+   * - Requirements 2, sizes at the worst case
+     - TABLE_FULL and INGRESS_OVERRUNS zero, histogram counts of every
+       sample, at the reduced and the full size
+     - worst, ingress_64, top_full/worst_short (``make full_long`` outside CI)
+   * - Requirements 3, shadow registers, one commit, 8-bit generation
+     - GENERATION, COMMIT_COUNT, COMMIT_LATENCY within 64 core cycles, the
+       generation and tick generation of every record, the settings of each
+       generation in the histograms and rings
+     - commit, commit_b2b, commit_busy, map_commit, top_dma/threshold,
+       top_dma/full_commit, top_probe/commit_lane
+   * - Requirements 3, bank swap on the interval timer or on command, no
+       sample counted twice or lost
+     - frozen interval numbers and spacing, SWAPS, counts over all
+       intervals, frozen bins and statistics of each swap
+     - interval_swap, swap, map_commit, random_a to c, top_dma/basic
+   * - Requirements 4, ingress never stalls, histograms never drop, the DMA
+       counts its drops
+     - port counters with no overrun or cut, histogram counts, DROP_FULL and
+       DROP_STAGING against the records offered
+     - ingress_64, ingress_jumbo, worst, top_dma/overload,
+       top_dma/burst_limit, top_dma/full_commit
+   * - Units, port front end
+     - FRAMES, GOOD_FRAMES, BYTES and every error counter, MAX_LENGTH, gap
+       errors
+     - port_counters, ingress_64, ingress_jumbo
+   * - Units, time base
+     - captures against the programmed rate, step offsets, CAP_U, CAP_W and
+       CAP_EPOCH, ``pps_out`` timing and width
+     - rate, step, pps, pps_epoch
+   * - Units, port time replica
+     - probe latency at +100 and -100 ppm, LOCKED in every port's STATUS,
+       timestamps after a rate change, LOCK_CHANGE
+     - top_probe/latency, rate, irq_sources
+   * - Units, classifier
+     - histogram read-back of frames on every header shape, classifier
+       counters
+     - shapes, ip_options, random_a to c, port_counters
+   * - Units, correlator
+     - UNMATCHED, EXPIRED, TABLE_FULL, STASH_PEAK, DUPLICATES, REPEATS,
+       RETRACTS and SAMPLES, histogram read-back
+     - basic, expiry, review, flush, table_full, sweep_race, sweep_wide,
+       sweep_hold
+   * - Units, probe generator
+     - every transmitted probe frame on ``xgmii_txd`` (length, EtherType,
+       sequence, timestamp, PRBS, FCS), generator counters
+     - top_probe/latency, top_probe/first_word, top_probe/commit_lane
+   * - Units, probe checker
+     - stream and lane counters, lock and relock, exact bit-error counts
+     - top_probe/bit_errors, top_probe/seq_faults, top_probe/stray
+   * - Units, sample router
+     - source and generation of every record, threshold filter, router
+       counters
+     - top_dma/basic, top_dma/threshold, top_probe/mixed
+   * - Units, histogram engine
+     - bins, underflow and overflow, statistics and quantiles of frozen banks
+       recomputed with NumPy
+     - basic, swap, map_commit, random_a to c, top_dma/basic
+   * - Units, record DMA
+     - AXI4 bursts, ring contents, drop counters, outstanding limit, error
+       stops, interrupt moderation on ``irq``
+     - every top_dma run
+   * - Units, control
+     - access rules, register map, commit registers, interrupt sources on
+       ``irq``
+     - unaligned, regmap, commit_busy, irq_sources, top_dma/moderation
+   * - Acceptance 2, one sample per committed pair with the model latency,
+       bins equal the count, nothing from a bad FCS
+     - records matched to their tick and order, correlator counters,
+       frozen bins against the count
+     - top_dma/basic, basic, random_a to c
+   * - Acceptance 3, targets
+     - probe latency error, no count lost at line rate, COMMIT_LATENCY,
+       generation of every record
+     - top_probe/latency, worst, top_full/worst_short, commit_busy,
+       top_dma/basic
+   * - Acceptance 4, corner cases
+     - EXPIRED, UNMATCHED and SAMPLES of the sweep trials, frozen bins
+       around a same-bin burst, relock counters, DROP_FULL with a commit
+     - sweep_race, sweep_wide, sweep_hold, swap, top_probe/bit_errors,
+       top_dma/full_commit
+   * - Resets of one domain alone
+     - register access in the first cycle after a reset, counters and
+       settings at their reset values, no frame accepted before SYNC
+     - port_reset, core_reset, flush, commit_reset, top_probe/port_reset,
+       top_dma/core_reset
+
+Three requirements have no top-level check at the ports. The step flag of a
+sample whose tick and order lie in different epochs (Acceptance 4) is
+compared only on the sample channel by the ``step`` run, because no run of
+``top_dma`` steps the time base. The generation boundary of each frame
+(Requirements 3, one instant) is measured on the descriptor channel, and at
+the ports only through the generations carried in records. The PROBE_EVENT
+interrupt is not observed, because ``top_probe`` does not read IRQ_STATUS.
+The SymbiYosys properties of Acceptance 5 are run by ``make formal`` and are
+not top-level runs.

@@ -40,6 +40,7 @@ class gsb_env;
   realtime           anchor_edge;
   real               anchor_u;
   bit                anchored;
+  real               u_rate;
   int                pps_captures;
 
   // Correlator sweep position, copied by the harness every core cycle
@@ -57,6 +58,7 @@ class gsb_env;
     shadow      = new();
     active[0]   = new();
     latency_tol = 1.0;
+    u_rate      = U_RATE;
     next_number = 1000;
     num_ports   = NUM_PORTS_TB;
     foreach (pcs[p]) pcs[p] = new(xgmii[p], p, 2.56);
@@ -441,7 +443,7 @@ class gsb_env;
   endtask
 
   function real u_at(realtime t);
-    return anchor_u + real'(t - anchor_edge) * U_RATE;
+    return anchor_u + real'(t - anchor_edge) * u_rate;
   endfunction
 
   // Estimate of U at a simulation time from a snapshot read
@@ -461,7 +463,7 @@ class gsb_env;
   endtask
 
   function automatic realtime time_of_u(real u);
-    return anchor_edge + (u - anchor_u) / U_RATE;
+    return anchor_edge + (u - anchor_u) / u_rate;
   endfunction
 
   function automatic real model_u_est(gsb_frame f);

@@ -272,7 +272,7 @@ module gsb_tb_harness
   // --------------------------------------------------------------------------
 
   gsb_env         env;
-  gsb_regmap_test test;
+  gsb_status_test test;
   string          test_name;
   string          dump_path;
   int             seed;

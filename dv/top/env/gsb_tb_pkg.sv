@@ -215,6 +215,7 @@ package gsb_tb_pkg;
     err_e             err;
     int               error_at;  // byte replaced by an error character (ERR_CODE)
     int               gap;  // idle bytes before the start, terminate included
+    int               gap_errors;  // error words placed in the gap ahead of the start
     realtime          arrival;  // earliest start time, 0 for as soon as possible
 
     // Filled by the PCS model
@@ -544,8 +545,18 @@ package gsb_tb_pkg;
             current = null;
             idle_count = 0;
           end
+          // Gap error words, each an error character in lane 0 of an
+          // otherwise idle word, so the port counts exactly one per word
+          if (stream.size() == 0 && current == null && queue.size() != 0 && !hold && lane == 0 &&
+              queue[0].gap_errors > 0 && idle_count >= queue[0].gap &&
+              queue[0].arrival <= edge_time) begin
+            queue[0].gap_errors--;
+            stream.push_back({1'b1, XGMII_ERROR});
+            idle_count = 0;
+          end
           if (stream.size() == 0 && queue.size() != 0 && !hold && idle_count >= queue[0].gap &&
-              queue[0].arrival <= edge_time + lane * period / 8.0) begin
+              queue[0].gap_errors == 0 && queue[0].arrival <= edge_time + lane * period / 8.0)
+          begin
             current = queue.pop_front();
             load(current);
             current.sent = 1;

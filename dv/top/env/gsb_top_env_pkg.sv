@@ -24,5 +24,6 @@ package gsb_top_env_pkg;
   `include "gsb_tb_stress.sv"
   `include "gsb_tb_access.sv"
   `include "gsb_tb_regmap.sv"
+  `include "gsb_tb_status.sv"
 
 endpackage

@@ -278,6 +278,14 @@ module tb_top_dma (
   real          wall_tol = 2.0;
   longint       checked_records;
 
+  // Time step of the step run, applied at step_apply on the testbench clock
+  bit           step_armed;
+  realtime      step_apply;
+  real          step_delta;
+  real          step_guard = 40.0;
+  longint       step_flagged;
+  longint       step_unsure;
+
   function automatic void fail(string msg);
     errors++;
     if (errors <= 100) $display("[%0t] ERROR %s", $realtime, msg);
@@ -298,6 +306,24 @@ module tb_top_dma (
   function automatic real lane_time(gsb_frame f, int port);
     return real'(f.sof_edge) + real'(f.lane) * port_period[port] / 8.0;
   endfunction
+
+  // Epoch of a SOF on the testbench clock, or -1 within the guard of the step
+  function automatic int epoch_at(real t);
+    if (!step_armed || t < step_apply - step_guard) return 0;
+    if (t < step_apply + step_guard) return -1;
+    return 1;
+  endfunction
+
+  class gsb_step_item;
+    rand int lead_ns;
+    rand int delta_ns;
+    rand bit backward;
+
+    constraint c_step {
+      lead_ns inside {[12000 : 30000]};
+      delta_ns inside {[1000 : 2000000]};
+    }
+  endclass
 
   class dma_test;
 
@@ -826,7 +852,21 @@ module tb_top_dma (
       if (!passes(e, rec.gen()))
         fail($sformatf(
              "ring %0d: record below the threshold of gen %0d: %s", r, rec.gen(), rec.image()));
-      if (rec.step() || rec.end_epoch() != 0) fail($sformatf("step or epoch set: %s", rec.image()));
+      begin
+        int tick_epoch = epoch_at(lane_time(e.tick, e.tick.port));
+        int order_epoch = epoch_at(lane_time(e.order, e.order.port));
+        if (tick_epoch < 0 || order_epoch < 0) step_unsure++;
+        else if (rec.step() != (tick_epoch != order_epoch) || rec.end_epoch() != order_epoch)
+          fail($sformatf(
+               "step %0d epoch %0d, model step %0d epoch %0d: %s",
+               rec.step(),
+               rec.end_epoch(),
+               tick_epoch != order_epoch,
+               order_epoch,
+               rec.image()
+               ));
+        if (rec.step()) step_flagged++;
+      end
       if (!rec.start_locked() || !rec.end_locked())
         fail($sformatf("lock flags clear: %s", rec.image()));
       if (rec.start_port() != e.tick.port || rec.end_port() != e.order.port)
@@ -858,7 +898,8 @@ module tb_top_dma (
              ));
 
       wall = real'(rec.wall() >> 16) + real'(rec.wall() & 64'hFFFF) / 65536.0;
-      wall_model = lane_time(e.order, e.order.port) * U_RATE;
+      wall_model = lane_time(e.order, e.order.port) * U_RATE +
+          ((rec.end_epoch() == 1 && step_armed) ? step_delta : 0.0);
       if (!wall_calibrated) begin
         wall_offset = wall - wall_model;
         wall_calibrated = 1;
@@ -1212,6 +1253,59 @@ module tb_top_dma (
       check_accounts(exact);
     endtask
 
+    // A step of the time base while pairs are in flight. Records whose tick
+    // and order lie on either side of U_apply carry the step flag and the
+    // order's epoch, and their wall time includes the step.
+    task automatic scenario_step();
+      gsb_step_item step_item = new();
+      logic [31:0]  lo;
+      logic [31:0]  hi;
+      logic [31:0]  frac;
+      longint       delta;
+      longint       w_step;
+      real          u_now;
+      realtime      t_read;
+      step_item.srandom($urandom());
+      if (!step_item.randomize()) $fatal(1, "step item does not randomize");
+      delta = step_item.backward ? -longint'(step_item.delta_ns) : longint'(step_item.delta_ns);
+      bring_up();
+      mem.latency_min = 5;
+      mem.latency_max = 60;
+      for (int r = 0; r < RINGS; r++) ring_setup(r, 7, 100);
+      host_start();
+      mixed(300, 150.0);
+
+      // The snapshot is taken inside the read, so the apply time is known to
+      // a few core cycles, well inside the guard
+      t_read = $realtime;
+      bus.rd(A_TIME + 20'h010, lo);
+      bus.rd(A_TIME + 20'h014, hi);
+      bus.rd(A_TIME + 20'h018, frac);
+      u_now = real'({hi, lo}) + real'(frac[15:0]) / 65536.0;
+      w_step = longint'(u_now) + step_item.lead_ns;
+      step_apply = t_read + 4.0 * CORE_PERIOD + (real'(w_step) - u_now) / U_RATE;
+      step_delta = real'(delta);
+      step_armed = 1;
+      $display("step: %0d ns at W %0d ns, %.1f ns after the snapshot", delta, w_step,
+               step_apply - t_read);
+      bus.wr(A_TIME + 20'h060, 32'h0);
+      bus.wr(A_TIME + 20'h064, delta[31:0]);
+      bus.wr(A_TIME + 20'h068, delta[63:32]);
+      bus.wr(A_TIME + 20'h06C, 32'(w_step));
+      bus.wr(A_TIME + 20'h070, 32'(w_step >> 32));
+      bus.wr(A_TIME + 20'h074, 32'h1);
+
+      wait_sent();
+      repeat (6000) @(posedge clk_core);
+      host_stop();
+      check_accounts();
+      bus.rd(A_TIME + 20'h004, lo);
+      if (lo[3:2] != 2'd1) fail($sformatf("epoch %0d after the step", lo[3:2]));
+      $display("step: %0d records flagged, %0d within %.0f ns of the step not checked",
+               step_flagged, step_unsure, step_guard);
+      if (step_flagged == 0) fail("no record carries the step flag");
+    endtask
+
     // Threshold changes by commit, with quiet gaps around each commit
     task automatic scenario_threshold();
       int values[3] = '{24000, 48000, 80000};
@@ -1529,6 +1623,7 @@ module tb_top_dma (
       "errors":      test.scenario_errors();
       "core_reset":  test.scenario_core_reset();
       "moderation":  test.scenario_moderation();
+      "step":        test.scenario_step();
       default:       $fatal(1, "unknown test %s", test_name);
     endcase
     test.finish();

@@ -1,0 +1,743 @@
+// ============================================================================
+// gsb_tb_status.sv : counters, interrupts and rate changes at the ports
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Items
+// ----------------------------------------------------------------------------
+
+typedef enum int {
+  KIND_GOOD,
+  KIND_FCS,
+  KIND_RUNT,
+  KIND_CODE,
+  KIND_PREAMBLE,
+  KIND_OVERSIZE
+} frame_kind_e;
+
+class gsb_port_item;
+  rand int max_length;
+  rand int frames;
+
+  constraint c_port {
+    max_length inside {[256 : 2000]};
+    frames inside {[30 : 50]};
+  }
+endclass
+
+// One received frame of the counter run, with its error and the gap ahead of it
+class gsb_error_item;
+  int                 max_length;
+
+  rand frame_kind_e   kind;
+  rand int            role_pick;
+  rand int            group;
+  rand int            length;
+  rand int            runt_length;
+  rand int            error_at;
+  rand int            gap_errors;
+  rand int            space;
+
+  constraint c_kind {
+    kind dist {
+      KIND_GOOD     := 40,
+      KIND_FCS      := 12,
+      KIND_RUNT     := 10,
+      KIND_CODE     := 12,
+      KIND_PREAMBLE := 10,
+      KIND_OVERSIZE := 16
+    };
+    role_pick inside {[0 : 2]};
+    group inside {[1 : RANDOM_GROUPS]};
+  }
+
+  constraint c_length {
+    (kind == KIND_OVERSIZE) -> length inside {[max_length + 1 : max_length + 600]};
+    (kind != KIND_OVERSIZE) -> length inside {[64 : max_length]};
+    runt_length inside {[20 : 63]};
+    error_at inside {[14 : 4000]};
+    error_at < length;
+  }
+
+  constraint c_gap {
+    gap_errors dist {
+      0        := 6,
+      [1 : 4]  := 3,
+      [5 : 20] := 1
+    };
+    space inside {[0 : 200]};
+  }
+endclass
+
+class gsb_irq_item;
+  int      want_source;
+
+  rand int source;
+  rand bit masked_first;
+  rand int settle;
+  rand int port;
+
+  constraint c_fixed {source == want_source;}
+
+  constraint c_timing {
+    settle inside {[16 : 400]};
+    port inside {[0 : NUM_PORTS_TB - 1]};
+  }
+endclass
+
+class gsb_rate_item;
+  rand int ppm;
+  rand int lead_ns;
+  rand int before_ns;
+  rand int after_cycles;
+
+  constraint c_rate {
+    ppm inside {[-150 : -20], [20 : 150]};
+    lead_ns inside {[3000 : 12000]};
+    before_ns inside {[300 : 1500]};
+    after_cycles inside {[100 : 2000]};
+  }
+endclass
+
+class gsb_interval_item;
+  rand int period;
+  rand int pairs;
+  rand int spacing;
+
+  constraint c_interval {
+    period inside {[3000 : 6000]};
+    pairs inside {[60 : 80]};
+    spacing inside {[300 : 500]};
+  }
+endclass
+
+// ----------------------------------------------------------------------------
+// Runs
+// ----------------------------------------------------------------------------
+
+class gsb_status_test extends gsb_regmap_test;
+
+  // Histograms of the reduced build
+  localparam int CFG_HISTS_TB = 4;
+
+  function new(gsb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic compare(string what, logic [63:0] seen, logic [63:0] expected);
+    if (seen !== expected) env.fail($sformatf("%s %0d, expected %0d", what, seen, expected));
+    else $display("%s %0d", what, seen);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Port and classifier counters
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    longint frames;
+    longint good;
+    longint bytes;
+    longint fcs;
+    longint runts;
+    longint oversize;
+    longint code;
+    longint preamble;
+    longint gap;
+  } port_counts_t;
+
+  // Frames of every kind on every port with its own MAX_LENGTH, then every
+  // port and classifier counter against the counts of the stimulus
+  task automatic scenario_port_counters();
+    gsb_config_item cfg = new();
+    gsb_port_item   port_items    [NUM_PORTS_TB];
+    gsb_error_item  error_item = new();
+    port_counts_t   expected      [NUM_PORTS_TB];
+    longint         role_counts   [4];
+    longint         misses = 0;
+    longint         demoted = 0;
+    gsb_frame       sent          [$];
+    logic    [63:0] value;
+    logic    [31:0] word;
+    item = new();
+
+    cfg.srandom($urandom());
+    item.srandom($urandom());
+    error_item.srandom($urandom());
+    foreach (cfg.groups[g]) cfg.groups[g].srandom($urandom());
+    if (cfg.randomize() == 0) env.fail("settings item did not randomize");
+
+    env.reset_all();
+    env.wait_ready();
+    env.anchor_time();
+    configure_random(cfg);
+    env.wait_locked();
+    env.base_gen_of_run = env.generation;
+
+    // Static settings change only while the receiver is off
+    for (int p = 0; p < NUM_PORTS_TB; p++) begin
+      port_items[p] = new();
+      port_items[p].srandom($urandom());
+      if (port_items[p].randomize() == 0) env.fail("port item did not randomize");
+      env.bus.wr(reg_addr(GSB_PORT_BASE(p), GSB_PORT_CONTROL), GSB_PORT_CONTROL_TX_ENABLE);
+      env.bus.wr(reg_addr(GSB_PORT_BASE(p), GSB_PORT_MAX_LENGTH), 32'(port_items[p].max_length));
+      env.bus.wr(reg_addr(GSB_PORT_BASE(p), GSB_PORT_CONTROL),
+                 GSB_PORT_CONTROL_TX_ENABLE | GSB_PORT_CONTROL_RX_ENABLE);
+      $display("port %0d: MAX_LENGTH %0d, %0d frames", p, port_items[p].max_length,
+               port_items[p].frames);
+    end
+    env.clear_counters();
+
+    // Stimulus
+    foreach (role_counts[r]) role_counts[r] = 0;
+    for (int p = 0; p < NUM_PORTS_TB; p++) begin
+      realtime t = $realtime + 300.0;
+      expected[p] = '{default: 0};
+      for (int i = 0; i < port_items[p].frames; i++) begin
+        gsb_frame f;
+        int       role;
+        int       group;
+        int       reported;
+        int       cut;
+        error_item.max_length = port_items[p].max_length;
+        if (error_item.randomize() == 0) env.fail("error item did not randomize");
+        role  = (error_item.role_pick == 0) ? int'(ROLE_TICK) :
+                (error_item.role_pick == 1) ? int'(ROLE_ORDER) : int'(ROLE_IGNORE);
+        group = (role == int'(ROLE_IGNORE)) ? 0 : error_item.group;
+        item.want_role  = role;
+        item.want_group = group;
+        item.want_port  = p;
+        item.number     = env.next_number++;
+        if (item.randomize() == 0) env.fail("frame item did not randomize");
+        item.length = error_item.length;
+        item.err    = ERR_NONE;
+        f = build_frame(item);
+
+        // Errors
+        case (error_item.kind)
+          KIND_FCS: begin
+            f.data[f.data.size()-1] = f.data[f.data.size()-1] ^ 8'h3C;
+            f.err = ERR_FCS;
+          end
+          KIND_RUNT: begin
+            bytes_t short_data = new[error_item.runt_length];
+            foreach (short_data[b]) short_data[b] = f.data[b];
+            set_fcs(short_data);
+            f.data = short_data;
+            f.err  = ERR_RUNT;
+          end
+          KIND_CODE: begin
+            f.err      = ERR_CODE;
+            f.error_at = (error_item.error_at < f.data.size()) ? error_item.error_at :
+                f.data.size() - 1;
+          end
+          KIND_PREAMBLE: f.err = ERR_PREAMBLE;
+          default: ;
+        endcase
+        f.length     = f.data.size();
+        f.gap_errors = error_item.gap_errors;
+
+        // A frame past MAX_LENGTH ends with the eight-byte word in which it
+        // first exceeds it, or at its own terminate inside that word
+        cut = 8 * (port_items[p].max_length / 8 + 1);
+        reported = (f.err == ERR_CODE) ? f.error_at : f.length;
+        if (f.length > port_items[p].max_length && f.length > cut) reported = cut;
+
+        expected[p].frames++;
+        expected[p].bytes += reported;
+        expected[p].gap += error_item.gap_errors;
+        if (f.length > port_items[p].max_length) expected[p].oversize++;
+        case (f.err)
+          ERR_FCS:      expected[p].fcs++;
+          ERR_RUNT:     expected[p].runts++;
+          ERR_CODE:     expected[p].code++;
+          ERR_PREAMBLE: expected[p].preamble++;
+          default: if (f.length <= port_items[p].max_length) expected[p].good++;
+        endcase
+
+        // Classification under the committed settings
+        classify(env.active[env.generation], f);
+        role_counts[f.role]++;
+        if (f.rule < 0) misses++;
+        if (f.demoted) demoted++;
+
+        env.send(p, f, t, f.gap);
+        sent.push_back(f);
+        t += real'(f.length + 20 + 2 * 8 * error_item.gap_errors) * LANE_NS +
+            real'(error_item.space);
+      end
+    end
+
+    // Every gap error word is reported with the frame after it, so each port
+    // ends with one good frame
+    for (int p = 0; p < NUM_PORTS_TB; p++) begin
+      gsb_frame f;
+      item.want_role  = int'(ROLE_IGNORE);
+      item.want_group = 0;
+      item.want_port  = p;
+      item.number     = 0;
+      if (item.randomize() == 0) env.fail("frame item did not randomize");
+      item.length = 64 + item.length % (port_items[p].max_length - 64 - 127);
+      item.err    = ERR_NONE;
+      f = build_frame(item);
+      classify(env.active[env.generation], f);
+      role_counts[f.role]++;
+      if (f.rule < 0) misses++;
+      if (f.demoted) demoted++;
+      expected[p].frames++;
+      expected[p].good++;
+      expected[p].bytes += f.length;
+      env.send(p, f, 0, f.gap);
+    end
+    env.drain(6000);
+
+    // Port counters
+    for (int p = 0; p < NUM_PORTS_TB; p++) begin
+      string name = $sformatf("port %0d", p);
+      env.bus.rd64(reg_addr(GSB_PORT_BASE(p), GSB_PORT_FRAMES_LO), value);
+      compare({name, " FRAMES"}, value, expected[p].frames);
+      env.bus.rd64(reg_addr(GSB_PORT_BASE(p), GSB_PORT_GOOD_FRAMES_LO), value);
+      compare({name, " GOOD_FRAMES"}, value, expected[p].good);
+      env.bus.rd64(reg_addr(GSB_PORT_BASE(p), GSB_PORT_BYTES_LO), value);
+      compare({name, " BYTES"}, value, expected[p].bytes);
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_FCS_ERRORS), word);
+      compare({name, " FCS_ERRORS"}, 64'(word), expected[p].fcs);
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_RUNTS), word);
+      compare({name, " RUNTS"}, 64'(word), expected[p].runts);
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_OVERSIZE), word);
+      compare({name, " OVERSIZE"}, 64'(word), expected[p].oversize);
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_CODE_ERRORS), word);
+      compare({name, " CODE_ERRORS"}, 64'(word), expected[p].code);
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_PREAMBLE_ERRORS), word);
+      compare({name, " PREAMBLE_ERRORS"}, 64'(word), expected[p].preamble);
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_GAP_ERRORS), word);
+      compare({name, " GAP_ERRORS"}, 64'(word), expected[p].gap);
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_INGRESS_OVERRUNS), word);
+      compare({name, " INGRESS_OVERRUNS"}, 64'(word), 0);
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_INGRESS_TRUNCATED), word);
+      compare({name, " INGRESS_TRUNCATED"}, 64'(word), 0);
+    end
+
+    // Classifier counters
+    env.bus.rd(reg_addr(GSB_BLK_CLASSIFY, GSB_CLS_TICK_COUNT), word);
+    compare("classifier TICK_COUNT", 64'(word), role_counts[int'(ROLE_TICK)]);
+    env.bus.rd(reg_addr(GSB_BLK_CLASSIFY, GSB_CLS_ORDER_COUNT), word);
+    compare("classifier ORDER_COUNT", 64'(word), role_counts[int'(ROLE_ORDER)]);
+    env.bus.rd(reg_addr(GSB_BLK_CLASSIFY, GSB_CLS_PROBE_COUNT), word);
+    compare("classifier PROBE_COUNT", 64'(word), role_counts[int'(ROLE_PROBE)]);
+    env.bus.rd(reg_addr(GSB_BLK_CLASSIFY, GSB_CLS_IGNORE_COUNT), word);
+    compare("classifier IGNORE_COUNT", 64'(word), role_counts[int'(ROLE_IGNORE)]);
+    env.bus.rd(reg_addr(GSB_BLK_CLASSIFY, GSB_CLS_MISS_COUNT), word);
+    compare("classifier MISS_COUNT", 64'(word), misses);
+    env.bus.rd(reg_addr(GSB_BLK_CLASSIFY, GSB_CLS_DEMOTE_COUNT), word);
+    compare("classifier DEMOTE_COUNT", 64'(word), demoted);
+    $display("port_counters: %0d frames", sent.size() + NUM_PORTS_TB);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Interrupt sources at irq
+  // --------------------------------------------------------------------------
+
+  localparam int IRQ_DELAY_MAX = 12;
+
+  typedef enum int {
+    SRC_COMMIT,
+    SRC_SWAP,
+    SRC_PPS,
+    SRC_PORT_RESET,
+    SRC_DECODE,
+    SRC_UNIT_ERROR
+  } irq_trigger_e;
+
+  task automatic read_irq(output logic [31:0] status);
+    env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_STATUS), status);
+  endtask
+
+  // irq must hold the given level from the given cycle count on
+  task automatic expect_irq(string what, logic level, int cycles_max);
+    int cycles = 0;
+    while (env.ctl.irq !== level && cycles < cycles_max) begin
+      @(posedge env.ctl.clk_core);
+      cycles++;
+    end
+    if (env.ctl.irq !== level)
+      env.fail($sformatf("%s: irq is %b %0d cycles on, expected %b", what, env.ctl.irq, cycles_max,
+                         level));
+  endtask
+
+  task automatic trigger(irq_trigger_e source, int port, output logic [31:0] bits);
+    logic    [31:0] value;
+    logic    [ 1:0] resp;
+    realtime        edge_time;
+    case (source)
+      SRC_COMMIT: begin
+        env.commit();
+        env.wait_barrier();
+        bits = GSB_IRQ_COMMIT_DONE;
+      end
+      SRC_SWAP: begin
+        env.swap_and_scan();
+        bits = GSB_IRQ_HIST_SWAP | GSB_IRQ_QUANTILE_READY;
+      end
+      SRC_PPS: begin
+        env.pps_pulse(edge_time);
+        bits = GSB_IRQ_TIME_EVENT;
+      end
+      SRC_PORT_RESET: begin
+        env.ctl.rst_port_n[port] = 1'b0;
+        repeat (100) @(posedge env.pcs[port].vif.clk);
+        env.ctl.rst_port_n[port] = 1'b1;
+        env.wait_locked();
+        bits = GSB_IRQ_LOCK_CHANGE;
+      end
+      SRC_DECODE: begin
+        env.bus.read(20'hC0000, value, resp);
+        if (resp != RESP_DECERR) env.fail($sformatf("read of block 0xC: response %0d", resp));
+        bits = GSB_IRQ_ERROR;
+      end
+      default: begin
+        // A write to a read-only register is answered by its unit
+        env.bus.write(reg_addr(GSB_BLK_CORR, GSB_CORR_UNMATCHED), 32'h1, resp);
+        if (resp != RESP_SLVERR)
+          env.fail($sformatf("write of read-only UNMATCHED: response %0d", resp));
+        bits = GSB_IRQ_ERROR;
+      end
+    endcase
+  endtask
+
+  task automatic scenario_irq_sources();
+    irq_trigger_e sources[$];
+    gsb_irq_item  irq_item = new();
+    logic  [31:0] status;
+    logic  [31:0] bits;
+    irq_item.srandom($urandom());
+
+    env.bring_up();
+    env.clear_counters();
+
+    // Bring-up leaves lock, commit and capture events behind
+    env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_ENABLE), 32'h0);
+    env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_ERROR_STATUS), 32'hFFFF_FFFF);
+    env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_STATUS), 32'hFFFF_FFFF);
+    repeat (20) @(posedge env.ctl.clk_core);
+    read_irq(status);
+    if (status != 0) env.fail($sformatf("IRQ_STATUS 0x%08h after clearing every bit", status));
+    expect_irq("all clear", 1'b0, IRQ_DELAY_MAX);
+
+    for (int s = SRC_COMMIT; s <= SRC_UNIT_ERROR; s++) sources.push_back(irq_trigger_e'(s));
+    for (int s = SRC_COMMIT; s <= SRC_UNIT_ERROR; s++) sources.push_back(irq_trigger_e'(s));
+    sources.shuffle();
+
+    foreach (sources[i]) begin
+      string what;
+      irq_item.want_source = int'(sources[i]);
+      if (irq_item.randomize() == 0) env.fail("interrupt item did not randomize");
+      what = $sformatf("%s%s", sources[i].name(), irq_item.masked_first ? " masked" : "");
+
+      // Every source enabled, or none until the status has been read
+      env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_ENABLE),
+                 irq_item.masked_first ? 32'h0 : 32'h1FF);
+      trigger(sources[i], irq_item.port, bits);
+      repeat (irq_item.settle) @(posedge env.ctl.clk_core);
+      read_irq(status);
+      if (status != bits)
+        env.fail($sformatf("%s: IRQ_STATUS 0x%08h, expected 0x%08h", what, status, bits));
+      if (irq_item.masked_first) begin
+        expect_irq({what, " while disabled"}, 1'b0, 0);
+        env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_ENABLE), bits);
+        expect_irq({what, " once enabled"}, 1'b1, IRQ_DELAY_MAX);
+      end else expect_irq(what, 1'b1, 0);
+
+      // Writing 1 to the other bits, or 0 to its own, leaves the bits set
+      env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_STATUS), ~bits);
+      read_irq(status);
+      if (status != bits)
+        env.fail($sformatf("%s: IRQ_STATUS 0x%08h after writing 1 to the other bits", what,
+                           status));
+      expect_irq({what, " after a write to the other bits"}, 1'b1, 0);
+
+      // Clear, and the error cause behind the error bit first
+      if (bits == GSB_IRQ_ERROR)
+        env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_ERROR_STATUS), 32'hFFFF_FFFF);
+      env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_STATUS), bits);
+      expect_irq({what, " after clearing"}, 1'b0, IRQ_DELAY_MAX);
+      read_irq(status);
+      if (status != 0) env.fail($sformatf("%s: IRQ_STATUS 0x%08h after clearing", what, status));
+      $display("%s: IRQ_STATUS 0x%03h, irq followed it", what, bits);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Rate change
+  // --------------------------------------------------------------------------
+
+  localparam logic [41:0] INCR_NOMINAL = 42'h215_5555_5555;
+  localparam int FRACTION_DROP = 24;
+
+  task automatic read_capture(output logic [79:0] u);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [31:0] frac;
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_CAP_U_NS_LO), lo);
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_CAP_U_NS_HI), hi);
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_CAP_U_FRAC), frac);
+    u = {hi, lo, frac[15:0]};
+  endtask
+
+  task automatic read_incr(output logic [41:0] incr);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_INCR_LO), lo);
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_INCR_HI), hi);
+    incr = {hi[9:0], lo};
+  endtask
+
+  // Presented U of cycle n after the anchor cycle, as a range over the 24
+  // fraction bits that the anchor capture does not show
+  function automatic void predict_u(longint n, logic [79:0] u0, logic [41:0] old_incr,
+                                    logic [41:0] new_incr, logic [127:0] u_apply, bit applied,
+                                    output logic [79:0] lowest, output logic [79:0] highest);
+    logic [127:0] start;
+    logic [127:0] k;
+    logic [127:0] value;
+    lowest  = '1;
+    highest = '0;
+    for (int bound = 0; bound < 2; bound++) begin
+      start = (128'(u0) << FRACTION_DROP) + ((bound == 0) ? 128'd0 : (128'd1 << FRACTION_DROP) - 1);
+      if (!applied) value = start + 128'(n) * 128'(old_incr);
+      else begin
+        // Cycle k is the first at or after U_apply, and seven more cycles
+        // still advance by the old increment
+        k = (u_apply <= start) ? 128'd0 : (u_apply - start + 128'(old_incr) - 1) / 128'(old_incr);
+        value = start + (k + 7) * 128'(old_incr) + (128'(n) - k - 7) * 128'(new_incr);
+      end
+      if (80'(value >> FRACTION_DROP) < lowest) lowest = 80'(value >> FRACTION_DROP);
+      if (80'(value >> FRACTION_DROP) > highest) highest = 80'(value >> FRACTION_DROP);
+    end
+  endfunction
+
+  task automatic check_capture_u(string what, realtime edge_time, logic [79:0] u0,
+                                 logic [41:0] new_incr, logic [127:0] u_apply, bit applied,
+                                 output logic [79:0] seen);
+    longint      n = longint'((edge_time - env.anchor_edge) / CORE_PERIOD);
+    logic [79:0] lowest;
+    logic [79:0] highest;
+    read_capture(seen);
+    predict_u(n, u0, INCR_NOMINAL, new_incr, u_apply, applied, lowest, highest);
+
+    // Two more fraction bits either way, because the specification does not
+    // say whether the two increments are taken off before or after rounding
+    lowest  -= 80'd2;
+    highest += 80'd2;
+    if (seen < lowest || seen > highest)
+      env.fail($sformatf(
+               "%s: CAP_U 0x%020h %0d cycles after the anchor, expected 0x%020h to 0x%020h",
+               what,
+               seen,
+               n,
+               lowest,
+               highest
+               ));
+    else $display("%s: CAP_U 0x%020h, %0d cycles after the anchor, as predicted", what, seen, n);
+  endtask
+
+  task automatic scenario_rate();
+    gsb_rate_item   rate_item = new();
+    logic    [41:0] new_incr;
+    logic    [41:0] incr;
+    logic    [79:0] u0;
+    logic    [79:0] seen;
+    logic   [127:0] u_apply;
+    logic    [31:0] value;
+    longint         w_apply;
+    real            u_now;
+    real            w_now;
+    realtime        edge_time;
+    realtime        apply_time;
+    rate_item.srandom($urandom());
+    if (rate_item.randomize() == 0) env.fail("rate item did not randomize");
+
+    env.bring_up();
+    env.clear_counters();
+    u0 = 80'(longint'(env.anchor_u * 65536.0));
+    read_incr(incr);
+    compare("INCR before the change", 64'(incr), 64'(INCR_NOMINAL));
+
+    // Program and arm
+    new_incr = 42'(longint'(real'(INCR_NOMINAL) * (1.0 + real'(rate_item.ppm) * 1.0e-6)));
+    env.snapshot_time(u_now, w_now);
+    w_apply = longint'(w_now) + rate_item.lead_ns;
+    u_apply = 128'(w_apply) << 40;
+    apply_time = env.time_of_u(real'(w_apply));
+    $display("rate: %0d ppm, increment 0x%011h, applied at W %0d ns", rate_item.ppm, new_incr,
+             w_apply);
+    env.bus.wr(reg_addr(GSB_BLK_TIME, GSB_TIME_RATE_INCR_LO), new_incr[31:0]);
+    env.bus.wr(reg_addr(GSB_BLK_TIME, GSB_TIME_RATE_INCR_HI), 32'(new_incr[41:32]));
+    env.bus.wr(reg_addr(GSB_BLK_TIME, GSB_TIME_RATE_TIME_LO), 32'(w_apply));
+    env.bus.wr(reg_addr(GSB_BLK_TIME, GSB_TIME_RATE_TIME_HI), 32'(w_apply >> 32));
+    env.bus.wr(reg_addr(GSB_BLK_TIME, GSB_TIME_RATE_ARM), GSB_TIME_ARM);
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_STATUS), value);
+    if ((value & GSB_TIME_STATUS_RATE_ARMED) == 0) env.fail("STATUS.RATE_ARMED clear after arming");
+
+    // A capture before the change follows the old increment
+    while ($realtime < apply_time - real'(rate_item.before_ns)) @(posedge env.ctl.clk_core);
+    env.pps_pulse(edge_time);
+    check_capture_u("capture before the change", edge_time, u0, new_incr, u_apply, 1'b0, seen);
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_EVENT), value);
+    if ((value & GSB_TIME_EVENT_RATE_APPLIED) != 0) env.fail("EVENT.RATE_APPLIED before U_apply");
+
+    // And one after it the new increment from the eighth cycle on
+    while ($realtime < apply_time + real'(rate_item.after_cycles) * CORE_PERIOD)
+      @(posedge env.ctl.clk_core);
+    env.pps_pulse(edge_time);
+    check_capture_u("capture after the change", edge_time, u0, new_incr, u_apply, 1'b1, seen);
+    read_incr(incr);
+    compare("INCR after the change", 64'(incr), 64'(new_incr));
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_STATUS), value);
+    if ((value & GSB_TIME_STATUS_RATE_ARMED) != 0) env.fail("STATUS.RATE_ARMED set after U_apply");
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_EVENT), value);
+    if ((value & GSB_TIME_EVENT_RATE_APPLIED) == 0) env.fail("EVENT.RATE_APPLIED not set");
+    env.bus.wr(reg_addr(GSB_BLK_TIME, GSB_TIME_EVENT), value);
+
+    // The model follows the new rate from the second capture
+    env.anchor_edge = edge_time;
+    env.anchor_u    = real'(seen[79:16]) + real'(seen[15:0]) / 65536.0;
+    env.u_rate      = real'(new_incr) / 1099511627776.0 / CORE_PERIOD;
+
+    // Replicas keep lock through the change, and timestamps and latencies
+    // follow the new rate
+    for (int p = 0; p < NUM_PORTS_TB; p++) begin
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_STATUS), value);
+      if ((value & GSB_PORT_STATUS_LOCKED) == 0)
+        env.fail($sformatf("port %0d replica unlocked after the rate change", p));
+    end
+    mixed_traffic(40, 400.0);
+    env.drain();
+    for (int p = 0; p < NUM_PORTS_TB; p++) begin
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_STATUS), value);
+      if ((value & GSB_PORT_STATUS_LOCKED) == 0)
+        env.fail($sformatf("port %0d replica unlocked after the traffic", p));
+    end
+    sb.check_all();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Interval timer swaps
+  // --------------------------------------------------------------------------
+
+  localparam int SWAP_SLACK_CYCLES = 100;
+  localparam int POLL_CYCLES = 24;
+
+  longint interval_totals[MAX_HISTS];
+  int     last_interval;
+  longint last_swap_cycle;
+  int     timer_swaps;
+
+  function automatic longint core_cycle();
+    return longint'($realtime / CORE_PERIOD);
+  endfunction
+
+  // A newly frozen interval must follow the last one, and its counts are
+  // added to the run's totals
+  task automatic poll_frozen(int period, bit timed);
+    logic [31:0] status;
+    logic [31:0] interval;
+    logic [31:0] lo;
+    logic [31:0] hi;
+    longint      now;
+    env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_STATUS), status);
+    env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_FROZEN_INTERVAL), interval);
+    if (!status[1] || int'(interval[15:0]) == last_interval) return;
+    now = core_cycle();
+    if (int'(interval[15:0]) != ((last_interval + 1) & 16'hFFFF))
+      env.fail($sformatf("frozen interval %0d after interval %0d", interval[15:0], last_interval));
+    if (timed) begin
+      if (now - last_swap_cycle > period + SWAP_SLACK_CYCLES)
+        env.fail($sformatf("interval %0d frozen %0d cycles after the last, period %0d",
+                           interval[15:0], now - last_swap_cycle, period));
+      if (timer_swaps > 0 && now - last_swap_cycle < period - SWAP_SLACK_CYCLES)
+        env.fail($sformatf("interval %0d frozen %0d cycles after the last, period %0d",
+                           interval[15:0], now - last_swap_cycle, period));
+      timer_swaps++;
+    end
+    for (int h = 0; h < CFG_HISTS_TB; h++) begin
+      env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_STAT_COUNT_LO(h)), lo);
+      env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_STAT_COUNT_HI(h)), hi);
+      interval_totals[h] += longint'({hi[15:0], lo});
+    end
+    $display("interval %0d frozen at cycle %0d", interval[15:0], now);
+    last_interval   = int'(interval[15:0]);
+    last_swap_cycle = now;
+  endtask
+
+  task automatic scenario_interval_swap();
+    gsb_interval_item interval_item = new();
+    logic      [31:0] value;
+    corr_counts_t     c = '{default: 0};
+    bit               polling = 1;
+    longint           total = 0;
+    interval_item.srandom($urandom());
+    if (interval_item.randomize() == 0) env.fail("interval item did not randomize");
+
+    env.bring_up();
+    env.clear_counters();
+    foreach (interval_totals[h]) interval_totals[h] = 0;
+    // The next interval to freeze is the active one
+    env.bus.rd(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_STATUS), value);
+    last_interval = int'((value[31:16] - 16'd1) & 16'hFFFF);
+    timer_swaps = 0;
+    $display("interval_swap: period %0d cycles, %0d pairs %0d ns apart", interval_item.period,
+             interval_item.pairs, interval_item.spacing);
+
+    // Timer on, traffic across several intervals
+    env.bus.wr(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_INTERVAL_PERIOD), 32'(interval_item.period));
+    last_swap_cycle = core_cycle();
+    mixed_traffic(interval_item.pairs, real'(interval_item.spacing));
+    fork
+      begin
+        env.drain();
+        polling = 0;
+      end
+      while (polling) begin
+        poll_frozen(interval_item.period, 1'b1);
+        repeat (POLL_CYCLES) @(posedge env.ctl.clk_core);
+      end
+    join
+
+    // Timer off, then the last interval is closed by command
+    env.bus.wr(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_INTERVAL_PERIOD), 32'h0);
+    repeat (POLL_CYCLES) @(posedge env.ctl.clk_core);
+    poll_frozen(interval_item.period, 1'b1);
+    repeat (3 * interval_item.period) @(posedge env.ctl.clk_core);
+    env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_FROZEN_INTERVAL), value);
+    if (int'(value[15:0]) != last_interval)
+      env.fail($sformatf("interval %0d frozen after the timer was turned off", value[15:0]));
+    env.bus.rd(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_SWAPS), value);
+    compare("router SWAPS of the timer", 64'(value), 64'(timer_swaps));
+    if (timer_swaps < 2) env.fail($sformatf("only %0d timer swaps in the run", timer_swaps));
+    env.swap_and_scan();
+    poll_frozen(interval_item.period, 1'b0);
+
+    // Every sample in exactly one interval of its histogram
+    sb.check_all(0);
+    for (int h = 0; h < sb.hists_checked; h++) sb.check_frozen(h);
+    env.read_corr(c);
+    for (int h = 0; h < CFG_HISTS_TB; h++) total += interval_totals[h];
+    for (int h = 2; h < CFG_HISTS_TB; h++)
+      compare($sformatf("histogram %0d count over the intervals", h), interval_totals[h], 0);
+    compare("histogram counts over the intervals", total, c.samples);
+    if (total < sb.model.exp_samples_min || total > sb.model.exp_samples_max)
+      env.fail($sformatf("histogram counts %0d over the intervals, model %0d to %0d", total,
+                         sb.model.exp_samples_min, sb.model.exp_samples_max));
+    $display("interval_swap: %0d timer swaps, %0d samples", timer_swaps, total);
+  endtask
+
+  task run(string name);
+    case (name)
+      "interval_swap": scenario_interval_swap();
+      "port_counters": scenario_port_counters();
+      "irq_sources":   scenario_irq_sources();
+      "rate":          scenario_rate();
+      default:         super.run(name);
+    endcase
+  endtask
+endclass
