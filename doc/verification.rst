@@ -253,8 +253,8 @@ EVENT.RATE_APPLIED are checked on either side. The time anchor is then moved to
 the second capture at the new rate, and 40 tick groups of ``basic`` traffic
 must pass every check of the scoreboard with every replica still locked.
 
-The ``interval_swap`` run sets INTERVAL_PERIOD to 3,000 to 6,000 core cycles
-and sends 60 to 80 tick groups 300 to 500 ns apart. FROZEN_INTERVAL is polled
+The ``interval_swap`` run sets INTERVAL_PERIOD to 3,000 to 4,500 core cycles
+and sends 80 to 110 tick groups 300 to 400 ns apart. FROZEN_INTERVAL is polled
 every 24 cycles, and each frozen interval must follow the previous one by one
 and at the programmed period within 100 cycles. Its COUNT of every histogram
 is read at once and added up. After the timer is turned off no interval may
@@ -554,7 +554,20 @@ top_dma/moderation         IRQ_COUNT 16 on ring 0 and IRQ_TIMEOUT 3,000 on
                            ring 1 (IRQ_COUNT 64), each event seen on ``irq``
                            and both IRQ_STATUS registers and cleared by
                            writing 1, no event without records
+top_dma/step               a forward step of 1 us to 2 ms or a backward step
+                           of 1 to 10 us while 300 pairs are in flight, the
+                           step flag, order epoch and wall time of every
+                           record
 =========================  ==================================================
+
+The ``step`` run of ``top_dma`` arms the step 12 to 30 us after a snapshot
+of U, so that about half of the 300 pairs lie on each side of it. The apply
+time on the testbench clock is taken from the snapshot read and is known to a
+few core cycles. A record whose tick or order starts within 40 ns of it is
+not checked for its flag and epoch. For every other record the step flag must
+be set exactly when the tick and the order lie on different sides, the order
+epoch must be 1 after the step and 0 before it, and the wall time must be the
+order's U plus the step for epoch 1. At least one record must carry the flag.
 
 Cover points
 ------------
@@ -672,8 +685,9 @@ by testbench and run, and ``top_sys`` is left out of the names.
      - port_counters, ingress_64, ingress_jumbo
    * - Units, time base
      - captures against the programmed rate, step offsets, CAP_U, CAP_W and
-       CAP_EPOCH, ``pps_out`` timing and width
-     - rate, step, pps, pps_epoch
+       CAP_EPOCH, ``pps_out`` timing and width, record wall time across a
+       step
+     - rate, step, pps, pps_epoch, top_dma/step
    * - Units, port time replica
      - probe latency at +100 and -100 ppm, LOCKED in every port's STATUS,
        timestamps after a rate change, LOCK_CHANGE
@@ -722,21 +736,19 @@ by testbench and run, and ``top_sys`` is left out of the names.
        top_dma/basic
    * - Acceptance 4, corner cases
      - EXPIRED, UNMATCHED and SAMPLES of the sweep trials, frozen bins
-       around a same-bin burst, relock counters, DROP_FULL with a commit
-     - sweep_race, sweep_wide, sweep_hold, swap, top_probe/bit_errors,
-       top_dma/full_commit
+       around a same-bin burst, step flag and epoch of records across a
+       step, relock counters, DROP_FULL with a commit
+     - sweep_race, sweep_wide, sweep_hold, swap, top_dma/step,
+       top_probe/bit_errors, top_dma/full_commit
    * - Resets of one domain alone
      - register access in the first cycle after a reset, counters and
        settings at their reset values, no frame accepted before SYNC
      - port_reset, core_reset, flush, commit_reset, top_probe/port_reset,
        top_dma/core_reset
 
-Three requirements have no top-level check at the ports. The step flag of a
-sample whose tick and order lie in different epochs (Acceptance 4) is
-compared only on the sample channel by the ``step`` run, because no run of
-``top_dma`` steps the time base. The generation boundary of each frame
-(Requirements 3, one instant) is measured on the descriptor channel, and at
-the ports only through the generations carried in records. The PROBE_EVENT
-interrupt is not observed, because ``top_probe`` does not read IRQ_STATUS.
-The SymbiYosys properties of Acceptance 5 are run by ``make formal`` and are
-not top-level runs.
+Two requirements have only a partial check at the ports. The generation
+boundary of each frame (Requirements 3, one instant) is measured on the
+descriptor channel, and at the ports only through the generations carried in
+records. The PROBE_EVENT interrupt source (Units, control) is not observed,
+because ``top_probe`` does not read IRQ_STATUS. The SymbiYosys properties of
+Acceptance 5 are run by ``make formal`` and are not top-level runs.

@@ -105,9 +105,9 @@ class gsb_interval_item;
   rand int spacing;
 
   constraint c_interval {
-    period inside {[3000 : 6000]};
-    pairs inside {[60 : 80]};
-    spacing inside {[300 : 500]};
+    period inside {[3000 : 4500]};
+    pairs inside {[80 : 110]};
+    spacing inside {[300 : 400]};
   }
 endclass
 
@@ -431,7 +431,8 @@ class gsb_status_test extends gsb_regmap_test;
       string what;
       irq_item.want_source = int'(sources[i]);
       if (irq_item.randomize() == 0) env.fail("interrupt item did not randomize");
-      what = $sformatf("%s%s", sources[i].name(), irq_item.masked_first ? " masked" : "");
+      what = sources[i].name();
+      if (irq_item.masked_first) what = {what, " masked"};
 
       // Every source enabled, or none until the status has been read
       env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_ENABLE),

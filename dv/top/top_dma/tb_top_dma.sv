@@ -319,9 +319,12 @@ module tb_top_dma (
     rand int delta_ns;
     rand bit backward;
 
+    // A backward step stays below the wall time at the step, so W stays
+    // positive
     constraint c_step {
       lead_ns inside {[12000 : 30000]};
-      delta_ns inside {[1000 : 2000000]};
+      (!backward) -> delta_ns inside {[1000 : 2000000]};
+      backward -> delta_ns inside {[1000 : 10000]};
     }
   endclass
 
