@@ -665,6 +665,16 @@ must be delivered after the token with its verdict, and the run fails unless
 the hold refused an offered window at least once. Each run prints the number
 of reset holds and of cycles in which a hold refused an offered window.
 
+The run ``port_reset/reset_counters`` reads every counter of the port before
+and after three port resets (one that cuts a frame whose window went out, one
+of an idle port, and one held for 300 port cycles with frames on the wire).
+The counters must be unchanged, each reset must be followed by exactly one
+flush token, no token may be offered while ``rst_port_n`` is low, and the
+token must be offered within 5 core clock edges of the release. The run
+``port_rx/rx_enable_traffic`` clears ``RX_ENABLE`` inside a 1518-byte frame,
+which must be received and counted with a good verdict, then sends frames
+that must be refused without a window, a count or a gap error.
+
 Unit runs for specification figures
 ===================================
 

@@ -65,6 +65,13 @@ one frame can move several error counters. Frames dropped by an ingress
 overrun are counted only in INGRESS_OVERRUNS. Every increment of
 INGRESS_OVERRUNS or INGRESS_TRUNCATED raises the ``error`` interrupt source.
 
+A frame is counted when its end fields reach the core-side assembler. A port
+reset leaves every counter and RECORD_PEAK unchanged, because they are
+cleared only by a core reset or CLEAR. A frame cut by a port reset, and a
+frame whose end fields are still in the record FIFOs when the reset is seen
+in the core domain, is counted in none of them (FRAMES, GOOD_FRAMES and
+BYTES included).
+
 Frame rules
 ~~~~~~~~~~~
 
@@ -87,6 +94,16 @@ MAX_LENGTH, or earlier at a control character in that word, and the rest is
 discarded. The runt check applies only to a frame ended by its terminate, and
 the FCS check only to such a frame with at least one byte. A frame is good
 when it carries no error flag.
+
+``RX_ENABLE`` is tested only at a start character. A frame in progress when
+it is cleared is received to its end with its own verdict and is counted as
+usual. A start character found while ``RX_ENABLE`` is clear, or before the
+replica holds the core time, is refused. The frame is discarded up to its
+terminate, has no record, and is counted in no counter. Neither its start
+character nor its words count as gap errors. The setting reaches the port
+domain through a synchronizer of two port flops, so a start character
+within three port cycles of the write response can be judged by either
+value.
 
 Between frames, every port cycle whose word holds a data byte, an error
 character or a terminate adds one to the gap error count. A start character

@@ -1060,6 +1060,190 @@
     finish_run(0);
   endtask
 
+  // Every counter of the port, in register order
+  localparam int COUNTER_FIRST = R_FRAMES_LO;
+  localparam int COUNTER_LAST = R_RECORD_PEAK;
+  localparam int COUNTER_WORDS = (COUNTER_LAST - COUNTER_FIRST) / 4 + 1;
+  // The token is offered in the cycle after the fourth core edge that
+  // follows the release: two edges of reset synchronizer, two of port_up
+  localparam int FLUSH_RELEASE_EDGES = 5;
+
+  task automatic read_counters(output logic [31:0] values[COUNTER_WORDS]);
+    for (int i = 0; i < COUNTER_WORDS; i++) reg_read(COUNTER_FIRST + 4 * i, values[i]);
+  endtask
+
+  task automatic expect_counters(const ref logic [31:0] saved[COUNTER_WORDS], input string when);
+    logic [31:0] current[COUNTER_WORDS];
+    read_counters(current);
+    for (int i = 0; i < COUNTER_WORDS; i++) begin
+      if (current[i] !== saved[i]) begin
+        fail($sformatf("counter at %h is %0d after %s, %0d before", COUNTER_FIRST + 4 * i,
+                       current[i], when, saved[i]));
+      end
+    end
+  endtask
+
+  // Core edges from the release to the first offer of the flush token
+  int flush_offer_edges = -1;
+  bit flush_offer_watch = 0;
+  bit flush_offer_check = 0;
+
+  always @(posedge clk_core) begin
+    if (flush_offer_check && rst_core_n && vrd_valid && vrd.kind == VERDICT_FLUSH && !rst_port_n)
+      fail("flush token offered while rst_port_n is low");
+  end
+
+  task automatic watch_flush_offer();
+    int edges;
+    flush_offer_edges = -1;
+    flush_offer_watch = 1;
+    fork
+      begin
+        @(posedge rst_port_n);
+        edges = 0;
+        do begin
+          @(posedge clk_core);
+          edges++;
+        end while (!(vrd_valid && vrd.kind == VERDICT_FLUSH) && edges < FLUSH_WAIT_CYCLES);
+        flush_offer_edges = edges;
+        flush_offer_watch = 0;
+      end
+    join_none
+  endtask
+
+  task automatic check_flush_offer(string label);
+    while (flush_offer_watch) @(posedge clk_core);
+    $display("%s: flush token offered %0d core edges after the release", label,
+             flush_offer_edges);
+    if (flush_offer_edges < 1 || flush_offer_edges > FLUSH_RELEASE_EDGES)
+      fail($sformatf("%s: flush token offered %0d core edges after the release, bound %0d",
+                     label, flush_offer_edges, FLUSH_RELEASE_EDGES));
+  endtask
+
+  // Port resets leave the counters as they were, a frame cut by a reset is
+  // not counted, and each reset is followed by exactly one flush token
+  task automatic run_reset_counters();
+    logic [31:0] saved[COUNTER_WORDS];
+    bit arrived;
+    flush_offer_check = 1;
+    sync_port(8'd40);
+    for (int i = 0; i < 12; i++) send_frame($urandom_range(300, 64), pick_type(20));
+    wait_drained();
+    check_counters(1);
+
+    // A long frame cut after its window went out
+    read_counters(saved);
+    send_frame(1518, ETH_IPV4);
+    while (windows_accepted < 13) @(posedge clk_core);
+    repeat (20) @(posedge clk_port);
+    watch_flush_offer();
+    port_reset_pulse(20);
+    wait_flush(1, arrived);
+    check_flush_offer("cut frame");
+    expect_counters(saved, "a reset that cut a frame");
+
+    // Nothing to retract
+    sync_port(8'd41);
+    for (int i = 0; i < 8; i++) send_frame($urandom_range(300, 64), pick_type(20));
+    wait_drained();
+    read_counters(saved);
+    watch_flush_offer();
+    port_reset_pulse(12);
+    wait_flush(2, arrived);
+    check_flush_offer("idle port");
+    repeat (FLUSH_WAIT_CYCLES) @(posedge clk_core);
+    if (flushes_received != 2)
+      fail($sformatf("%0d flush tokens after two resets", flushes_received));
+    expect_counters(saved, "a reset of an idle port");
+
+    // A long reset, with traffic on the wire throughout
+    sync_port(8'd42);
+    wait_drained();
+    read_counters(saved);
+    watch_flush_offer();
+    model_hold = 1'b1;
+    @(posedge clk_port);
+    rst_port_n <= 1'b0;
+    flush_expected = 1;
+    @(posedge clk_port);
+    model_reset();
+    retract_windows  = exp_win_q.size();
+    retract_verdicts = exp_vrd_q.size();
+    retract_pwords   = exp_pword_q.size();
+    for (int i = 0; i < 6; i++) send_frame($urandom_range(300, 64), ETH_IPV4);
+    while (stim.q.size() != 0) @(posedge clk_port);
+    repeat (300) @(posedge clk_port);
+    if (flushes_received != 2) fail("flush token before the release of a long reset");
+    model_hold = 1'b0;
+    rst_port_n <= 1'b1;
+    m_gap_dont_care = 1;
+    wait_flush(3, arrived);
+    check_flush_offer("long reset");
+    expect_counters(saved, "a long reset");
+
+    sync_port(8'd43);
+    for (int i = 0; i < 20; i++) send_frame($urandom_range(300, 64), pick_type(20));
+    finish_run(0);
+    if (flushes_received != 3)
+      fail($sformatf("%0d flush tokens, expected 3", flushes_received));
+  endtask
+
+  // RX_ENABLE cleared inside a frame: the frame completes with its own
+  // verdict, and starts refused while it is clear count nowhere
+  task automatic run_rx_enable_traffic();
+    logic [31:0] frames;
+    logic [31:0] good;
+    logic [31:0] gap;
+    logic [31:0] frames_after;
+    logic [31:0] good_after;
+    logic [31:0] gap_after;
+    int accepted;
+    sync_port(8'd50);
+    for (int i = 0; i < 10; i++) send_frame($urandom_range(300, 64), pick_type(20));
+    wait_drained();
+    check_counters(1);
+    reg_read(R_FRAMES_LO, frames);
+    reg_read(R_GOOD_LO, good);
+    reg_read(R_GAP, gap);
+
+    // Clear RX_ENABLE about 40 port cycles into a 1518-byte frame
+    send_frame(1518, ETH_IPV4);
+    repeat (40) @(posedge clk_port);
+    if (stim.q.size() < 8 * 100) fail("the long frame is not in progress at the write");
+    reg_write(R_CONTROL, 32'h2);
+    m_enable = 0;
+    for (int i = 0; i < 6; i++) send_frame($urandom_range(300, 64), ETH_IPV4);
+    wait_drained();
+    accepted = windows_accepted;
+    reg_read(R_FRAMES_LO, frames_after);
+    reg_read(R_GOOD_LO, good_after);
+    if (frames_after != frames + 1 || good_after != good + 1)
+      fail($sformatf("FRAMES +%0d GOOD_FRAMES +%0d, expected +1 each for the cut-off frame",
+                     frames_after - frames, good_after - good));
+
+    // Starts refused while clear
+    for (int i = 0; i < 6; i++) send_frame($urandom_range(300, 64), ETH_IPV4);
+    while (stim.q.size() != 0) @(posedge clk_port);
+    repeat (200) @(posedge clk_port);
+    if (windows_accepted != accepted) fail("a window of a refused frame was delivered");
+    reg_read(R_FRAMES_LO, frames);
+    if (frames != frames_after) fail("a refused frame was counted in FRAMES");
+
+    // Enabled again: the gap count reported with the next frame is zero
+    reg_write(R_CONTROL, 32'h3);
+    repeat (10) @(posedge clk_port);
+    m_enable = 1;
+    for (int i = 0; i < 4; i++) send_frame($urandom_range(300, 64), pick_type(20));
+    wait_drained();
+    reg_read(R_GAP, gap_after);
+    if (gap_after != gap)
+      fail($sformatf("GAP_ERRORS +%0d across refused frames", gap_after - gap));
+    reg_read(R_FRAMES_LO, frames_after);
+    if (frames_after != frames + 4)
+      fail($sformatf("FRAMES +%0d after enabling, expected +4", frames_after - frames));
+    finish_run(1);
+  endtask
+
   // Core reset alone with entries in the frame-record FIFO
   task automatic run_core_reset();
     logic [31:0] rdata;
@@ -1186,6 +1370,8 @@
       "reset_ready_window":  run_reset_ready_window();
       "reset_flush_hold":    run_reset_flush_hold();
       "core_reset":          run_core_reset();
+      "reset_counters":      run_reset_counters();
+      "rx_enable_traffic":   run_rx_enable_traffic();
       "regs":                run_regs();
       default:               fail({"unknown scenario ", name});
     endcase

@@ -220,9 +220,14 @@ module tb_port_sys;
 
   // A commit is issued only while no barrier is pending
   task automatic do_commit();
-    commit_rec_t rec;
     while (barrier_pending || !rst_core_n) @(posedge clk_core);
     @(negedge clk_core);
+    issue_commit();
+  endtask
+
+  // Called mid-cycle: commit.valid is high at the next rising edge
+  task automatic issue_commit();
+    commit_rec_t rec;
     commit.valid = 1'b1;
     commit.gen = generation + 1'b1;
     rec.tc = ref_u + (longint'(CORE_INCR) >> 19);
@@ -581,6 +586,39 @@ module tb_port_sys;
     end
   endtask
 
+  // A commit in the first core cycle after port_in_reset falls, before the
+  // port has its SYNC. The barrier and the SYNC must both complete.
+  localparam int unsigned RELEASE_COMMIT_BOUND = 4000;
+
+  task automatic release_commit(int p);
+    int guard;
+    while (barrier_pending) @(posedge clk_core);
+    wait (lanes[p].size() > 40 && lanes[p][0].c == 1'b0);
+    @(posedge clk_port[p]);
+    rst_port_n[p] <= 1'b0;
+    synced_tb[p]  = 1'b0;
+    reset_time[p] = $realtime;
+    wait_port(p, 100);
+    hold_idle[p] = 1'b1;
+    lanes[p].delete();
+    wait_port(p, 50);
+    rst_port_n[p] <= 1'b1;
+    do @(negedge clk_core); while (port_in_reset[p]);
+    issue_commit();
+    hold_idle[p] = 1'b0;
+    guard = 0;
+    while ((barrier_pending || !synced_tb[p]) && guard < RELEASE_COMMIT_BOUND) begin
+      @(posedge clk_core);
+      guard++;
+    end
+    if (barrier_pending)
+      fail($sformatf("port %0d: barrier still pending %0d core cycles after the release",
+                     p, RELEASE_COMMIT_BOUND));
+    if (!synced_tb[p])
+      fail($sformatf("port %0d has no SYNC %0d core cycles after its release", p,
+                     RELEASE_COMMIT_BOUND));
+  endtask
+
   task automatic core_reset();
     realtime release_time;
     wait (lanes[0].size() > 40 && lanes[0][0].c == 1'b0);
@@ -642,6 +680,13 @@ module tb_port_sys;
     #8000;
     for (int p = 0; p < NP; p++) begin
       if (!locked[p]) fail($sformatf("port %0d not locked %0t after start", p, $realtime));
+    end
+
+    if ($test$plusargs("release_commit")) begin
+      release_commit(0);
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED: %0d errors", errors);
+      $finish;
     end
 
     // Port reset alone on each port, with commits around it
