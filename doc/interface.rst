@@ -149,9 +149,11 @@ A port reset alone has the following effects.
 * A flush token is placed on the verdict lane behind the port's last
   delivered verdict. It retracts, in order, every frame of the port whose
   window was delivered and whose verdict was not, so no table or ring entry
-  is left waiting for a verdict. The token is sent for every port reset,
-  also when no frame is left to retract. A reset that begins before the
-  token of an earlier reset has been offered shares that token.
+  is left waiting for a verdict. The token is sent for every port reset
+  that begins after the port has left reset once since the last core reset,
+  also when no frame is left to retract. A second reset that reaches the
+  core domain before the token of the first has been offered shares that
+  token.
 * The token is never offered while ``rst_port_n`` is low, so its delay from
   the start of the reset has no bound. It is offered from the fourth rising
   edge of ``clk_core`` after ``rst_port_n`` rises (two edges of reset
