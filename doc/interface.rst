@@ -157,7 +157,8 @@ A port reset alone has the following effects.
 * The token is never offered while ``rst_port_n`` is low, so its delay from
   the start of the reset has no bound. It is offered from the fourth rising
   edge of ``clk_core`` after ``rst_port_n`` rises (two edges of reset
-  synchronizer and two of the port-up synchronizer), as soon as the
+  synchronizer and two of the port-up synchronizer, and one more when the
+  release comes too close to an edge to be taken by it), as soon as the
   verdicts of delivered windows queued ahead of it (at most four) have been
   taken, and it stays offered until it is taken.
 * The port's replica becomes unlocked, and the port counts as arrived for any
