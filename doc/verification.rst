@@ -675,6 +675,11 @@ token must be offered within 5 core clock edges of the release. The run
 which must be received and counted with a good verdict, then sends frames
 that must be refused without a window, a count or a gap error.
 
+The run ``port_sys/release_commit`` issues a commit in the first core cycle
+after ``port_in_reset`` of port 0 falls, before the port has its SYNC, and
+requires the commit barrier and the SYNC to complete within 4,000 core
+cycles. It fails and is in the known-issues list.
+
 Unit runs for specification figures
 ===================================
 
