@@ -568,3 +568,9 @@ The known issues of this release are listed below, each with its reason.
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
 | Gate-level runs split | Every step of `make netlist_test` has passed, all ten unit netlists with the RTL totals and the reset step from X on the whole netlist and on the units, but in separate runs selected with `NETLIST_STEPS`. The seven smaller units other than the port were run on earlier RTL, the classifier, the correlator and the reset step on this release's RTL before the port assembler's reset change, and the port netlist on the final RTL, and the target has not been run whole in one invocation. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
+| Refusal of a START behind a cut frame not exercised | The receive admission keeps the START of a cut frame from the assembler's drop and refuses any new START behind it until it has left the record FIFO. The first half is exercised by `port_overrun` run `marker_stall`; the refusal never fires in any run, so it is covered by the design argument only. |
+| Port-domain counts at a port reset | Gap errors and overruns still waiting in the port domain when a port reset begins are lost, and a gap-error count that the assembler carries from a frame it dropped moves to the first frame after the reset. Neither is stated in the specification, and no run checks it. No sample or histogram count is affected. |
+| Late apply in the replicas of a change armed close to its time | A step or rate change armed with its time already past, or closer than the delivery delay to the ports, applies at once in the core and in each replica only when its announcement arrives, as the specification allows. Timestamps of a port in between carry the epoch of the replica, and pairs across the two epochs get the step flag. |
+| Reset storm draws are uniform | Verilator does not follow `dist` weights in `randomize()`, so the reset storm runs of `top_sys` pick reset anchors and durations uniformly and cycle through every kind, rather than with the intended weights. |
+| Specification silent on four error cases | Whether an oversize frame whose terminate falls in the next word counts a gap error, the BYTES count of a frame with a code error, whether CAP_U is rounded before or after the two increments are taken off, and the wall time below zero. `top_sys` run `port_counters` expects no gap error and the bytes before the error character, and the design agrees in the seeds run. |
+| Two requirements partly checked at the ports | The generation boundary of each frame is checked on the descriptor channel and at the ports only through the generations of the records, and the PROBE_EVENT interrupt source is not read by the probe testbench. |
