@@ -210,8 +210,8 @@ oversize          L > the port's programmed maximum length. The frame is
                   ended at that length.
 code_error        an error character (0xFE) or another control character
                   inside the frame
-start_in_frame    a start character before the terminate. The new start
-                  begins a new frame.
+start_in_frame    a start character before the terminate. It begins no
+                  frame, and the bytes up to the terminate are discarded.
 bad_preamble      a preamble byte is not 0x55 or the SFD is not 0xD5
 truncated         the frame was ended by a port reset, or cut because the
                   record FIFO was full

@@ -6,8 +6,7 @@ Control registers
 -----------------
 
 The control unit terminates the AXI4-Lite slave and owns block ``BLK_CONTROL``
-(byte base 0x00000). The block has no shadow registers, and an access with
-address bit 15 set returns SLVERR.
+(byte base 0x00000). The block has no shadow registers.
 
 Accesses to other blocks are forwarded on the internal register bus. The
 responses seen on AXI4-Lite are listed below, and the first row that applies
@@ -25,6 +24,11 @@ gives the response.
      - DECERR, and ``DECODE`` is set in ERROR_STATUS
    * - Block 0x2, port field (address bits [12:10]) not below the port count
      - DECERR, and ``DECODE`` is set in ERROR_STATUS
+   * - Block 0x0 with address bit 15 set, at an offset not in the register
+       table, or a write to a RO register
+     - SLVERR from the control block, and no ERROR_STATUS bit is set
+   * - Block 0x0, a write of 1 to COMMIT while a commit is queued
+     - SLVERR, and ``COMMIT_OVERRUN`` is set in ERROR_STATUS
    * - The unit answers with its error flag
      - SLVERR, and ``UNIT_ERROR`` is set in ERROR_STATUS
    * - The unit does not answer within 256 core cycles (``REG_TIMEOUT``)

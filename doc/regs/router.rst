@@ -97,7 +97,9 @@ The registers are listed in the table below. In offsets, s is the source
      - UNMAPPED
      - RO
      - 0
-     - [31:0] samples with neither a histogram nor a ring enabled
+     - [31:0] samples sent to no histogram and with no ring enabled. A
+       sample whose HIST value is not below NUM_HISTS is counted here when
+       RING_ENABLE is clear, even with HIST_ENABLE set.
    * - 0x0024
      - SWAPS
      - RO

@@ -353,6 +353,7 @@ module tb_ctrl_commit;
       check(resp == SLVERR, "second queued commit not refused");
       read_reg(REG_ERROR_STATUS, data);
       check(data[3], "overrun not flagged");
+      check(!data[1], "overrun flagged as a unit error");
     end
     wait_idle();
     check(accepted_cycle.size() == 8, $sformatf(

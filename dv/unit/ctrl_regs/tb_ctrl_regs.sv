@@ -115,6 +115,10 @@ module tb_ctrl_regs;
     expect_write(20'h08010, 32'h1, SLVERR);
     expect_write(20'h0003C, 32'h1, SLVERR);
 
+    // The control block's own refusals flag nothing
+    expect_read(REG_ERROR_STATUS, 32'h0, OKAY);
+    expect_read(20'h0002C, 32'h0, OKAY);
+
     // Scratch
     repeat (8) begin
       scratch = $urandom;

@@ -105,6 +105,14 @@
       send_with_ctrl($urandom_range(200, 64), $urandom_range(60, 1), 8'h9C, $urandom_range(7, 0));
       send_with_ctrl($urandom_range(200, 64), $urandom_range(60, 1), XGMII_START, $urandom_range(7, 0
                      ));
+      // start inside a frame, then a whole good frame up to the terminate,
+      // which must not be received
+      align_to($urandom_range(7, 0));
+      put_preamble();
+      repeat ($urandom_range(60, 1)) put_data(8'($urandom));
+      make_frame(bytes, $urandom_range(100, 64), ETH_IPV4, 1);
+      put_frame(bytes);
+      put_idle(11);
       // control character on a word boundary of the frame
       send_with_ctrl(120, 64, XGMII_ERROR, $urandom_range(7, 0));
       send_with_ctrl(120, 0, XGMII_ERROR, $urandom_range(7, 0));

@@ -90,6 +90,7 @@ module tb_router_merge;
   int      count_dma = 0;
   int      count_below = 0;
   int      count_unmapped = 0;
+  int      count_past_hists = 0;
   int      gens_in_use        [        $];
   int      valid_percent      [        2] = '{0, 0};
   int      run_input = -1;
@@ -158,6 +159,7 @@ module tb_router_merge;
         end
       end
       if (!item.hist && !map.ring_enable) count_unmapped++;
+      if (map.hist_enable && !item.hist && !map.ring_enable) count_past_hists++;
     end else begin
       count_unmapped++;
     end
@@ -368,6 +370,7 @@ module tb_router_merge;
     valid_percent = '{0, 0};
     drain_and_check();
     check_counters();
+    check(count_past_hists > 0, "no unmapped sample with HIST_ENABLE set");
     $display(
         "samples %0d, histogram %0d, DMA %0d, below threshold %0d, unmapped %0d, longest run %0d",
         count_samples, count_hist, count_dma, count_below, count_unmapped, max_run);
