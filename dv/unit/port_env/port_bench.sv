@@ -827,6 +827,104 @@ module port_bench;
         m_counts.oversize, m_counts.code, m_counts.preamble, m_counts.gap);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Frame accounting against FRAMES, INGRESS_OVERRUNS and INGRESS_TRUNCATED
+  // --------------------------------------------------------------------------
+  // Every frame the model starts is either delivered, window then verdict, or
+  // dropped whole as an ingress overrun. A port or core reset drops frames in
+  // ways the lanes cannot show, so an interval that holds a reset is not
+  // checked, and the next interval starts from a quiet point.
+  localparam int ACCT_DRAIN_CYCLES = 20000;
+
+  int              acct_windows = 0;
+  int              acct_verdicts = 0;
+  int              acct_truncated = 0;
+  bit              acct_reset_seen = 0;
+  int              acct_model_base = 0;
+  longint unsigned acct_frames_base = 0;
+  longint unsigned acct_overruns_base = 0;
+  longint unsigned acct_truncated_base = 0;
+  int              acct_checked = 0;
+  int              acct_skipped = 0;
+
+  always @(posedge clk_core) begin
+    if (model_run && (!rst_core_n || !rst_port_n)) acct_reset_seen = 1;
+    if (rst_core_n) begin
+      if (win_valid && win_ready && !win.marker) acct_windows++;
+      if (vrd_valid && vrd_ready && vrd.kind == VERDICT_END) begin
+        acct_verdicts++;
+        if (vrd.errors.truncated) acct_truncated++;
+      end
+    end
+  end
+
+  task automatic read_frame_counts(output longint unsigned frames,
+                                   output longint unsigned overruns,
+                                   output longint unsigned truncated);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [31:0] value;
+    reg_read(R_FRAMES_LO, lo);
+    reg_read(R_FRAMES_HI, hi);
+    frames = {hi, lo};
+    reg_read(R_OVERRUNS, value);
+    overruns = value;
+    reg_read(R_TRUNCATED, value);
+    truncated = value;
+  endtask
+
+  // Called only where nothing is in flight
+  task automatic restart_accounting();
+    read_frame_counts(acct_frames_base, acct_overruns_base, acct_truncated_base);
+    acct_model_base = m_frames_seen;
+    acct_windows    = 0;
+    acct_verdicts   = 0;
+    acct_truncated  = 0;
+    acct_reset_seen = 0;
+  endtask
+
+  task automatic check_accounting();
+    longint unsigned frames;
+    longint unsigned overruns;
+    longint unsigned truncated;
+    int              started;
+    int              guard = 0;
+
+    if (acct_reset_seen) begin
+      acct_skipped++;
+      $display("frame accounting: interval with a reset, not checked");
+      restart_accounting();
+      return;
+    end
+
+    // Verdicts trail their windows
+    while (acct_verdicts != acct_windows && guard < ACCT_DRAIN_CYCLES) begin
+      @(posedge clk_core);
+      guard++;
+    end
+    repeat (50) @(posedge clk_core);
+
+    read_frame_counts(frames, overruns, truncated);
+    frames    = frames - acct_frames_base;
+    overruns  = overruns - acct_overruns_base;
+    truncated = truncated - acct_truncated_base;
+    started   = m_frames_seen - acct_model_base;
+    if (acct_windows != acct_verdicts)
+      fail($sformatf("%0d windows delivered, %0d verdicts", acct_windows, acct_verdicts));
+    if (frames != longint'(acct_verdicts))
+      fail($sformatf("FRAMES moved by %0d, %0d frames delivered", frames, acct_verdicts));
+    if (overruns != longint'(started - acct_windows))
+      fail($sformatf("INGRESS_OVERRUNS moved by %0d, %0d frames started, %0d windows delivered",
+                     overruns, started, acct_windows));
+    if (truncated != longint'(acct_truncated))
+      fail($sformatf("INGRESS_TRUNCATED moved by %0d, %0d truncated verdicts", truncated,
+                     acct_truncated));
+    $display("frame accounting: %0d started, %0d delivered, %0d cut, %0d overruns", started,
+             acct_verdicts, acct_truncated, overruns);
+    if (started != 0) acct_checked++;
+    restart_accounting();
+  endtask
+
   task automatic check_idle();
     if (exp_win_q.size() != 0) fail($sformatf("%0d windows missing", exp_win_q.size()));
     if (exp_vrd_q.size() != 0) fail($sformatf("%0d verdicts missing", exp_vrd_q.size()));
@@ -864,6 +962,10 @@ module port_bench;
     rst_port_n = 1'b1;
     model_run  = 1'b1;
     run_scenario(scenario);
+    check_accounting();
+    if (acct_checked == 0) fail("frame accounting checked no interval with frames");
+    $display("frame accounting: %0d intervals checked, %0d with a reset not checked", acct_checked,
+             acct_skipped);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

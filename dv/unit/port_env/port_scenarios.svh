@@ -905,10 +905,12 @@
     while (flushes_received == 0) @(posedge clk_core);
     if (verdicts_at_flush != short_frames)
       fail($sformatf("%0d verdicts before the flush, expected %0d", verdicts_at_flush, short_frames));
+    check_accounting();
     sync_port(8'd12);
     for (int i = 0; i < 30; i++) send_frame($urandom_range(200, 64), pick_type(30));
     // A second reset while a window waits for the classifier
     wait_drained();
+    check_accounting();
     win_ready_pct = 0;
     send_frame(64, ETH_IPV4);
     send_frame(300, ETH_IPV4);
@@ -919,6 +921,7 @@
     repeat (30) @(posedge clk_core);
     win_ready_pct = 100;
     while (flushes_received < 2) @(posedge clk_core);
+    check_accounting();
     sync_port(8'd12);
     for (int i = 0; i < 30; i++) send_frame($urandom_range(200, 64), pick_type(30));
     finish_run(0);
@@ -948,6 +951,7 @@
     set_max_length(MAX_FRAME);
     for (int i = 0; i < 10; i++) send_frame($urandom_range(200, 64), pick_type(30));
     wait_drained();
+    check_accounting();
 
     // Two ended frames, both windows complete and not taken
     win_ready_pct = 0;
@@ -968,9 +972,11 @@
     if (!arrived) return;
     if (windows_accepted != accepted) fail("a window held at the reset was delivered");
     if (verdicts_received != verdicts) fail("a verdict of a dropped window was delivered");
+    check_accounting();
     sync_port(8'd14);
     for (int i = 0; i < 20; i++) send_frame($urandom_range(200, 64), pick_type(30));
     wait_drained();
+    check_accounting();
 
     // A frame in progress whose window is complete and held
     win_ready_pct = 0;
@@ -989,6 +995,7 @@
     wait_flush(2, arrived);
     if (!arrived) return;
     if (windows_accepted != accepted) fail("a window held at the reset was delivered");
+    check_accounting();
     sync_port(8'd14);
     for (int i = 0; i < 30; i++) send_frame($urandom_range(200, 64), pick_type(30));
     finish_run(0);
@@ -1009,6 +1016,7 @@
     for (int round = 0; round < rounds; round++) begin
       for (int i = 0; i < 10; i++) send_frame($urandom_range(400, 64), pick_type(30));
       wait_drained();
+      check_accounting();
 
       // Windows out, verdicts held, both ends in the assembler
       accepted = windows_accepted;
@@ -1031,6 +1039,7 @@
       wait_flush(round + 1, arrived);
       if (!arrived) return;
       wait_drained();
+      check_accounting();
     end
     finish_run(0);
     if (flushes_received != rounds)
@@ -1051,6 +1060,7 @@
     void'(marker_expect_q.pop_back());
     port_reset_pulse(16);
     while (flushes_received == 0) @(posedge clk_core);
+    check_accounting();
     // Commit 22 was accepted while the port was in reset; SYNC carries it
     sync_port(8'd22);
     // A commit right behind the SYNC, as when a barrier was pending
@@ -1104,6 +1114,7 @@
     while (stim.q.size() != 0) @(posedge clk_port);
     repeat (20) @(posedge clk_port);
     if (rdata != 0) fail("frame counter not cleared by the core reset");
+    check_accounting();
     sync_port(8'd31);
     for (int i = 0; i < 40; i++) send_frame($urandom_range(200, 64), pick_type(30));
     finish_run(0);
@@ -1156,11 +1167,13 @@
     if (!locked || lock_changes != 1) fail($sformatf("locked %0d after %0d changes", locked, lock_changes));
     for (int i = 0; i < 50; i++) send_frame($urandom_range(300, 64), pick_type(30), $urandom_range(3, 0) != 0);
     finish_run();
+    check_accounting();
     // Clear: every counter reads zero, the model starts again
     reg_write(R_CONTROL, 32'h103);
     expect_reg(R_CONTROL, 32'h3);
     m_counts = '{default: 0};
     check_counters();
+    restart_accounting();
   endtask
 
   // --------------------------------------------------------------------------
