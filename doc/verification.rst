@@ -656,6 +656,33 @@ reset hold                  no window is taken while ``port_in_reset`` is
                             verdict
 ==========================  ==================================================
 
+Every run of ``port_env`` also accounts for each frame against the port
+counters. A frame that the receive model starts must either be delivered,
+with its window and then its verdict, or be dropped whole as an ingress
+overrun. The account is kept over intervals that begin and end where no frame
+is in flight, and the checks made at the end of each interval are listed
+below.
+
+==========================  ==================================================
+Counter                     Must have moved by
+==========================  ==================================================
+FRAMES                      the frame verdicts delivered, each of which
+                            follows a delivered window
+INGRESS_OVERRUNS            the frames started by the model less the windows
+                            delivered
+INGRESS_TRUNCATED           the delivered verdicts with the truncated flag
+==========================  ==================================================
+
+A port or core reset drops frames without a sign on the lanes (a window held
+at the reset is dropped with its verdict while its frame stays counted), so
+an interval that contains a reset is not checked. The ``port_reset`` runs
+restart the account after each flush token or core reset and check the
+traffic between resets. A CLEAR in ``port_rx/regs`` restarts it too. A run
+fails unless it checks at least one interval with frames. In the runs that
+force losses, ``port_rx/marker_probe_cut`` ends with 34 overruns and no cut,
+``port_rx/long_stall`` with 9 overruns, and ``port_overrun/marker_stall``
+with 3 overruns and 1 cut (``make test``).
+
 The runs ``port_rx/marker`` and ``port_rx/marker_probe`` time every
 generation marker from the first port cycle whose replica time is at or past
 its T_c to the core cycle in which the marker is first offered on the window
