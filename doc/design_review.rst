@@ -436,6 +436,22 @@ run named covers the case in the present design.
        its LO word.
      - Unit test ``corr_table`` (run ``directed_e``, counter high word case),
        which failed on the earlier design.
+   * - C20
+     - Port 5 is reset, and its first order waits at the ring head on a long
+       tick of port 0. A tick of port 5 with key K is cut by a second reset,
+       so its retract stays behind the order while the next tick of port 5
+       with key K takes the same tag after the tag restart. Both entries are
+       PENDING, and the retract freed the one in the lower slot, which was
+       the new tick's. The new tick's commit then validated the cut tick's
+       entry, and a later order sampled it 600 ns off.
+     - serious
+     - A tick commit or retract matches its own entry on the stored tick time
+       as well as key, group, port and tag. Two PENDING entries of one port
+       always differ in SOF time, and a PENDING entry goes stale long before
+       the 31-bit time wraps. The compare runs beside the key compare in the
+       flag stage, so the bank pipeline keeps its depth.
+     - Unit test ``corr_table`` (run ``tag_reuse``), which failed on the
+       earlier design with a latency of 3,600 ns instead of 3,000 ns.
 
 Specification review
 ====================

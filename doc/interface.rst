@@ -625,6 +625,13 @@ sweep          every 64 core cycles per     Frees reclaimable ways and counts
                bank                         expired ticks.
 =============  ===========================  ===================================
 
+A tick commit and a retract act on the tick's own PENDING entry, found by
+key, group, port, tag and stored tick time. The tag alone does not name it,
+because tags restart at 0 after a port reset while a retract of a frame cut
+by that reset can still wait behind an order at its ring head. A later tick
+of the port with the same key and group can then be PENDING under the same
+tag.
+
 A bad order verdict touches nothing. Under all-match every order commit with a
 VALID candidate emits a sample and sets matched. Under first-match only the
 first order commit that finds the tick unmatched emits a sample, and "first"

@@ -159,7 +159,12 @@ module gsb_corr_flags
         free_c[i]    = !present;
       end
 
-      slot_own[i] = is_pending && present && match_key && (st.port == op.port) && (st.tag == op.tag);
+      // Tags restart at 0 after a port reset, and a retract held behind a
+      // waiting order can meet a later tick of the port with the same tag.
+      // The SOF time tells the two apart, because a PENDING entry goes stale
+      // long before the stored time wraps.
+      slot_own[i] = is_pending && present && match_key && (st.port == op.port) &&
+          (st.tag == op.tag) && (st.tick_time == op_time);
       unique case (op.op)
         OP_LOOKUP, OP_ORDER_COMMIT:
         candidate_c[i] = present && match_key && eligible && live && !later;

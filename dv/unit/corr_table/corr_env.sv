@@ -367,7 +367,7 @@ module corr_env
       int l;
       l = by_key[f.key][i];
       if (table_m[l].state == M_PENDING && table_m[l].key == f.key && table_m[l].port == f.port &&
-          table_m[l].tag == f.tag)
+          table_m[l].tag == f.tag && table_m[l].t16 == f.t16)
         return l;
     end
     return -1;
@@ -830,6 +830,7 @@ module corr_env
     EV_COMMIT,
     EV_IDLE,
     EV_TAG_GAP,
+    EV_TAG_RESTART,
     EV_SWEEP_SYNC
   } ev_kind_e;
 
@@ -998,6 +999,8 @@ module corr_env
         // Frames of the port that never reach the correlator (ignored or
         // probe frames) still take tags
         EV_TAG_GAP: tag_next[events[i].id] += 8'(events[i].amount);
+        // A port reset starts the port's tags again from 0
+        EV_TAG_RESTART: tag_next[events[i].id] = 8'd0;
         default:  sweep_sync(events[i].key);
       endcase
     end
@@ -1010,7 +1013,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 29;
+  localparam int NUM_CASES = 30;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1042,7 +1045,8 @@ module corr_env
         "burst",
         "held results",
         "merge wait",
-        "tag gap before a pending tick"
+        "tag gap before a pending tick",
+        "tag reuse after two port resets"
     };
     return names[c];
   endfunction
@@ -1277,6 +1281,26 @@ module corr_env
         add_frame(0, 0, k1, 1, t0 + 1000 * NS16, 9000, 1);
         add_frame(1, 1, k1, 1, t0 + 1200 * NS16, 64, 1);
         add_simple(EV_IDLE, t0 + 5000 * NS16, 0, 20 * US16);
+      end
+      // Port 5 is reset twice. Its first order after the first reset waits on
+      // the long tick of port 0 and holds the ring, so the retract of the tick
+      // cut by the second reset is still queued when the next tick of port 5
+      // takes the same tag, key and group. A tick of port 1 whose key shares
+      // only the left bucket sends the cut tick right and the new one left, to
+      // the lower slot. The order of port 6 must sample the new tick.
+      29: begin
+        bit [63:0] k_left;
+        k_left = {k1[63:22] + 42'd1, k1[21:12] + 10'd1, k1[11:0]};
+        add_frame(0, 1, k_left, 2, t0, 64, 1);
+        add_frame(0, 0, k2, 2, t0 + 50 * NS16, 9000, 1);
+        add_simple(EV_TAG_RESTART, t0 + 100 * NS16, 5);
+        add_frame(1, 5, k2, 2, t0 + 200 * NS16, 64, 1);
+        add_frame(0, 5, k1, 2, t0 + 400 * NS16, 9000, 2);
+        add_simple(EV_FLUSH, t0 + 700 * NS16, 5);
+        add_simple(EV_TAG_RESTART, t0 + 710 * NS16, 5);
+        add_simple(EV_TAG_GAP, t0 + 720 * NS16, 5, 1);
+        add_frame(0, 5, k1, 2, t0 + 1000 * NS16, 64, 1);
+        add_frame(1, 6, k1, 2, t0 + 4000 * NS16, 64, 1);
       end
       13: random_traffic(frames_total);
       15: add_simple(EV_IDLE, now16 + 100 * NS16, 0, 300 * US16);
