@@ -217,8 +217,9 @@ from the first code review, C7 to C13 from later code reviews of the units
 and testbenches, C14 to C16 from the closing review, C17 from a later
 reading of the port reset path, C18 and C19 from a review of the
 correlator against its registers and retirement rules, and C20 from a run of
-the port benches with the classifier's ready timing of the specification.
-Each fix of C1 to C6 and of C17 to C20 has a test that failed on the earlier
+the port benches with the classifier's ready timing of the specification,
+and C21 from a review of how a retract finds its entry after port resets.
+Each fix of C1 to C6 and of C17 to C21 has a test that failed on the earlier
 design. For the later rows the test or
 run named covers the case in the present design.
 
@@ -453,6 +454,21 @@ run named covers the case in the present design.
      - Unit test ``port_overrun`` (run ``marker_stall``), which failed on the
        earlier design with tags 8 to 11 counted as 4 overruns, tag 8 also
        counted in INGRESS_TRUNCATED, and no verdict with the truncated flag.
+     - Port 5 is reset, and its first order waits at the ring head on a long
+       tick of port 0. A tick of port 5 with key K is cut by a second reset,
+       so its retract stays behind the order while the next tick of port 5
+       with key K takes the same tag after the tag restart. Both entries are
+       PENDING, and the retract freed the one in the lower slot, which was
+       the new tick's. The new tick's commit then validated the cut tick's
+       entry, and a later order sampled it 600 ns off.
+     - serious
+     - A tick commit or retract matches its own entry on the stored tick time
+       as well as key, group, port and tag. Two PENDING entries of one port
+       always differ in SOF time, and a PENDING entry goes stale long before
+       the 31-bit time wraps. The compare runs beside the key compare in the
+       flag stage, so the bank pipeline keeps its depth.
+     - Unit test ``corr_table`` (run ``tag_reuse``), which failed on the
+       earlier design with a latency of 3,600 ns instead of 3,000 ns.
 
 Specification review
 ====================
