@@ -454,6 +454,7 @@ run named covers the case in the present design.
      - Unit test ``port_overrun`` (run ``marker_stall``), which failed on the
        earlier design with tags 8 to 11 counted as 4 overruns, tag 8 also
        counted in INGRESS_TRUNCATED, and no verdict with the truncated flag.
+   * - C21
      - Port 5 is reset, and its first order waits at the ring head on a long
        tick of port 0. A tick of port 5 with key K is cut by a second reset,
        so its retract stays behind the order while the next tick of port 5
