@@ -574,3 +574,4 @@ The known issues of this release are listed below, each with its reason.
 | Reset storm draws are uniform | Verilator does not follow `dist` weights in `randomize()`, so the reset storm runs of `top_sys` pick reset anchors and durations uniformly and cycle through every kind, rather than with the intended weights. |
 | Specification silent on four error cases | Whether an oversize frame whose terminate falls in the next word counts a gap error, the BYTES count of a frame with a code error, whether CAP_U is rounded before or after the two increments are taken off, and the wall time below zero. `top_sys` run `port_counters` expects no gap error and the bytes before the error character, and the design agrees in the seeds run. |
 | Two requirements partly checked at the ports | The generation boundary of each frame is checked on the descriptor channel and at the ports only through the generations of the records, and the PROBE_EVENT interrupt source is not read by the probe testbench. |
+| Early reissue after a tag restart | When a cut tick and a later tick of the same port share a tag after a port reset, the ring reads the later tick as retired once the cut one retires, so an order waiting on it issues its commit early and reissues from a retry slot until the tick's verdict. Found by reading, with no run. The sample is still correct, but the reissues take bank cycles and the wait counters can differ from a model that does not reissue. |
