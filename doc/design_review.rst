@@ -549,13 +549,21 @@ statement.
      - A register write could still cause R7, and the same for a rate
        change, where a replica takes the old increment at the old apply
        time while the core never does. Samples of that port then carry the
-       wrong wall time or rate until the new announcement arrives.
+       wrong wall time or rate until the new announcement arrives. A write
+       just after the core had applied a change was not covered either: a
+       replica running behind the core received the new announcement before
+       it had applied the old one and skipped it.
      - serious
      - An ARM write is refused with SLVERR while a change of its kind is
-       armed and due within 1,024 ns, which is more than twice the longest
-       delay from the write to the new announcement taking effect in a
-       replica. The armed change then applies everywhere as announced.
+       armed and due within 1,024 ns, or applied in the core less than
+       1,024 ns before. That is more than twice the longest delay from the
+       write to the new announcement taking effect in a replica, and more
+       than the largest replica lag plus that delay. The armed change then
+       applies everywhere as announced.
      - Unit tests ``time_base`` (SLVERR boundary to the cycle for steps and
-       rate changes) and ``time_replica`` (re-arms just outside and inside
-       the guard and in the apply cycles, and no replica applies a change
-       the core replaced), both of which failed on the earlier design.
+       rate changes, before the apply and after it) and ``time_replica``
+       (re-arms just outside and inside the guard on both sides of the
+       apply, in the apply cycles, and with port 0 held about 200 ns behind
+       the core; no replica applies a change the core replaced, and every
+       replica applies every change the core applied). The tests before
+       the apply failed on the design without the guard.

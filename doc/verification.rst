@@ -704,11 +704,13 @@ hist_engine        every scan timed from ``hist_swap`` to ``quantile_ready``
 time_base          whole seconds with PPS_OUT_EN clear, rate changes
                    armed at ten cycle offsets around the apply cycle of a
                    3,000 ns step, and steps and rate changes re-armed at
-                   cycle offsets around the re-arm guard, with the SLVERR
-                   boundary checked to the cycle
+                   cycle offsets around the re-arm guard before and after
+                   the apply, with the SLVERR boundary checked to the cycle
 time_replica       steps and rate changes re-armed just outside the re-arm
-                   guard, just inside it and in their apply cycles, with no
-                   replica applying a change that the core replaced
+                   guard, just inside it and in their apply cycles, and
+                   steps re-armed after their apply with port 0 held about
+                   200 ns behind the core, with no replica applying a
+                   change that the core replaced or missing one it applied
 =================  ==========================================================
 
 Layout configuration

@@ -47,17 +47,24 @@ the same way. If cycle k is the first with ``now.u`` at or after U_apply,
 every later cycle advances by the new one. An armed time in the past applies
 at once.
 
-An ARM write is refused with SLVERR, and changes nothing, when in the cycle in
-which it is accepted a change of the same kind is armed and its U_apply is at
-most G = 1,024 ns (``ARM_GUARD_NS``) ahead of ``now.u`` or already reached.
-The armed change then applies as announced, in the core and in every port.
+An ARM write is refused with SLVERR, and changes nothing, in either of two
+cases, judged on ``now.u`` of the cycle in which it is accepted and with
+G = 1,024 ns (``ARM_GUARD_NS``):
+
+* A change of the same kind is armed, and its U_apply is at most G ahead of
+  ``now.u`` or already reached. The armed change then applies as announced,
+  in the core and in every port.
+* The last change of the same kind has applied in the core, and ``now.u`` is
+  less than G after ``now.u`` of the cycle in which it applied (the cycle in
+  which STEP_APPLIED or RATE_APPLIED is set).
+
 A refused write is answered in the cycle after it is accepted, like other
 register accesses, and sets ``UNIT_ERROR`` in the control unit's
 ERROR_STATUS as every unit error does. The guard takes 5 cycles to cover a
 newly announced U_apply, so an ARM write of the same kind that arrives sooner
 after the announcing cycle is held for up to 3 cycles before it is accepted.
-A change that has applied is no longer armed, and arming again after
-STEP_APPLIED or RATE_APPLIED is never refused.
+Software that arms a change of a kind after the previous one has applied
+must therefore wait G from STEP_APPLIED or RATE_APPLIED.
 
 The guard exists because a port replica applies the change it holds when its
 own U reaches that U_apply, and learns of a replacement only when the new
@@ -83,6 +90,18 @@ Taken together as if all could occur at once, the terms come to less than
 460 ns, under half of G. A port in reset holds no change, and after its
 TC_SYNC it is sent only the change armed at that time, so a port reset adds
 no term.
+
+The second case covers a replica that runs behind the core, by up to 256 ns
+of U while it is not locked. Such a replica has not yet applied a change
+that the core has, and a new TC_STEP or TC_RATE that reached it then would
+overwrite the one it holds, so that it would skip an epoch or an increment.
+An accepted ARM write follows the core's apply cycle by at least G, and the
+earlier announcement has by then taken effect in every replica, because it
+was written before that apply and takes effect within 460 ns of its own ARM
+write. A replica at most 266 ns behind (lag plus drift) has then passed the
+earlier U_apply by more than 750 ns when the new announcement arrives, so it
+has applied the earlier change. The same bound holds when the earlier
+change was armed in the past and applied at once.
 
 A commit pulse sets the commit time T_c = ``now.u`` + (INCR >> 19), the
 ``now.u`` of the commit cycle plus 32 core cycles of the current increment

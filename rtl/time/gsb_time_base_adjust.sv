@@ -60,11 +60,17 @@ module gsb_time_base_adjust
   gsb_ts_t                 now_q;
 
   logic                    step_armed_q;
+  logic                    step_applied_q;
+  logic                    step_hit_q;
   logic      [EPOCH_W-1:0] step_epoch_q;
   gsb_time_t               step_time_q;
+  gsb_time_t               step_ref_q;
   logic                    rate_armed_q;
+  logic                    rate_applied_q;
+  logic                    rate_hit_q;
   incr_t                   rate_incr_armed_q;
   gsb_time_t               rate_time_q;
+  gsb_time_t               rate_ref_q;
 
   // --------------------------------------------------------------------------
   // Time counter
@@ -85,6 +91,10 @@ module gsb_time_base_adjust
   // --------------------------------------------------------------------------
   // U - U_apply is formed over ADD_LAT cycles and U is delayed to match, so the
   // epoch changes in exactly the first cycle whose now.u reaches U_apply.
+  // The reference is U_apply while the change is armed and the now.u of the
+  // apply cycle after that, so the same difference also times the guard that
+  // follows an apply. That now.u is loaded one cycle after the hit to keep
+  // the wide load off the compare path.
   gsb_time_t               u_delay_q     [ADD_LAT];
   gsb_time_t               step_diff;
   gsb_time_t               rate_diff;
@@ -97,7 +107,7 @@ module gsb_time_base_adjust
   ) u_step_cmp (
       .clk     (clk),
       .a       (u_resolved),
-      .b       (~step_time_q),
+      .b       (~step_ref_q),
       .carry_in(1'b1),
       .sum     (step_diff)
   );
@@ -108,7 +118,7 @@ module gsb_time_base_adjust
   ) u_rate_cmp (
       .clk     (clk),
       .a       (u_resolved),
-      .b       (~rate_time_q),
+      .b       (~rate_ref_q),
       .carry_in(1'b1),
       .sum     (rate_diff)
   );
@@ -146,10 +156,12 @@ module gsb_time_base_adjust
   // --------------------------------------------------------------------------
   // Re-arm guard
   // --------------------------------------------------------------------------
-  // A change of one kind that is armed and due within ARM_GUARD_NS of now.u is
-  // near, and an ARM write of that kind is then refused. The apply compare
-  // gives U - U_apply, so near is a test of its upper bits. The flags follow
-  // now.u of their own cycle and settle ADD_LAT + 1 cycles after an announce.
+  // A change of one kind that is armed and due within ARM_GUARD_NS of now.u,
+  // or that applied in the core less than ARM_GUARD_NS before now.u, is near,
+  // and an ARM write of that kind is then refused. The compare gives U minus
+  // its reference, so near is a test of its upper bits. The flags follow now.u
+  // of their own cycle and settle ADD_LAT + 1 cycles after an announce or an
+  // apply, and an applied change counts as near until they have settled.
   localparam int unsigned GUARD_BIT = TIME_FRAC_W + $clog2(ARM_GUARD_NS);
 
   logic [ADD_LAT-1:0] step_guard_ok_q;
@@ -160,9 +172,17 @@ module gsb_time_base_adjust
   logic               rate_near_q;
   logic               step_within;
   logic               rate_within;
+  logic               step_recent;
+  logic               rate_recent;
+  logic               step_restart;
+  logic               rate_restart;
 
-  assign step_within = !step_diff[TIME_W-1] || (&step_diff[TIME_W-1:GUARD_BIT]);
-  assign rate_within = !rate_diff[TIME_W-1] || (&rate_diff[TIME_W-1:GUARD_BIT]);
+  assign step_within  = !step_diff[TIME_W-1] || (&step_diff[TIME_W-1:GUARD_BIT]);
+  assign rate_within  = !rate_diff[TIME_W-1] || (&rate_diff[TIME_W-1:GUARD_BIT]);
+  assign step_recent  = !step_guard_valid_q || !(|step_diff[TIME_W-1:GUARD_BIT]);
+  assign rate_recent  = !rate_guard_valid_q || !(|rate_diff[TIME_W-1:GUARD_BIT]);
+  assign step_restart = step_announce || step_hit || step_hit_q;
+  assign rate_restart = rate_announce || rate_hit || rate_hit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,12 +193,14 @@ module gsb_time_base_adjust
       step_near_q        <= 1'b0;
       rate_near_q        <= 1'b0;
     end else begin
-      step_guard_ok_q    <= step_announce ? '0 : {step_guard_ok_q[ADD_LAT-2:0], 1'b1};
-      rate_guard_ok_q    <= rate_announce ? '0 : {rate_guard_ok_q[ADD_LAT-2:0], 1'b1};
-      step_guard_valid_q <= step_guard_ok_q[ADD_LAT-1] && !step_announce;
-      rate_guard_valid_q <= rate_guard_ok_q[ADD_LAT-1] && !rate_announce;
-      step_near_q        <= step_armed_q && !step_hit && !step_announce && step_within;
-      rate_near_q        <= rate_armed_q && !rate_hit && !rate_announce && rate_within;
+      step_guard_ok_q    <= step_restart ? '0 : {step_guard_ok_q[ADD_LAT-2:0], 1'b1};
+      rate_guard_ok_q    <= rate_restart ? '0 : {rate_guard_ok_q[ADD_LAT-2:0], 1'b1};
+      step_guard_valid_q <= step_guard_ok_q[ADD_LAT-1] && !step_restart;
+      rate_guard_valid_q <= rate_guard_ok_q[ADD_LAT-1] && !rate_restart;
+      step_near_q        <= !step_announce && (step_hit
+                          || (step_armed_q && step_within) || (step_applied_q && step_recent));
+      rate_near_q        <= !rate_announce && (rate_hit
+                          || (rate_armed_q && rate_within) || (rate_applied_q && rate_recent));
     end
   end
 
@@ -244,28 +266,47 @@ module gsb_time_base_adjust
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_armed_q      <= 1'b0;
+      step_applied_q    <= 1'b0;
+      step_hit_q        <= 1'b0;
       step_epoch_q      <= '0;
       step_time_q       <= '0;
+      step_ref_q        <= '0;
       rate_armed_q      <= 1'b0;
+      rate_applied_q    <= 1'b0;
+      rate_hit_q        <= 1'b0;
       rate_incr_armed_q <= INCR_NOMINAL;
       rate_time_q       <= '0;
+      rate_ref_q        <= '0;
       for (int e = 0; e < NUM_EPOCHS; e++) offsets_q[e] <= '0;
     end else begin
+      step_hit_q <= step_hit;
+      rate_hit_q <= rate_hit;
+
       if (step_announce) begin
         step_armed_q          <= 1'b1;
+        step_applied_q        <= 1'b0;
         step_epoch_q          <= next_epoch;
         step_time_q           <= arm_time;
+        step_ref_q            <= arm_time;
         offsets_q[next_epoch] <= arm_offset;
       end else if (step_hit) begin
-        step_armed_q <= 1'b0;
+        step_armed_q   <= 1'b0;
+        step_applied_q <= 1'b1;
+      end else if (step_hit_q) begin
+        step_ref_q <= now_q.u;
       end
 
       if (rate_announce) begin
         rate_armed_q      <= 1'b1;
+        rate_applied_q    <= 1'b0;
         rate_incr_armed_q <= rate_incr_reg;
         rate_time_q       <= arm_time;
+        rate_ref_q        <= arm_time;
       end else if (rate_hit) begin
-        rate_armed_q <= 1'b0;
+        rate_armed_q   <= 1'b0;
+        rate_applied_q <= 1'b1;
+      end else if (rate_hit_q) begin
+        rate_ref_q <= now_q.u;
       end
     end
   end
@@ -315,6 +356,15 @@ module gsb_time_base_adjust
   a_rate_replaced_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
       rate_arming && rate_armed_q |-> rate_diff[TIME_W-1]);
+
+  // an ARM of a kind is never taken while its last apply is inside the guard
+  a_step_apply_guarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_arming && step_applied_q |-> step_guard_valid_q && (|step_diff[TIME_W-1:GUARD_BIT]));
+
+  a_rate_apply_guarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rate_arming && rate_applied_q |-> rate_guard_valid_q && (|rate_diff[TIME_W-1:GUARD_BIT]));
 `endif
 
 endmodule

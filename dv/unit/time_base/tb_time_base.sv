@@ -95,6 +95,10 @@ module tb_time_base;
   gsb_time_t               model_step_u;
   logic      [EPOCH_W-1:0] model_step_epoch;
   bit                      model_step_armed = 1'b0;
+  bit                      model_step_applied = 1'b0;
+  gsb_time_t               model_step_hit_u;
+  bit                      model_rate_applied = 1'b0;
+  gsb_time_t               model_rate_hit_u;
   logic      [EPOCH_W-1:0] model_epoch;
   gsb_time_t               model_offset            [         4];
   bit                      model_running = 1'b0;
@@ -112,6 +116,8 @@ module tb_time_base;
       model_incr    = INCR_NOMINAL;
       model_epoch   = '0;
       for (int e = 0; e < 4; e++) model_offset[e] = '0;
+      model_step_applied = 1'b0;
+      model_rate_applied = 1'b0;
     end else begin
       now_hist[cycle] = now;
       if (!model_running && now.u != '0) begin
@@ -133,13 +139,17 @@ module tb_time_base;
 
         // step and rate hits on the observed U
         if (model_step_armed && now.u >= model_step_u) begin
-          model_step_armed = 1'b0;
-          model_epoch      = model_step_epoch;
+          model_step_armed   = 1'b0;
+          model_step_applied = 1'b1;
+          model_step_hit_u   = now.u;
+          model_epoch        = model_step_epoch;
           step_hits++;
         end
         if (model_rate_armed && now.u >= model_rate_u) begin
-          model_rate_armed  = 1'b0;
-          model_rate_switch = cycle + RATE_DELAY;
+          model_rate_armed   = 1'b0;
+          model_rate_applied = 1'b1;
+          model_rate_hit_u   = now.u;
+          model_rate_switch  = cycle + RATE_DELAY;
           rate_hits++;
         end
         if (now.epoch != model_epoch || !now.locked) begin
@@ -372,8 +382,20 @@ module tb_time_base;
     end
   endtask
 
+  // An ARM write of a kind is refused until ARM_GUARD_NS after its last
+  // apply. Sequences that plan a change from the wall time wait that out first.
+  function automatic bit apply_guarded(input bit is_step, input gsb_time_t u,
+                                       input gsb_time_t margin);
+    localparam gsb_time_t GUARD_U = TIME_W'(ARM_GUARD_NS) << TIME_FRAC_W;
+    if (is_step) return model_step_applied && u - model_step_hit_u < GUARD_U + margin;
+    else return model_rate_applied && u - model_rate_hit_u < GUARD_U + margin;
+  endfunction
+
   task automatic read_wall(output logic [63:0] wall_ns);
     logic [31:0] word;
+    do @(negedge clk);
+    while (apply_guarded(1'b1, now.u, TIME_W'(64) << TIME_FRAC_W)
+        || apply_guarded(1'b0, now.u, TIME_W'(64) << TIME_FRAC_W));
     reg_read(16'h010, word);
     reg_read(16'h020, wall_ns[31:0]);
     reg_read(16'h024, wall_ns[63:32]);
@@ -859,7 +881,8 @@ module tb_time_base;
         // the model follows in the cycle after the accept
         @(negedge clk);
         @(negedge clk);
-        expect_refused = (due_u - now_hist[accept_cycle].u <= GUARD_U);
+        expect_refused = (due_u - now_hist[accept_cycle].u <= GUARD_U)
+                      || apply_guarded(is_step, now_hist[accept_cycle].u, '0);
         if (!expect_refused) begin
           if (is_step) begin
             model_step_u = {wall_ns + 64'd6_000, 16'h0} - model_offset[model_epoch];
@@ -911,6 +934,101 @@ module tb_time_base;
         errors++;
       end
       $display("re-arm guard: %0d writes refused, %0d replaced", refused, replaced);
+    end
+
+    // Re-arm guard after an apply. An ARM write accepted less than
+    // ARM_GUARD_NS after the now.u of the cycle in which the last change of
+    // its kind applied is refused, and one accepted later is taken. The
+    // writes are accepted at cycle offsets around that boundary.
+    begin
+      localparam gsb_time_t GUARD_U = TIME_W'(ARM_GUARD_NS) << TIME_FRAC_W;
+      gsb_time_t per_cycle;
+      int        refused;
+      int        taken;
+      refused = 0;
+      taken   = 0;
+      for (int trial = 0; trial < 12; trial++) begin
+        bit        is_step;
+        bit        error;
+        bit        expect_refused;
+        int        accept_cycle;
+        int        hits_before;
+        gsb_time_t target_u;
+        gsb_time_t hit_u;
+        is_step   = (trial % 2 == 0);
+        per_cycle = TIME_W'(model_incr >> 24);
+        read_wall(wall_ns);
+        if (is_step) begin
+          hits_before = step_hits;
+          arm_step({64'd1_500, 16'h0}, wall_ns + 2_000);
+          set_step({64'd800, 16'h0}, wall_ns + 8_000);
+          extra_steps++;
+          wait (step_hits != hits_before);
+          hit_u = model_step_hit_u;
+        end else begin
+          hits_before = rate_hits;
+          arm_rate(INCR_NOMINAL + 42'(400_000 * (trial % 3 + 1)), wall_ns + 2_000);
+          set_rate(INCR_NOMINAL, wall_ns + 8_000);
+          extra_rates++;
+          wait (rate_hits != hits_before);
+          hit_u = model_rate_hit_u;
+        end
+
+        // accept cycles from 3 before the boundary to 2 after it
+        target_u = hit_u + GUARD_U + per_cycle * TIME_W'(trial / 2) - per_cycle * TIME_W'(4);
+        do @(negedge clk); while (now.u + per_cycle < target_u);
+        @(posedge clk);
+        #1ps;
+        accept_cycle = cycle;
+        reg_req = '{
+            valid: 1'b1,
+            write: 1'b1,
+            addr: {BLK_TIME, is_step ? 16'h074 : 16'h050},
+            wdata: 32'h1
+        };
+        @(negedge clk);
+        @(negedge clk);
+        expect_refused = (now_hist[accept_cycle].u - hit_u < GUARD_U);
+        if (!expect_refused) begin
+          if (is_step) begin
+            model_step_u                   = {wall_ns + 64'd8_000, 16'h0} - model_offset[model_epoch];
+            model_step_epoch               = model_epoch + 1'b1;
+            model_offset[model_step_epoch] = model_offset[model_epoch] + {64'd800, 16'h0};
+            model_step_armed               = 1'b1;
+            for (int p = 0; p < NP; p++) expect_step[p] = 1'b1;
+            extra_steps++;
+          end else begin
+            model_rate_incr  = INCR_NOMINAL;
+            model_rate_u     = {wall_ns + 64'd8_000, 16'h0} - model_offset[model_epoch];
+            model_rate_armed = 1'b1;
+            for (int p = 0; p < NP; p++) expect_rate[p] = 1'b1;
+            extra_rates++;
+          end
+        end
+        do @(posedge clk); while (!reg_rsp.ready);
+        error = reg_rsp.error;
+        #1ps;
+        reg_req = '0;
+        if (error != expect_refused) begin
+          $display("ERROR: %s re-armed %0d ns after its apply answered error %0d, expected %0d",
+                   is_step ? "step" : "rate change",
+                   int'((now_hist[accept_cycle].u - hit_u) >> TIME_FRAC_W), error,
+                   expect_refused);
+          errors++;
+        end
+        $display("apply guard: %s %0d ns after its apply, error %0d",
+                 is_step ? "step" : "rate change",
+                 int'((now_hist[accept_cycle].u - hit_u) >> TIME_FRAC_W), error);
+        refused += int'(error);
+        taken += int'(!error);
+        wait (!model_step_armed && !model_rate_armed);
+        wait_cycles(20);
+      end
+      if (refused < 4 || taken < 4) begin
+        $display("ERROR: apply guard: %0d refused, %0d taken", refused, taken);
+        errors++;
+      end
+      $display("apply guard: %0d writes refused, %0d taken", refused, taken);
     end
 
     // With PPS_OUT_EN clear the pin stays low, while EVENT.PPS_OUT and the

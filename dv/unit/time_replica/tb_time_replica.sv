@@ -23,7 +23,7 @@ module tb_time_replica;
   localparam longint PORT_PERIOD_FS = 2560000;
   localparam real LOCK_LIMIT_NS = 60000.0;  // lock within 60 us of a reset
   localparam real ERROR_LIMIT_PS = 250.0;  // timestamp error while locked
-  localparam real END_NS = 380000.0;
+  localparam real END_NS = 540000.0;
   localparam logic [INCR_FRAC_W+1:0] INCR_NOMINAL = 42'h215_5555_5555;
 
   // --------------------------------------------------------------------------
@@ -277,6 +277,7 @@ module tb_time_replica;
   int     trace_fd = 0;
   bit     unlock_seen = 1'b0;
   bit     timing_lock        [NP];
+  real    rep_error_ns       [NP];
 
   always @(negedge rep_now[0].locked) unlock_seen = 1'b1;
 
@@ -302,6 +303,7 @@ module tb_time_replica;
       slope    = (core_u_ns[1] - core_u_ns[0]) / (core_edge_ns[1] - core_edge_ns[0]);
       core_at  = core_u_ns[1] + (edge_ns - core_edge_ns[1]) * slope;
       error_ps = (to_ns(rep_now[p].u) - core_at) * 1000.0;
+      rep_error_ns[p] = error_ps / 1000.0;
 
       if (trace_fd != 0)
         $fdisplay(trace_fd, "%0d %.3f %.1f %0d", p, edge_ns, error_ps, rep_now[p].locked);
@@ -449,6 +451,95 @@ module tb_time_replica;
     end
   end
 
+  // U_apply of the last step and rate change that the core applied while a
+  // port was synced and out of reset. That replica must apply each of them
+  // within 2 us of U, which covers its largest lag and the channel delay.
+  // Changes of one kind apply at least ARM_GUARD_NS apart, so one slot per
+  // kind is enough.
+  localparam gsb_time_t APPLY_LIMIT_U = TIME_W'(2_000) << TIME_FRAC_W;
+
+  int        step_count = 0;
+  gsb_time_t core_step_hit_u = '0;
+  gsb_time_t core_rate_hit_u = '0;
+  bit        core_step_applied = 1'b0;
+  bit        core_rate_applied = 1'b0;
+  bit        owed_step        [NP];
+  bit        owed_rate        [NP];
+  gsb_time_t owed_step_u      [NP];
+  gsb_time_t owed_rate_u      [NP];
+  int        owed_checked = 0;
+
+  always @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      core_step_applied = 1'b0;
+      core_rate_applied = 1'b0;
+      for (int p = 0; p < NP; p++) begin
+        owed_step[p] = 1'b0;
+        owed_rate[p] = 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        if (owed_step[p] && (u_time_base.step_hit || core_now.u - owed_step_u[p] > APPLY_LIMIT_U))
+        begin
+          $display("ERROR: port %0d never applied the step of U %.3f that the core applied %s", p,
+                   to_ns(owed_step_u[p]), $sformatf("(last %.3f)", to_ns(replica_step_u[p])));
+          errors++;
+          owed_step[p] = 1'b0;
+        end
+        if (owed_rate[p] && (u_time_base.rate_hit || core_now.u - owed_rate_u[p] > APPLY_LIMIT_U))
+        begin
+          $display("ERROR: port %0d never applied the rate change of U %.3f that the core applied %s",
+                   p, to_ns(owed_rate_u[p]), $sformatf("(last %.3f)", to_ns(replica_rate_u[p])));
+          errors++;
+          owed_rate[p] = 1'b0;
+        end
+      end
+      if (u_time_base.step_hit) begin
+        step_count++;
+        core_step_applied = 1'b1;
+        core_step_hit_u   = core_now.u;
+        for (int p = 0; p < NP; p++) begin
+          if (rst_port_n[p] && !port_in_reset[p] && rep_synced[p]
+              && replica_step_u[p] != u_time_base.step_time_q) begin
+            owed_step[p]   = 1'b1;
+            owed_step_u[p] = u_time_base.step_time_q;
+          end
+        end
+      end
+      if (u_time_base.rate_hit) begin
+        core_rate_applied = 1'b1;
+        core_rate_hit_u   = core_now.u;
+        for (int p = 0; p < NP; p++) begin
+          if (rst_port_n[p] && !port_in_reset[p] && rep_synced[p]
+              && replica_rate_u[p] != u_time_base.rate_time_q) begin
+            owed_rate[p]   = 1'b1;
+            owed_rate_u[p] = u_time_base.rate_time_q;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_owed
+    always @(posedge clk_port[p]) begin
+      if (!rst_port_n[p]) begin
+        owed_step[p] = 1'b0;
+        owed_rate[p] = 1'b0;
+      end else begin
+        if (g_port[p].u_replica.step_hit && owed_step[p]
+            && owed_step_u[p] == g_port[p].u_replica.step_time_q) begin
+          owed_step[p] = 1'b0;
+          owed_checked++;
+        end
+        if (g_port[p].u_replica.rate_hit && owed_rate[p]
+            && owed_rate_u[p] == g_port[p].u_replica.rate_time_q) begin
+          owed_rate[p] = 1'b0;
+          owed_checked++;
+        end
+      end
+    end
+  end
+
   // Replicas in the new epoch while the core is still in the old one
   bit        early_checking = 1'b0;
   gsb_time_t early_core_u = '0;
@@ -487,8 +578,13 @@ module tb_time_replica;
     reg_write(16'h070, wall_ns[63:32]);
   endtask
 
+  // An ARM write of a kind is refused until ARM_GUARD_NS after its last
+  // apply in the core. Sequences that plan a change wait that out first.
   task automatic read_wall(output logic [63:0] wall_ns);
     logic [31:0] word;
+    while ((core_step_applied && to_ns(core_now.u) < to_ns(core_step_hit_u) + ARM_GUARD_NS + 100.0)
+        || (core_rate_applied && to_ns(core_now.u) < to_ns(core_rate_hit_u) + ARM_GUARD_NS + 100.0))
+      @(negedge clk_core);
     reg_read(16'h010, word);
     reg_read(16'h024, wall_ns[63:32]);
     reg_read(16'h020, wall_ns[31:0]);
@@ -607,6 +703,80 @@ module tb_time_replica;
              refused);
   endtask
 
+  // A step re-armed lag_ns after its first apply in the core, while the
+  // replica of port 0 is held behind the core. The replica increment is
+  // forced to zero for 80 port cycles from 60 ns before the first apply, so
+  // the replica falls about 200 ns behind and is still short of the first
+  // U_apply when a re-arm inside the guard would reach it. Every replica must
+  // apply every step that the core applies.
+  real behind_ns;
+
+  task automatic behind_rearm(input real lag_ns, input bit expect_refused);
+    logic [63:0] wall_ns;
+    gsb_time_t   first_u;
+    bit          refused;
+    int          announced;
+    int          core_hits;
+    int          replica_hits[NP];
+    real         relock_at_ns;
+    step_checking = 1'b0;
+    measuring     = 1'b0;
+    read_wall(wall_ns);
+    announced = steps_announced;
+    core_hits = step_count;
+    for (int p = 0; p < NP; p++) replica_hits[p] = replica_step_hits[p];
+    program_step(32'd1_000, wall_ns + 5_000);
+    reg_write(16'h074, 32'h1);
+    wait (steps_announced == announced + 1);
+    first_u = announced_step_u;
+    program_step(32'd700, wall_ns + 9_000);
+
+    while (to_ns(core_now.u) + 60.0 < to_ns(first_u)) @(negedge clk_core);
+    @(negedge clk_port[0]);
+    force g_port[0].u_replica.incr_q = '0;
+    fork
+      begin
+        repeat (80) @(negedge clk_port[0]);
+        behind_ns = rep_error_ns[0];
+        release g_port[0].u_replica.incr_q;
+      end
+    join_none
+    while (to_ns(core_now.u) < to_ns(first_u) + lag_ns) @(negedge clk_core);
+    reg_write_result(16'h074, 32'h1, refused);
+    while (to_ns(core_now.u) < to_ns(first_u) + 6_000.0) @(negedge clk_core);
+    step_new_epoch = step_new_epoch + (refused ? 2'd1 : 2'd2);
+
+    if (refused != expect_refused || behind_ns > -100.0
+        || step_count - core_hits != (refused ? 1 : 2) || core_now.epoch != step_new_epoch) begin
+      $display("ERROR: step re-armed %.1f ns after its apply: refused %0d, port 0 %.1f ns %s",
+               lag_ns, refused, -behind_ns, $sformatf(
+               "behind, %0d core steps, epoch %0d", step_count - core_hits, core_now.epoch));
+      errors++;
+    end
+    for (int p = 0; p < NP; p++) begin
+      if (replica_step_hits[p] - replica_hits[p] != step_count - core_hits
+          || rep_now[p].epoch != step_new_epoch) begin
+        $display("ERROR: step re-armed %.1f ns after its apply: port %0d applied %0d steps, %s",
+                 lag_ns, p, replica_step_hits[p] - replica_hits[p], $sformatf(
+                 "epoch %0d", rep_now[p].epoch));
+        errors++;
+      end
+    end
+    $display("%.1f us: step re-armed %.1f ns after its apply with port 0 %.1f ns behind, %s",
+             $realtime / 1.0e6, lag_ns, -behind_ns, $sformatf(
+             "refused %0d, %0d steps applied", refused, step_count - core_hits));
+
+    // relock before the error is measured again
+    relock_at_ns = $realtime / 1000.0 + LOCK_LIMIT_NS;
+    while (!rep_now[0].locked && $realtime / 1000.0 < relock_at_ns) @(negedge clk_core);
+    if (!rep_now[0].locked) begin
+      $display("ERROR: port 0 not locked again after it was held behind");
+      errors++;
+    end
+    wait_ns(2000.0);
+    measuring = 1'b1;
+  endtask
+
   initial begin
     logic [31:0] word;
     logic [63:0] wall_ns;
@@ -713,6 +883,12 @@ module tb_time_replica;
     rearm_rate(real'(ARM_GUARD_NS) - 30.0, 1'b1);
     rearm_rate(3.5 * real'(CORE_PERIOD_FS) / 1.0e6, 1'b1);
 
+    // Re-armed just inside and just outside the guard after an apply, with
+    // one replica held behind the core
+    behind_rearm(30.0, 1'b1);
+    behind_rearm(real'(ARM_GUARD_NS) - 30.0, 1'b1);
+    behind_rearm(real'(ARM_GUARD_NS) + 30.0, 1'b0);
+
     // port reset alone on port 1, relock through SYNC
     reset_port(1);
     wait_ns(1000.0);
@@ -809,6 +985,12 @@ module tb_time_replica;
         $display("ERROR: port %0d received too few COMMIT messages", p);
         errors++;
       end
+    end
+    $display("%0d replica applies matched to a change the core applied", owed_checked);
+    // port 0 owes at least the four steps of the tests that hold it behind
+    if (owed_checked < 4) begin
+      $display("ERROR: only %0d replica applies matched", owed_checked);
+      errors++;
     end
     u_ns = to_ns(core_now.u);
     $display("core U at end %.3f ns, replica lock_error %0d %0d (1/16 ns)", u_ns,
