@@ -563,7 +563,7 @@ statement.
      - Unit tests ``time_base`` (SLVERR boundary to the cycle for steps and
        rate changes, before the apply and after it) and ``time_replica``
        (re-arms just outside and inside the guard on both sides of the
-       apply, in the apply cycles, and with port 0 held about 200 ns behind
+       apply, in the apply cycles, and with port 0 held about 180 ns behind
        the core; no replica applies a change the core replaced, and every
        replica applies every change the core applied). The tests before
        the apply failed on the design without the guard.

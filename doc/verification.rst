@@ -709,7 +709,7 @@ time_base          whole seconds with PPS_OUT_EN clear, rate changes
 time_replica       steps and rate changes re-armed just outside the re-arm
                    guard, just inside it and in their apply cycles, and
                    steps re-armed after their apply with port 0 held about
-                   200 ns behind the core, with no replica applying a
+                   180 ns behind the core, with no replica applying a
                    change that the core replaced or missing one it applied
 =================  ==========================================================
 

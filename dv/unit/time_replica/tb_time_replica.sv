@@ -706,7 +706,7 @@ module tb_time_replica;
   // A step re-armed lag_ns after its first apply in the core, while the
   // replica of port 0 is held behind the core. The replica increment is
   // forced to zero for 80 port cycles from 60 ns before the first apply, so
-  // the replica falls about 200 ns behind and is still short of the first
+  // the replica falls about 180 ns behind and is still short of the first
   // U_apply when a re-arm inside the guard would reach it. Every replica must
   // apply every step that the core applies.
   real behind_ns;
