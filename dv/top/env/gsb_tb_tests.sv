@@ -1100,6 +1100,10 @@ class gsb_top_test;
         env.fail($sformatf("trial %0d: epoch %0d after the step", trial, status_epoch));
       if (detect >= 0) env.cov.sample_pps_step(cap_epoch == new_epoch);
       epoch = new_epoch;
+
+      // The next step may be armed only once the arming guard after this apply has passed
+      while ($realtime < t_apply + real'(gsb_pkg::ARM_GUARD_NS) + 100.0)
+        @(posedge env.ctl.clk_core);
     end
   endtask
 
