@@ -168,6 +168,7 @@ module tb_gate_reset;
       .tc_msg         (),
       .tc_ready       ({`GSB_GATE_PORTS{1'b1}}),
       .port_in_reset  ({`GSB_GATE_PORTS{1'b0}}),
+      .port_unsynced  (),
       .irq_src        ()
   );
 

@@ -28,6 +28,7 @@ module gsb_classifier
     input  gsb_verdict_t          vrd          [NP],
     output logic                  vrd_ready    [NP],
     input  logic         [NP-1:0] port_in_reset,
+    input  logic         [NP-1:0] port_unsynced,
 
     // Tick and order frames
     output logic         cdesc_valid,
@@ -77,6 +78,7 @@ module gsb_classifier
   logic        [            GEN_W-1:0] active_gen_q;
   logic        [            GEN_W-1:0] active_gen_next;
   logic        [               NP-1:0] arrived_q;
+  logic        [               NP-1:0] port_absent;
   logic                                copy_q;
   logic                                copy_start;
   logic        [           PIPE_W-1:0] pipe_count_q;
@@ -169,8 +171,16 @@ module gsb_classifier
   // Commit barrier
   // --------------------------------------------------------------------------
   // Pending barriers in generation order, the oldest in entry 0. An entry
-  // also latches every port seen in reset while it was queued, because such a
-  // port sends no marker for it.
+  // also latches every port seen in reset or without its SYNC while it was
+  // queued, because such a port sends no marker for it.
+  //
+  // port_unsynced comes straight from the time port's flop, without a
+  // register stage. A SYNC is never loaded in a commit cycle or the three
+  // after it, so the value seen in the commit cycle is the one the time port
+  // tests three cycles later when it queues the announcement. One cycle of
+  // lag would let a commit just after a SYNC skip a port that does send its
+  // marker.
+  assign port_absent = port_in_reset | port_unsynced;
   assign copy_start = pending_q && (&arrived_q) && (pipe_count_q == '0) && !copy_q;
   assign pending_q = (queued_q != '0);
   assign barrier_gen_q = queue_gen_q[0];
@@ -185,7 +195,7 @@ module gsb_classifier
 
     // Arrivals
     for (int k = 0; k < CLS_BARRIER_DEPTH; k++) begin
-      if (k < int'(queued_q)) queue_seen_next[k] = queue_seen_q[k] | port_in_reset;
+      if (k < int'(queued_q)) queue_seen_next[k] = queue_seen_q[k] | port_absent;
     end
     if (take_marker) queue_seen_next[0] = queue_seen_next[0] | grant;
 
@@ -206,7 +216,7 @@ module gsb_classifier
     for (int k = 0; k < CLS_BARRIER_DEPTH; k++) begin
       if (commit.valid && k == int'(queued_q) - int'(copy_q)) begin
         queue_gen_next[k]  = commit.gen;
-        queue_seen_next[k] = port_in_reset;
+        queue_seen_next[k] = port_absent;
       end
     end
   end

@@ -31,6 +31,7 @@ module gsb_time_base
     output logic                 tc_valid     [NP],
     output gsb_tc_msg_t          tc_msg       [NP],
     input  logic                 tc_ready     [NP],
+    output logic        [NP-1:0] port_unsynced,
 
     // Time
     output gsb_ts_t      now,
@@ -312,7 +313,8 @@ module gsb_time_base
         .rate_time      (rate_time_q),
         .tc_valid       (tc_valid[p]),
         .tc_msg         (tc_msg[p]),
-        .tc_ready       (tc_ready[p])
+        .tc_ready       (tc_ready[p]),
+        .sync_need      (port_unsynced[p])
     );
   end
 

@@ -39,7 +39,8 @@ module gsb_time_port
     // Port channel
     output logic        tc_valid,
     output gsb_tc_msg_t tc_msg,
-    input  logic        tc_ready
+    input  logic        tc_ready,
+    output logic        sync_need
 );
 
   localparam int unsigned QW = $clog2(COMMIT_DEPTH);
@@ -219,8 +220,9 @@ module gsb_time_port
     sample_msg.kind = TC_SAMPLE;
   end
 
-  assign tc_valid = out_valid_q || sample_fire;
-  assign tc_msg   = out_valid_q ? out_msg_q : sample_msg;
+  assign tc_valid  = out_valid_q || sample_fire;
+  assign tc_msg    = out_valid_q ? out_msg_q : sample_msg;
+  assign sync_need = sync_need_q;
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -98,6 +98,7 @@ module gsb_top
   gsb_ptx_word_t   ptx_word       [NP];
   logic            ptx_ready      [NP];
   logic [NP-1:0]   port_in_reset;
+  logic [NP-1:0]   port_unsynced;
   /* verilator lint_off UNUSEDSIGNAL */  // lock is reported in each port's STATUS register
   logic [NP-1:0]   port_locked;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -232,6 +233,7 @@ module gsb_top
     .tc_valid        (tc_valid),
     .tc_msg          (tc_msg),
     .tc_ready        (tc_ready),
+    .port_unsynced   (port_unsynced),
     .now             (now),
     .wall_offset     (wall_offset),
     .pps_in          (pps_in),
@@ -309,6 +311,7 @@ module gsb_top
     .vrd             (vrd),
     .vrd_ready       (vrd_ready),
     .port_in_reset   (port_in_reset),
+    .port_unsynced   (port_unsynced),
     .cdesc_valid     (cdesc_valid),
     .cdesc           (cdesc),
     .cdesc_ready     (cdesc_ready),

@@ -27,6 +27,7 @@ module gsb_classifier
     input  gsb_verdict_t          vrd          [NP],
     output logic                  vrd_ready    [NP],
     input  logic         [NP-1:0] port_in_reset,
+    input  logic         [NP-1:0] port_unsynced,
 
     // Tick and order frames
     output logic         cdesc_valid,
@@ -94,6 +95,7 @@ module gsb_classifier
       .vrd          (vrd_bits),
       .vrd_ready    (vrd_ready_bits),
       .port_in_reset(port_in_reset),
+      .port_unsynced(port_unsynced),
       .cdesc_valid  (cdesc_valid),
       .cdesc        (cdesc),
       .cdesc_ready  (cdesc_ready),

@@ -29,6 +29,7 @@ module gsb_time_base
     output logic                 tc_valid     [NP],
     output gsb_tc_msg_t          tc_msg       [NP],
     input  logic                 tc_ready     [NP],
+    output logic        [NP-1:0] port_unsynced,
 
     // Time
     output gsb_ts_t      now,
@@ -79,6 +80,7 @@ module gsb_time_base
       .tc_valid       (tc_valid_bits),
       .tc_msg         (tc_msg_bits),
       .tc_ready       (tc_ready_bits),
+      .port_unsynced  (port_unsynced),
       .now            (now),
       .wall_offset    (wall_offset_bits),
       .pps_in         (pps_in),

@@ -37,6 +37,7 @@ module tb_cls_env;
   gsb_verdict_t                 vrd           [NP];
   logic                         vrd_ready     [NP];
   logic         [       NP-1:0] port_in_reset;
+  logic         [       NP-1:0] port_unsynced;
   logic                         cdesc_valid;
   gsb_desc_t                    cdesc;
   logic                         cdesc_ready;
@@ -70,6 +71,7 @@ module tb_cls_env;
       .vrd          (vrd),
       .vrd_ready    (vrd_ready),
       .port_in_reset(port_in_reset),
+      .port_unsynced(port_unsynced),
       .cdesc_valid  (cdesc_valid),
       .cdesc        (cdesc),
       .cdesc_ready  (cdesc_ready),
@@ -555,7 +557,7 @@ module tb_cls_env;
         tb_gen     = int'(commit.gen);
         commit_count++;
         pend_gen.push_back(tb_gen);
-        pend_seen.push_back(port_in_reset);
+        pend_seen.push_back(port_in_reset | port_unsynced);
         // Each port sends its markers in generation order
         for (int p = 0; p < NP; p++) begin
           if (early_marker[p]) begin
@@ -572,8 +574,8 @@ module tb_cls_env;
 
       // A port in reset arrives at every barrier queued meanwhile
       foreach (pend_seen[k]) begin
-        if (k == 0 && (port_in_reset & ~pend_seen[k]) != '0) last_arrival = cycle;
-        pend_seen[k] |= port_in_reset;
+        if (k == 0 && ((port_in_reset | port_unsynced) & ~pend_seen[k]) != '0) last_arrival = cycle;
+        pend_seen[k] |= port_in_reset | port_unsynced;
       end
 
       // Port resets
@@ -724,6 +726,7 @@ module tb_cls_env;
     reg_req       = '0;
     commit        = '0;
     port_in_reset = '0;
+    port_unsynced = '0;
     cdesc_ready   = 1'b0;
     cvrd_ready    = 1'b0;
     pdesc_ready   = 1'b0;

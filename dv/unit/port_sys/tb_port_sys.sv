@@ -81,6 +81,7 @@ module tb_port_sys;
   logic            [       GEN_W-1:0] generation;
   logic                               barrier_pending;
   logic            [          NP-1:0] port_in_reset;
+  logic            [          NP-1:0] port_unsynced;
   logic                               tc_valid        [NP];
   gsb_tc_msg_t                        tc_msg          [NP];
   logic                               tc_ready        [NP];
@@ -120,6 +121,7 @@ module tb_port_sys;
       .tc_valid       (tc_valid),
       .tc_msg         (tc_msg),
       .tc_ready       (tc_ready),
+      .port_unsynced  (port_unsynced),
       .now            (now),
       .pps_in         (1'b0),
       .pps_out        (pps_out),
@@ -234,19 +236,21 @@ module tb_port_sys;
     rec.gen = commit.gen;
     commits.push_back(rec);
     @(posedge clk_core);
-    // A port in reset in the commit cycle sends no marker for it
-    arrived = port_in_reset;
+    // A port in reset or without its SYNC in the commit cycle sends no
+    // marker for it
+    arrived = port_in_reset | port_unsynced;
     #0.1;
     commit.valid    = 1'b0;
     generation      = commit.gen;
     barrier_pending = 1'b1;
   endtask
 
-  // The classifier barrier ends once every port sent its marker or was in reset
+  // The classifier barrier ends once every port sent its marker, was in
+  // reset or had no SYNC
   always @(posedge clk_core) begin
     if (barrier_pending) begin
       for (int p = 0; p < NP; p++) begin
-        if (port_in_reset[p] ||
+        if (port_in_reset[p] || port_unsynced[p] ||
             (win_valid[p] && win_ready[p] && win[p].marker && win[p].gen == generation)) begin
           arrived[p] = 1'b1;
         end

@@ -44,6 +44,7 @@ module tb_time_base;
   logic                     tc_valid        [NP];
   gsb_tc_msg_t              tc_msg          [NP];
   logic                     tc_ready        [NP];
+  logic         [   NP-1:0] port_unsynced;
   gsb_ts_t                  now;
   logic                     pps_in;
   logic                     pps_out;
@@ -75,6 +76,7 @@ module tb_time_base;
       .tc_valid       (tc_valid),
       .tc_msg         (tc_msg),
       .tc_ready       (tc_ready),
+      .port_unsynced  (port_unsynced),
       .now            (now),
       .pps_in         (pps_in),
       .pps_out        (pps_out),
@@ -185,6 +187,29 @@ module tb_time_base;
           commit_expect[p].push_back('{gen: commit.gen, u: now.u + TIME_W'(model_incr >> 19)});
         end
       end
+    end
+  end
+
+  // Unsynchronized flag against the messages offered
+  for (genvar p = 0; p < NP; p++) begin : g_unsynced
+    logic unsynced_q;
+
+    always @(negedge clk) begin
+      if (rst_n && !port_in_reset[p]) begin
+        if (port_unsynced[p] && tc_valid[p] && tc_msg[p].kind != TC_SAMPLE) begin
+          $display("ERROR: port %0d offers kind %0d while unsynchronized", p, tc_msg[p].kind);
+          errors++;
+        end
+        if (unsynced_q && !port_unsynced[p] && !(tc_valid[p] && tc_msg[p].kind == TC_SYNC)) begin
+          $display("ERROR: port %0d synchronized without a SYNC", p);
+          errors++;
+        end
+        if (!unsynced_q && port_unsynced[p]) begin
+          $display("ERROR: port %0d lost its SYNC outside a reset", p);
+          errors++;
+        end
+      end
+      unsynced_q = !rst_n || port_in_reset[p] || port_unsynced[p];
     end
   end
 

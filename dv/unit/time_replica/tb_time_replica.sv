@@ -78,6 +78,7 @@ module tb_time_replica;
   logic                     tc_valid         [NP];
   gsb_tc_msg_t              tc_msg           [NP];
   logic                     tc_ready         [NP];
+  logic         [   NP-1:0] port_unsynced;
   gsb_ts_t                  core_now;
   logic                     pps_out;
   gsb_irq_src_t             irq_src;
@@ -131,6 +132,7 @@ module tb_time_replica;
       .tc_valid       (tc_valid),
       .tc_msg         (tc_msg),
       .tc_ready       (tc_ready),
+      .port_unsynced  (port_unsynced),
       .now            (core_now),
       .pps_in         (1'b0),
       .pps_out        (pps_out),
