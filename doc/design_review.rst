@@ -48,12 +48,13 @@ The findings of the first review are listed below.
      - A port in reset when a commit is accepted misses T_c, so the barrier
        hangs or the port tags later frames with an old generation.
      - serious
-     - The port counts as arrived while in reset, and after reset accepts no
-       SOF until it has the core's generation, epoch and time and no barrier
-       is pending.
+     - The port counts as arrived while in reset and until it has its SYNC,
+       and after reset accepts no SOF until it has the core's generation,
+       epoch and time and no barrier is pending. The first design counted
+       the port only while in reset (row C21).
      - Unit tests ``port_reset`` (run ``reset_around_commit``), ``cls_barrier``
        and ``time_base`` (SYNC held while a barrier is pending). Top-level
-       ``top_sys`` run ``commit_reset``.
+       ``top_sys`` runs ``commit_reset`` and ``release_commit``.
    * - 3
      - A core reset alone with entries in a port FIFO resets only the read
        pointer, so stale windows and verdicts replay.
@@ -216,9 +217,11 @@ Reviews of the landed RTL and tests found the cases below. C1 to C6 came
 from the first code review, C7 to C13 from later code reviews of the units
 and testbenches, C14 to C16 from the closing review, C17 from a later
 reading of the port reset path, C18 and C19 from a review of the
-correlator against its registers and retirement rules, and C20 from a run of
-the port benches with the classifier's ready timing of the specification.
-Each fix of C1 to C6 and of C17 to C20 has a test that failed on the earlier
+correlator against its registers and retirement rules, C20 from a run of
+the port benches with the classifier's ready timing of the specification, and
+C21 from a unit run of the port and time base with a commit right after a
+port release.
+Each fix of C1 to C6 and of C17 to C21 has a test that failed on the earlier
 design. For the later rows the test or
 run named covers the case in the present design.
 
@@ -453,6 +456,21 @@ run named covers the case in the present design.
      - Unit test ``port_overrun`` (run ``marker_stall``), which failed on the
        earlier design with tags 8 to 11 counted as 4 overruns, tag 8 also
        counted in INGRESS_TRUNCATED, and no verdict with the truncated flag.
+   * - C21
+     - A commit accepted after a port's reset ends but before the core sends
+       the port its SYNC is not announced to the port, yet its barrier waits
+       for the port's marker because the port is no longer in reset. The SYNC
+       is held while the barrier is pending, so the barrier, the SYNC, the
+       shadow-write hold and every later commit wait for ever. A commit in
+       the first core cycle after the release, or one accepted while an
+       earlier barrier holds the SYNC back, hits it.
+     - serious
+     - The time base exports each port's SYNC-needed flag, and the classifier
+       counts a port in reset or without its SYNC as arrived. The flag is
+       used in the commit cycle without a register stage, because a SYNC is
+       never loaded in a commit cycle or the three after it.
+     - Unit test ``port_sys`` (run ``release_commit``), which hung on the
+       earlier design, and top-level ``top_sys`` run ``release_commit``.
 
 Specification review
 ====================

@@ -162,7 +162,8 @@ A port reset alone has the following effects.
   verdicts of delivered windows queued ahead of it (at most four) have been
   taken, and it stays offered until it is taken.
 * The port's replica becomes unlocked, and the port counts as arrived for any
-  pending classifier barrier (section 5).
+  pending classifier barrier and for the barrier of every commit accepted
+  before its SYNC (section 5).
 * After the reset ends, the port accepts no SOF until the core has sent it a
   SYNC message (current generation, step epoch and time), no barrier is
   pending, and 20 port cycles have passed since the SYNC so that the replica
@@ -444,8 +445,14 @@ whatever the lengths and EtherTypes of the frames. A fifth announcement waits in
 time/control FIFO until the oldest pending T_c has been reached.
 
 The classifier classifies windows of older generations with its active rule
-set until every port's marker has arrived (a port in reset counts as arrived),
-then copies its shadow rules and profiles to the active set in one cycle. At
+set until every port's marker has arrived, then copies its shadow rules and
+profiles to the active set in one cycle. A port in reset or not yet
+synchronized counts as arrived. A port is not yet synchronized from its reset
+until the core has sent it a SYNC. The core does not announce a commit to such
+a port, so the port sends no marker for it. The SYNC is sent only in a cycle
+with no barrier pending, so it carries the generation of the last commit, and
+every commit accepted after it is announced to the port and waits for its
+marker. At
 most three barriers are pending at a time, because a commit to G+1 is accepted
 only after the barrier of G-2 has completed, and they complete in generation
 order. AXI4-Lite writes to any shadow register are held, without a response,

@@ -98,6 +98,10 @@ core_reset     core reset alone in mid-traffic, an ID read in the first core
                correlator counter at their reset values
 commit_reset   commit while an order port is in reset, and a port reset
                released during a barrier
+release_commit a commit swept across the first core cycles after a port
+               release, and a second commit after a release while the
+               barrier of a commit issued during the reset holds the SYNC
+               back, each barrier within the ``wait_barrier`` bound
 reset_storm_a  nine constrained-random port resets under traffic, each
                placed in a frame's header window, past it, at its end,
                between frames, near a commit or on a sweep cycle, with
@@ -766,7 +770,8 @@ that must be refused without a window, a count or a gap error.
 The run ``port_sys/release_commit`` issues a commit in the first core cycle
 after ``port_in_reset`` of port 0 falls, before the port has its SYNC, and
 requires the commit barrier and the SYNC to complete within 4,000 core
-cycles. It fails and is in the known-issues list.
+cycles. Its barrier model counts a port in reset or not yet synchronized as
+arrived, as the classifier does.
 
 Unit runs for specification figures
 ===================================
@@ -955,8 +960,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Resets of one domain alone
      - register access in the first cycle after a reset, counters and
        settings at their reset values, no frame accepted before SYNC
-     - port_reset, core_reset, flush, commit_reset, top_probe/port_reset,
-       top_dma/core_reset
+     - port_reset, core_reset, flush, commit_reset, release_commit,
+       top_probe/port_reset, top_dma/core_reset
 
 Two requirements have only a partial check at the ports. The generation
 boundary of each frame (Requirements 3, one instant) is measured on the

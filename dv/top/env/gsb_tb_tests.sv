@@ -668,6 +668,60 @@ class gsb_top_test;
     sb.measure_boundaries();
   endtask
 
+  // Commits around a port release, before the port has its SYNC
+  task automatic scenario_release_commit();
+    int      p = 0;
+    realtime start = 0;
+    env.bring_up();
+    env.clear_counters();
+    mixed_traffic(80, 300.0);
+    repeat (2000) @(posedge env.ctl.clk_core);
+
+    // One commit swept across the first core cycles after the release, so
+    // that one of them lands between the end of the reset and the SYNC
+    for (int offset = -8; offset <= 15; offset++) begin
+      p = 4 + ((offset + 8) % 4);
+      start = $realtime;
+      env.ctl.rst_port_n[p] = 1'b0;
+      repeat (100) @(posedge env.pcs[p].vif.clk);
+      fork
+        begin
+          repeat (8) @(posedge env.ctl.clk_core);
+          env.ctl.rst_port_n[p] = 1'b1;
+        end
+        begin
+          repeat (8 + offset) @(posedge env.ctl.clk_core);
+          env.commit();
+        end
+      join
+      env.wait_barrier();
+      repeat (200) @(posedge env.ctl.clk_core);
+      env.reset_windows.push_back('{p, start, $realtime});
+      if (env.errors != 0) break;
+    end
+
+    // A commit issued during the reset keeps its barrier pending past the
+    // release, which holds the SYNC back while a second commit arrives
+    for (int delay = 0; delay <= 32 && env.errors == 0; delay += 4) begin
+      p = 4 + ((delay / 4) % 4);
+      start = $realtime;
+      env.ctl.rst_port_n[p] = 1'b0;
+      repeat (100) @(posedge env.pcs[p].vif.clk);
+      env.commit();
+      env.ctl.rst_port_n[p] = 1'b1;
+      repeat (delay) @(posedge env.ctl.clk_core);
+      env.commit();
+      env.wait_barrier();
+      repeat (200) @(posedge env.ctl.clk_core);
+      env.reset_windows.push_back('{p, start, $realtime});
+    end
+
+    env.drain(6000);
+    env.wait_locked();
+    sb.check_all();
+    sb.measure_boundaries();
+  endtask
+
   // Restart generation, waiting on a retracted copy, and a
   // fresh tick after an expired one
   task automatic scenario_review();
@@ -1288,6 +1342,7 @@ class gsb_top_test;
       "flush":        scenario_flush();
       "core_reset":   scenario_core_reset();
       "commit_reset": scenario_commit_reset();
+      "release_commit": scenario_release_commit();
       "review":       scenario_review();
       "map_commit":   scenario_map_commit();
       "random":       scenario_random();
