@@ -519,7 +519,7 @@ placed standard cells without fill, and the area is that of the core.
 | gsb_port_tx | layout (port sub-module, port clock) | 8,617 | 2,399 | 49% | +669.0 (WC) | 0 | +24.2 (BC) | 0 | 45 | pass |
 | gsb_time_replica | layout (port sub-module, port clock) | 15,083 | 4,600 | 50% | +1,087.6 (WC) | 0 | +16.7 (BC) | 0 | 59 | pass |
 | gsb_dma | full | 40,047 | 14,133 | 51% | +144.4 (WC) | 0 | -2.2 (BC) | 0 | 225 | fail (hold) |
-| gsb_cls_key | layout (classifier sub-module, 4 key profiles), first attempt | 27,630 (placed) | 14,788 | 25% | not reached | not reached | -199.4 (WC, in clock-tree synthesis) | not reached | 36 | fail: stopped in clock-tree synthesis at the flow's limit of hold buffers (5,889 inserted), with port delays counted from the clock source |
+| gsb_cls_key | layout (classifier sub-module, 4 key profiles), first attempt | 27,630 (placed) | 14,788 | 25% | not reached | not reached | -199.4 (worst of both corners, in clock-tree synthesis after repair) | not reached | 36 | fail: stopped in clock-tree synthesis at the flow's limit of hold buffers (5,889 inserted), with port delays counted from the clock source |
 
 The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
 wall-clock time. An earlier run of it on the same configuration was stopped by
