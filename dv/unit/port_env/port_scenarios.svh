@@ -1148,6 +1148,7 @@
     for (int i = 0; i < 12; i++) send_frame($urandom_range(300, 64), pick_type(20));
     wait_drained();
     check_counters(1);
+    check_accounting();
 
     // A long frame cut after its window went out
     read_counters(saved);
@@ -1159,11 +1160,13 @@
     wait_flush(1, arrived);
     check_flush_offer("cut frame");
     expect_counters(saved, "a reset that cut a frame");
+    check_accounting();
 
     // Nothing to retract
     sync_port(8'd41);
     for (int i = 0; i < 8; i++) send_frame($urandom_range(300, 64), pick_type(20));
     wait_drained();
+    check_accounting();
     read_counters(saved);
     watch_flush_offer();
     port_reset_pulse(12);
@@ -1173,6 +1176,7 @@
     if (flushes_received != 2)
       fail($sformatf("%0d flush tokens after two resets", flushes_received));
     expect_counters(saved, "a reset of an idle port");
+    check_accounting();
 
     // A long reset, with traffic on the wire throughout
     sync_port(8'd42);
@@ -1198,6 +1202,7 @@
     wait_flush(3, arrived);
     check_flush_offer("long reset");
     expect_counters(saved, "a long reset");
+    check_accounting();
 
     sync_port(8'd43);
     for (int i = 0; i < 20; i++) send_frame($urandom_range(300, 64), pick_type(20));
