@@ -207,8 +207,8 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | DMA at one record every two cycles, 2 us memory latency | at most 32 bursts outstanding, every drop counted | 32 bursts outstanding at the AXI4 ports for 4,400 cycles, never 33; 1,630 of 2,856 records written in ring order, 1,226 counted in DROP_STAGING | `make test`, `top_dma` run `burst_limit` |
 | Histograms recomputed from the DMA records | exact | 0 differences in bins, count, minimum, maximum, sums and the four quantiles | `make test`, `top_dma` run `basic` |
 | C header register addresses against the design, reduced size | every header address answers OKAY, every probed word around them the specified error | 5,606 addresses OKAY, the 1,510 outside the frozen bins read again with no change outside the bits that move alone, 2,058 probed words (2,046 SLVERR, 12 DECERR) answered as specified to a read and a write, in 58,228 core cycles and 48.7 s CPU | `make test`, `top_sys` run `regmap` |
-| RTL line and branch coverage over `make test` | 90% | lines 99.0%, branches 98.3% (every unit at least 97.0% and 93.6%), 200 runs of the final `.ci/run` | `make coverage` |
-| Test-plan cover points over `make test` | every bin | 128 of 128 bins hit over the 200 runs of the final `.ci/run`, none excluded beyond the six header shapes the parser cannot produce (`ignore_bins`); `late[1]` and `late[2]` of `cg_sweep` by `top_sys` run `sweep_hold` | `make coverage` |
+| RTL line and branch coverage over `make test` | 90% | lines 99.1%, branches 98.3% (every unit at least 98.2% and 93.6%), 216 runs of the last `.ci/run`, with `port_reset` run `reset_counters` taken from its rerun after a testbench fix (see CI time below) | `make coverage` |
+| Test-plan cover points over `make test` | every bin | 143 of 143 bins hit over the 216 runs of the last `.ci/run` (with `reset_counters` as above), none excluded beyond the six header shapes the parser cannot produce (`ignore_bins`); `late[1]` and `late[2]` of `cg_sweep` by `top_sys` run `sweep_hold` | `make coverage` |
 | One-line RTL faults on the logic added in this release (M044 to M052 of `dv/mutants/mutants.tsv`) | every mutant killed | 9 of 9 killed, each run alone. M044, M045, M047, M049 and M052 were killed by their named tests. M046, M048, M050 and M051 survived theirs, and were killed by runs added for them (`probe_chk` run `alias`, `corr_mut_merge_wait`, `corr_table` run `held`). The whole table of 47 was then run by `make mutants` in the final `.ci/run`, 47 of 47 killed | `dv/mutants/run.sh <id>`, `make mutants` |
 | System test `basic` on RTL at `GSB_CFG_GATE`, reference of the unit netlists | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 674 s in 1.0 GB, run 35 s | `make netlist_test` |
 | Each unit netlist inside the RTL top level | passes with the totals of the same run on RTL | see the gate-level table below | `make netlist_test` |
@@ -562,7 +562,7 @@ The known issues of this release are listed below, each with its reason.
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries (`make test`, `top_sys` runs `ingress_64` and `ingress_jumbo`), so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` (`make formal`) checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | Router commit proof is bounded | `commit_router` (`make formal`) checks 16 cycles of the reduced router with a 2-entry sample FIFO and one probe lane, which hold reset, a map write, two commits and one sample through the four-stage pipeline. Longer sequences of commits and samples are checked only in simulation (`router_commit`, `router_swap`, `top_sys` run `map_commit`). |
-| CI time | The aims are CPU seconds of `.ci/run` at most three quarters of the figure before this release's build changes, and under 90 minutes on 2 cores. Before (the previous release), confined to two cores (`taskset -c 0,1`) of this 8-core machine while other jobs loaded the remaining six to a load average of 26 at the start, `.ci/run` passed in 3,140 s wall and 6,032 s CPU (lint 59 s, elab 173 s, formal 516 s, test 3,854 s with builds 2,270 s and runs 1,467 s, mutants 1,423 s CPU and 767 s wall). After, on the same two cores at a load average of 4 at the start: lint 45 s, elab 131 s, formal 190 s wall and 347 s CPU, test 1,764 s wall and 2,972 s CPU, coverage 3 s, 191 passed and 0 failed. Its mutant phase stopped on a full disk of the shared machine, and `make mutants` rerun alone in the same clone on the same two cores killed 38 of 38 in 1,393 s CPU, so the after figure is 4,892 s CPU, 81% of the before figure against the 75% aim. The two-core wall time is about 42 minutes (test phase 29 minutes, then mutants, which took 767 s wall on two cores before). Sharing one `gsb_top` in `top_small` and one build among six classifier tests saved about 900 s of build CPU, and starting each mutant with the run that kills it cut its run time but not its rebuild, which is most of the mutant cost. The previous release rerun on two other cores beside the after run, with its mutants rerun the same way, took 5,861 s CPU, so the after figure is 83% of that. On six cores (`taskset -c 2-7`) at a load average of 5 at the end, `.ci/run` on a clean clone passed in 1,472 s wall and 5,635 s CPU (test 3,550 s CPU, mutants 1,423 s CPU), 191 passed, 0 failed, 38 of 38 mutants killed. The final `.ci/run` of this release, on a clean clone with an empty HOME, on six cores (`taskset -c 0-5`) at a load average of 13 at the start (two layouts and further seeds ran beside it): lint 185 s wall, elab 571 s, formal 574 s wall and 1,133 s CPU, test 2,626 s wall and 7,812 s CPU (builds 4,829 s, runs 2,683 s), 200 passed and 0 failed, coverage 7 s, mutants 1,151 s wall and 4,509 s CPU with 47 of 47 killed, in all 3,787 s wall and 13,988 s CPU. It holds 9 tests more than the run above (new runs and one new unit build), so its CPU figure is not compared with the aim. |
+| CI time | The aims are CPU seconds of `.ci/run` at most three quarters of the figure before this release's build changes, and under 90 minutes on 2 cores. Before (the previous release), confined to two cores (`taskset -c 0,1`) of this 8-core machine while other jobs loaded the remaining six to a load average of 26 at the start, `.ci/run` passed in 3,140 s wall and 6,032 s CPU (lint 59 s, elab 173 s, formal 516 s, test 3,854 s with builds 2,270 s and runs 1,467 s, mutants 1,423 s CPU and 767 s wall). After, on the same two cores at a load average of 4 at the start: lint 45 s, elab 131 s, formal 190 s wall and 347 s CPU, test 1,764 s wall and 2,972 s CPU, coverage 3 s, 191 passed and 0 failed. Its mutant phase stopped on a full disk of the shared machine, and `make mutants` rerun alone in the same clone on the same two cores killed 38 of 38 in 1,393 s CPU, so the after figure is 4,892 s CPU, 81% of the before figure against the 75% aim. The two-core wall time is about 42 minutes (test phase 29 minutes, then mutants, which took 767 s wall on two cores before). Sharing one `gsb_top` in `top_small` and one build among six classifier tests saved about 900 s of build CPU, and starting each mutant with the run that kills it cut its run time but not its rebuild, which is most of the mutant cost. The previous release rerun on two other cores beside the after run, with its mutants rerun the same way, took 5,861 s CPU, so the after figure is 83% of that. On six cores (`taskset -c 2-7`) at a load average of 5 at the end, `.ci/run` on a clean clone passed in 1,472 s wall and 5,635 s CPU (test 3,550 s CPU, mutants 1,423 s CPU), 191 passed, 0 failed, 38 of 38 mutants killed. The final `.ci/run` of this release, on a clean clone with an empty HOME, on six cores (`taskset -c 0-5`) at a load average of 13 at the start (two layouts and further seeds ran beside it): lint 185 s wall, elab 571 s, formal 574 s wall and 1,133 s CPU, test 2,626 s wall and 7,812 s CPU (builds 4,829 s, runs 2,683 s), 200 passed and 0 failed, coverage 7 s, mutants 1,151 s wall and 4,509 s CPU with 47 of 47 killed, in all 3,787 s wall and 13,988 s CPU. It holds 9 tests more than the run above (new runs and one new unit build), so its CPU figure is not compared with the aim. The last `.ci/run` of this release, on a clean clone with an empty HOME, on six cores (`taskset -c 0-5`) beside a gate-level run, two layouts and up to eight other jobs (load average 12 to 15): lint 137 s wall, elab 420 s, formal 433 s wall and 973 s CPU, test 2,181 s wall and 8,331 s CPU (builds 5,015 s, runs 2,908 s), mutants 966 s wall and 3,484 s CPU with 47 of 47 killed, in all 3,153 s wall and 13,278 s CPU. Of its 216 runs 215 passed and `port_reset` run `reset_counters` failed, because the frame accounting check added to the port testbench found no checked interval in that new run, whose intervals all held a port reset, so the coverage phase also failed for its missing data. The testbench now checks the intervals between the resets of that run, all 22 runs of the port testbench pass with it, and `make coverage` over the 216 runs with that run's new data meets every target. The whole `.ci/run` has not been repeated after that fix. |
 | Intake stalls at the layout configuration | The four-entry bank queue of `GSB_CFG_LAYOUT` does not absorb the sweeps of a burst into one bank, so the correlator intake stalls one cycle per sweep (`make layout_test`, run `burst`, listed in `dv/known_failures.txt`). Every counter matches the model, and the same burst with samples passes with one stall cycle allowed per sweep (run `burst_matched`). The full and reduced sizes have no stall. |
 | Frames in the first 50 ns after a SYNC are ignored | The port waits 20 port cycles after SYNC for the replica to load the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
