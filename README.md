@@ -210,10 +210,10 @@ measured it. Top-level runs use the reduced configuration (`GSB_CFG_SMALL`:
 | RTL line and branch coverage over `make test` | 90% | lines 99.1%, branches 98.3% (every unit at least 98.2% and 93.6%), 216 runs of the last `.ci/run`, with `port_reset` run `reset_counters` taken from its rerun after a testbench fix (see CI time below) | `make coverage` |
 | Test-plan cover points over `make test` | every bin | 143 of 143 bins hit over the 216 runs of the last `.ci/run` (with `reset_counters` as above), none excluded beyond the six header shapes the parser cannot produce (`ignore_bins`); `late[1]` and `late[2]` of `cg_sweep` by `top_sys` run `sweep_hold` | `make coverage` |
 | One-line RTL faults on the logic added in this release (M044 to M052 of `dv/mutants/mutants.tsv`) | every mutant killed | 9 of 9 killed, each run alone. M044, M045, M047, M049 and M052 were killed by their named tests. M046, M048, M050 and M051 survived theirs, and were killed by runs added for them (`probe_chk` run `alias`, `corr_mut_merge_wait`, `corr_table` run `held`). The whole table of 47 was then run by `make mutants` in the final `.ci/run`, 47 of 47 killed | `dv/mutants/run.sh <id>`, `make mutants` |
-| System test `basic` on RTL at `GSB_CFG_GATE`, reference of the unit netlists | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 674 s in 1.0 GB, run 35 s | `make netlist_test` |
+| System test `basic` on RTL at `GSB_CFG_GATE`, reference of the unit netlists | passes | passes, 471 frames, 443 descriptors, 443 verdicts, 120 samples, 120 histogram requests, 1,024 bins checked; build 456 s in 0.89 GB, run 20 s | `make netlist_test` |
 | Each unit netlist inside the RTL top level | passes with the totals of the same run on RTL | see the gate-level table below | `make netlist_test` |
-| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 to 152 port cycles (together) and through 297 core and 151 to 288 port cycles (staggered, each port counted from its own release); Icarus build 484 s in 7.31 GB, runs 638 s and 1,627 s in 2.78 GB, under the step's own limit (`NETLIST_RESET_MEM_GB`, 14 GB unless given) | `make netlist_test` (step `reset`) |
-| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 89 s in 1.37 GB, runs 125 s and 111 s in 0.53 GB | `make netlist_test` (step `reset`) |
+| Control outputs after reset release from X, whole `GSB_CFG_GATE` netlist, resets together and staggered | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 151 to 152 port cycles (together) and through 297 core and 151 to 288 port cycles (staggered, each port counted from its own release); Icarus build 292 s in 7.31 GB, runs 349 s and 496 s in 2.78 GB, under the step's own limit (`NETLIST_RESET_MEM_GB`, 14 GB unless given) | `make netlist_test` (step `reset`) |
+| Control outputs after reset release from X, control, DMA, time base and port 0 netlists of `GSB_CFG_GATE` with idle inputs | known from the first cycle after release, for at least 100 cycles | all known through 186 core and 152 port cycles (together) and 192 and 151 (staggered); build 35 s in 1.37 GB, runs 73 s and 58 s in 0.53 GB | `make netlist_test` (step `reset`) |
 | Setup slack at 480 MHz, ASAP7 slow corner, per unit | at least 420 ps (20% of the core period), 512 ps in the port clock | see the table below | `make synth UNIT=<module>` (estimate: ideal clocks, no wires) |
 | Clock-domain crossings of each port, ASAP7 slow corner | no negative slack, none flagged | +1,066 ps worst in port 0 and +1,103 to +1,147 ps in ports 1 to 7 (time/control FIFO storage to the port's generation register), 4,207 crossing endpoints per port, none flagged | `make synth UNIT=gsb_port` and `UNIT=gsb_port_1` to `gsb_port_7` (estimate: ideal clocks, no wires) |
 | Setup slack at 480 MHz and 390.625 MHz, ASAP7 slow corner, whole design | no negative slack | core clock +523 ps (inside a unit), +710 ps between units, port clocks +1,250 ps, clock-domain crossings +1,066 ps with none flagged | `make synth UNIT=gsb_top` (estimate: ideal clocks, no wires) |
@@ -232,38 +232,38 @@ stopped three minutes in had left a few of its objects in the compiler cache.
 | `make seeds N=20` | fail, 17 of 20 seeds passed | 6,629 s: build 822 s, seeds 5,807 s, 177 to 440 s each | 1,694 s: seeds 1,078 s, 37 to 92 s each | 1.44 GB in the C++ compile, 0.03 GB in the simulator |
 | `make full_long` | pass (`worst_short` and the long run) | 2,759 s: build 1,820 s, `worst_short` 122 s, long run 815 s | 773 s: build 485 s, `worst_short` 42 s, long run 246 s | 2.27 GB in the C++ compile, 0.13 GB in the simulator |
 
-The gate-level runs of `make netlist_test` are listed below, smallest unit
-first. Each row is one Verilator build of the top-level testbench with that
-unit's netlist and every other unit in RTL, and one run. The target caps each
-at 16 GB, and these runs were made with a cap of 5 GB (6 GB for the probe
-checker). Memory is the peak of the largest process. The RTL references took 674 s to build and 35 s to run (system `basic`),
-1,051 s and 104 s (probe `latency`) and 1,827 s and 262 s (DMA `basic`), each
-in at most 1.3 GB. Build times were measured with two compile jobs on a
-shared machine at a load average of 20 to 40, so they are several times what
-an idle machine gives. The classifier and correlator rows come from a later
-run of the target with its default limits and three compile jobs, at a load
-average of 15 to 23, in which the RTL reference took 486 s to build and 42 s
-to run. The RTL had changed since the earlier rows, and the control and
-histogram netlists of the later run have 2,850 and 29,735 cells, but the
-earlier units were not run again. Verilator puts the generated C++ of a build into one file per compile
-job, so most of the classifier build is three files of 21 to 32 MB compiled
-at `-O1`, and of the correlator build three of 32 to 43 MB. A pass means that the run printed TEST PASSED and
+The gate-level runs of one invocation of `make netlist_test` are listed
+below, smallest unit first. Each row is one Verilator build of the top-level
+testbench with that unit's netlist and every other unit in RTL, and one run.
+The invocation synthesized the unit netlists (1,475 s), ran the reset check
+from X on the whole netlist and on the units, then the three RTL references
+and the ten unit rows, one build at a time under the 16 GB cap, with four
+compile jobs (`NETLIST_JOBS=4`) on the shared 8-core machine at a load
+average of 15 to 20. The RTL references took 456 s to build and 20 s to run
+(system `basic`), 244 s and 45 s (probe `latency`) and 672 s and 100 s (DMA
+`basic`), each in at most 1.2 GB. Memory is the peak of the largest process.
+The invocation ran on the RTL before the last fixes of this release: the time
+base (arming guard, announcements in the SYNC cycle), the correlator (ring
+retirement, own-entry match, counter latches), the port (cut-frame
+accounting) and the classifier's commit barrier (a port without its SYNC)
+changed after it, and those four netlists and the whole-netlist reset check
+have not been run again. A pass means that the run printed TEST PASSED and
 exactly the checked totals of the RTL run: the system scoreboard totals, the
 per-stream, per-lane and per-histogram probe counters, or the per-ring DMA
 counts with the NumPy recomputation of the histograms.
 
 | Unit | Configuration | Run | Cells | Build | Run | Result |
 |---|---|---|---|---|---|---|
-| gsb_control | `GSB_CFG_GATE` | system `basic` | 2,835 | 618 s, 0.95 GB | 49 s, 0.03 GB | pass |
-| gsb_sample_router | `GSB_CFG_GATE` | system `basic` | 18,578 | 948 s, 0.98 GB | 56 s, 0.03 GB | pass |
-| gsb_time_base | `GSB_CFG_GATE` | system `basic` | 20,563 | 837 s, 1.01 GB | 51 s, 0.03 GB | pass |
-| gsb_dma | `GSB_CFG_SMALL` | DMA `basic` | 25,065 | 1,352 s, 1.39 GB | 108 s, 0.03 GB | pass |
-| gsb_hist | `GSB_CFG_GATE` | system `basic` | 29,680 | 344 s, 1.03 GB | 12 s, 0.03 GB | pass |
-| gsb_probe_gen | `GSB_CFG_SMALL` | probe `latency` | 53,970 | 990 s, 1.45 GB | 41 s, 0.02 GB | pass |
-| gsb_port (port 0) | `GSB_CFG_GATE` | system `basic` | 70,757 | 1,823 s, 1.52 GB | 25 s, 0.03 GB | pass (rerun after the port assembler's reset change) |
-| gsb_probe_chk | `GSB_CFG_SMALL` | probe `latency` | 120,449 | 1,673 s, 2.38 GB | 33 s, 0.02 GB | pass |
-| gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | 4,915 s, 2.94 GB | 144 s, 0.03 GB | pass |
-| gsb_correlator | `GSB_CFG_GATE` | system `basic` | 210,172 | 3,231 s, 4.12 GB | 115 s, 0.03 GB | pass |
+| gsb_control | `GSB_CFG_GATE` | system `basic` | 2,850 | 469 s, 0.88 GB | 35 s, 0.03 GB | pass |
+| gsb_sample_router | `GSB_CFG_GATE` | system `basic` | 18,572 | 202 s, 0.89 GB | 25 s, 0.03 GB | pass |
+| gsb_time_base | `GSB_CFG_GATE` | system `basic` | 20,501 | 215 s, 0.92 GB | 25 s, 0.03 GB | pass |
+| gsb_dma | `GSB_CFG_SMALL` | DMA `basic` | 25,064 | 839 s, 1.23 GB | 105 s, 0.03 GB | pass |
+| gsb_hist | `GSB_CFG_GATE` | system `basic` | 29,735 | 239 s, 0.94 GB | 25 s, 0.03 GB | pass |
+| gsb_probe_gen | `GSB_CFG_SMALL` | probe `latency` | 53,988 | 436 s, 1.31 GB | 84 s, 0.02 GB | pass |
+| gsb_port (port 0) | `GSB_CFG_GATE` | system `basic` | 70,757 | 464 s, 1.52 GB | 31 s, 0.03 GB | pass |
+| gsb_probe_chk | `GSB_CFG_SMALL` | probe `latency` | 104,564 | 943 s, 3.50 GB | 67 s, 0.02 GB | pass |
+| gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | 1,677 s, 3.07 GB | 55 s, 0.03 GB | pass |
+| gsb_correlator | `GSB_CFG_GATE` | system `basic` | 210,532 | still building when this release was closed | not run | not finished |
 
 The synthesis figures of each unit at full size (`make synth UNIT=<unit>`)
 are listed below. Area is
@@ -548,8 +548,8 @@ flow's own synthesis, which `make pnr_synth UNIT=<unit>` runs alone.
 | gsb_time_base | full | 42,142 | Not run for lack of machine time. |
 | gsb_hist | layout (4 histograms, 42 macros) | 36,287 | Not run for lack of machine time. |
 | gsb_port | layout, as 8 sub-modules (above) | 66,170 | `gsb_port_rx`, `gsb_port_tx` and `gsb_time_replica` pass (above). The other five sub-modules have not been laid out, for lack of machine time. At full size the unit is 90,474 cells, 43,217 of them in its three clock-crossing FIFOs. |
-| gsb_correlator | layout, as 3 sub-modules (above) | 244,390 | No sub-module layout run yet, for lack of machine time. The flow's synthesis passes, with 1,936 bits in each bank's result queue as the largest inferred memory. |
-| gsb_classifier | layout, as 5 sub-modules (above) | 132,691 | No sub-module layout run yet, for lack of machine time. |
+| gsb_correlator | layout, as 3 sub-modules (above) | 244,390 | The layout of `gsb_corr_regs` had not finished when this release was closed (still in detailed routing after more than three hours on a loaded machine), and the bank and ring have not been laid out, for lack of machine time. The flow's synthesis passes, with 1,936 bits in each bank's result queue as the largest inferred memory. |
+| gsb_classifier | layout, as 5 sub-modules (above) | 132,691 | The first layout of `gsb_cls_key` stopped in clock-tree synthesis with port delays counted from the clock source (layout table above). The layout of `gsb_cls_exit` with the present SDC had not finished when this release was closed, and the other three sub-modules have not been laid out, for lack of machine time. |
 
 ## 6. Known issues
 
@@ -558,7 +558,7 @@ The known issues of this release are listed below, each with its reason.
 | Item | Reason |
 |---|---|
 | DMA layout misses hold | The first layout of `gsb_dma` (`make pnr UNIT=gsb_dma`) routes with 0 DRC and +144.4 ps setup at WC, but one hold path misses by 2.2 ps at BC after the flow's hold repair. A second attempt has not been run. |
-| Units not laid out | `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, five of the eight sub-modules of `gsb_port`, and the sub-modules of `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
+| Units not laid out | `gsb_time_base`, `gsb_hist`, `gsb_probe_chk`, five of the eight sub-modules of `gsb_port`, and the sub-modules of `gsb_correlator` and `gsb_classifier` have no layout yet (see the place and route section for each reason). The first layout of `gsb_cls_key` stopped in clock-tree synthesis (layout table); the layouts of `gsb_corr_regs` and `gsb_cls_exit` were still running when this release was closed and are not counted as attempts. The own logic of those three units between their sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout. |
 | Ingress sizing not stressed | The longest waits reachable by legal stimulus fill the record FIFO to 29 of 128 entries (`make test`, `top_sys` runs `ingress_64` and `ingress_jumbo`), so the runs show no loss at those waits but do not show the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` (`make formal`) checks 29 cycles at one way a half and 33 at two, four operations on one bucket pair. An unbounded proof would need invariants that bound the age of every stored entry by the sweeper position, because deadlines compare modulo 2^16 units, and none has been written. The sweeper first issues in cycle 64, so sweeps are checked only in simulation (`corr_table`, `corr_full`). |
 | Router commit proof is bounded | `commit_router` (`make formal`) checks 16 cycles of the reduced router with a 2-entry sample FIFO and one probe lane, which hold reset, a map write, two commits and one sample through the four-stage pipeline. Longer sequences of commits and samples are checked only in simulation (`router_commit`, `router_swap`, `top_sys` run `map_commit`). |
@@ -568,7 +568,7 @@ The known issues of this release are listed below, each with its reason.
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| Gate-level runs split | Every step of `make netlist_test` has passed, all ten unit netlists with the RTL totals and the reset step from X on the whole netlist and on the units, but in separate runs selected with `NETLIST_STEPS`. The seven smaller units other than the port were run on earlier RTL, the classifier, the correlator and the reset step on this release's RTL before the port assembler's reset change, and the port netlist on the final RTL, and the target has not been run whole in one invocation. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
+| Gate-level runs not on the final RTL | `make netlist_test` ran in one invocation on the RTL before the last fixes of this release. Synthesis, the reset check from X on the whole netlist and on the units, the three RTL references and nine unit rows passed with the RTL totals; the correlator row was still building when this release was closed. The time base, correlator, port and classifier changed after that invocation, so their netlists and the whole-netlist reset check have not been run on the final RTL. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
 | Refusal of a START behind a cut frame not exercised | The receive admission keeps the START of a cut frame from the assembler's drop and refuses any new START behind it until it has left the record FIFO. The first half is exercised by `port_overrun` run `marker_stall`; the refusal never fires in any run, so it is covered by the design argument only. |
 | Port-domain counts at a port reset | Gap errors and overruns still waiting in the port domain when a port reset begins are lost, and a gap-error count that the assembler carries from a frame it dropped moves to the first frame after the reset. Neither is stated in the specification, and no run checks it. No sample or histogram count is affected. |
 | Late apply in the replicas of a change armed close to its time | A step or rate change armed with its time already past, or closer than the delivery delay to the ports, applies at once in the core and in each replica only when its announcement arrives, as the specification allows. Timestamps of a port in between carry the epoch of the replica, and pairs across the two epochs get the step flag. |
