@@ -70,93 +70,93 @@ Runs
 The runs of ``dv/top/top_sys/runs`` are listed below. Each run checks every
 frame, sample and counter of its traffic in addition to its own purpose.
 
-=============  =============================================================
-Run            Purpose
-=============  =============================================================
-basic          mixed ticks, copies and orders on every header shape of the
-               frame set, with FCS, runt and code errors
-worst          eight ports of 64-byte frames at line rate for 14 us with a
-               10 us age limit, no table full and no ingress overrun
-commit         a commit under full load and a shadow write right after it,
-               commit latency against 64 core cycles
-commit_b2b     two and three commits back to back under full load
-commit_busy    eight commits under full load, each followed at once by a
-               shadow write and measured in COMMIT_LATENCY against 64 core
-               cycles, and COMMIT_COUNT
-expiry         orders around the deadline and the reclaim of their ticks
-swap           command swap inside a same-bin burst on all eight ports
-step           two steps with ticks in flight, and a backward step right
-               after a commit, with the step flag of every sample
-port_reset     each port reset alone in mid-frame, a STATUS read in the
-               first core cycle after it and a start character in the first
-               port cycle after it, which is ignored
-flush          port reset inside a long tick that an order waits for
-core_reset     core reset alone in mid-traffic, an ID read in the first core
-               cycle after it and a start character right after it, which is
-               ignored, then GENERATION, COMMIT_COUNT, COMMIT_LATENCY_MAX,
-               SCRATCH, shadow and active group settings and every
-               correlator counter at their reset values
-commit_reset   commit while an order port is in reset, and a port reset
-               released during a barrier
-release_commit a commit swept across the first core cycles after a port
-               release, and a second commit after a release while the
-               barrier of a commit issued during the reset holds the SYNC
-               back, each barrier within the ``wait_barrier`` bound
-reset_storm_a  nine constrained-random port resets under traffic, each
-               placed in a frame's header window, past it, at its end,
-               between frames, near a commit or on a sweep cycle, with
-               exact correlator counters, a flush token per reset and a
-               tick and order pair through the port after each one
-reset_storm_b  the same with another seed
-review         restart generation, an order waiting on a retracted copy, and
-               a fresh tick after an expired one
-map_commit     a commit that changes histogram maps in mid-interval
-pps            ``pps_out`` at a whole second reached by a step, its width,
-               and a ``pps_in`` edge detected in the apply cycle of a step
-sweep_race     twelve ticks that become reclaimable 1 to 4 ns before the
-               sweeper reaches their bucket pair, each with four orders
-               aimed at that cycle, exact EXPIRED and UNMATCHED and no sample
-random_a to c  constrained-random settings, scenario and frames, with a
-               commit and a bank swap during the traffic
-ingress_64     line rate on every port with bursts of four commits, exact
-               port counters, no overrun and no cut frame
-ingress_jumbo  9,216-byte ticks and orders among 64-byte frames with commit
-               bursts while jumbo frames are in flight
-table_full     40 ticks on one bucket pair, exact TABLE_FULL, STASH_PEAK,
-               EXPIRED after one sweep, and a refill after the sweep
-shapes         non-IP ticks and orders with 0 to 2 VLAN tags, ICMP ticks,
-               demoted non-IP ticks, IPv4 fragments and other L4 protocols
-ip_options     ICMP ticks with IPv4 options (IHL 6, 8 and 14) and 0 to 2
-               VLAN tags in group 1, answered by TCP orders, so every sample
-               depends on the payload offset behind the options
-sweep_wide     the sweep race with the four orders of each trial aimed from
-               four cycles before the sweep cycle to three after it, 16
-               trials
-sweep_hold     orders on a bucket pair placed 22 to 1 cycles before its sweep
-               cycle, so that their operations hold the sweep issue, and
-               three more aimed 1 to 3 cycles after it, 44 trials with exact
-               SAMPLES, UNMATCHED and EXPIRED
-pps_epoch      ``pps_in`` detected from one cycle before a step's apply
-               cycle to two cycles after it, over four forward and four
-               backward steps, with CAP_U, CAP_W and CAP_EPOCH
-unaligned      one write and one read with address bits 1:0 set in every
-               block, each port included, after traffic and a bank swap
-regmap         every register address of ``sw/gsb_regs.h`` at the reduced
-               sizes answers OKAY, and the words around the registers answer
-               the error of the specification
-port_counters  frames with FCS, runt, code, preamble and oversize errors and
-               gap error words on every port, each port with its own
-               MAX_LENGTH, exact port and classifier counters
-irq_sources    each interrupt source of the control unit that ``top_sys``
-               can raise, twice, seen in IRQ_STATUS and on ``irq``, masked by
-               IRQ_ENABLE and cleared by writing 1
-rate           a rate change armed in wall time, PPS captures before and
-               after it against the programmed increments, then traffic
-               timed at the new rate
-interval_swap  interval timer swaps across traffic, the spacing of the
-               frozen intervals against INTERVAL_PERIOD, SWAPS, and every
-               sample counted in exactly one interval
-=============  =============================================================
+===============  =============================================================
+Run              Purpose
+===============  =============================================================
+basic            mixed ticks, copies and orders on every header shape of the
+                 frame set, with FCS, runt and code errors
+worst            eight ports of 64-byte frames at line rate for 14 us with a
+                 10 us age limit, no table full and no ingress overrun
+commit           a commit under full load and a shadow write right after it,
+                 commit latency against 64 core cycles
+commit_b2b       two and three commits back to back under full load
+commit_busy      eight commits under full load, each followed at once by a
+                 shadow write and measured in COMMIT_LATENCY against 64 core
+                 cycles, and COMMIT_COUNT
+expiry           orders around the deadline and the reclaim of their ticks
+swap             command swap inside a same-bin burst on all eight ports
+step             two steps with ticks in flight, and a backward step right
+                 after a commit, with the step flag of every sample
+port_reset       each port reset alone in mid-frame, a STATUS read in the
+                 first core cycle after it and a start character in the first
+                 port cycle after it, which is ignored
+flush            port reset inside a long tick that an order waits for
+core_reset       core reset alone in mid-traffic, an ID read in the first core
+                 cycle after it and a start character right after it, which is
+                 ignored, then GENERATION, COMMIT_COUNT, COMMIT_LATENCY_MAX,
+                 SCRATCH, shadow and active group settings and every
+                 correlator counter at their reset values
+commit_reset     commit while an order port is in reset, and a port reset
+                 released during a barrier
+release_commit   a commit swept across the first core cycles after a port
+                 release, and a second commit after a release while the
+                 barrier of a commit issued during the reset holds the SYNC
+                 back, each barrier within the ``wait_barrier`` bound
+reset_storm_a    nine constrained-random port resets under traffic, each
+                 placed in a frame's header window, past it, at its end,
+                 between frames, near a commit or on a sweep cycle, with
+                 exact correlator counters, a flush token per reset and a
+                 tick and order pair through the port after each one
+reset_storm_b    the same with another seed
+review           restart generation, an order waiting on a retracted copy, and
+                 a fresh tick after an expired one
+map_commit       a commit that changes histogram maps in mid-interval
+pps              ``pps_out`` at a whole second reached by a step, its width,
+                 and a ``pps_in`` edge detected in the apply cycle of a step
+sweep_race       twelve ticks that become reclaimable 1 to 4 ns before the
+                 sweeper reaches their bucket pair, each with four orders
+                 aimed at that cycle, exact EXPIRED and UNMATCHED and no sample
+random_a to c    constrained-random settings, scenario and frames, with a
+                 commit and a bank swap during the traffic
+ingress_64       line rate on every port with bursts of four commits, exact
+                 port counters, no overrun and no cut frame
+ingress_jumbo    9,216-byte ticks and orders among 64-byte frames with commit
+                 bursts while jumbo frames are in flight
+table_full       40 ticks on one bucket pair, exact TABLE_FULL, STASH_PEAK,
+                 EXPIRED after one sweep, and a refill after the sweep
+shapes           non-IP ticks and orders with 0 to 2 VLAN tags, ICMP ticks,
+                 demoted non-IP ticks, IPv4 fragments and other L4 protocols
+ip_options       ICMP ticks with IPv4 options (IHL 6, 8 and 14) and 0 to 2
+                 VLAN tags in group 1, answered by TCP orders, so every sample
+                 depends on the payload offset behind the options
+sweep_wide       the sweep race with the four orders of each trial aimed from
+                 four cycles before the sweep cycle to three after it, 16
+                 trials
+sweep_hold       orders on a bucket pair placed 22 to 1 cycles before its sweep
+                 cycle, so that their operations hold the sweep issue, and
+                 three more aimed 1 to 3 cycles after it, 44 trials with exact
+                 SAMPLES, UNMATCHED and EXPIRED
+pps_epoch        ``pps_in`` detected from one cycle before a step's apply
+                 cycle to two cycles after it, over four forward and four
+                 backward steps, with CAP_U, CAP_W and CAP_EPOCH
+unaligned        one write and one read with address bits 1:0 set in every
+                 block, each port included, after traffic and a bank swap
+regmap           every register address of ``sw/gsb_regs.h`` at the reduced
+                 sizes answers OKAY, and the words around the registers answer
+                 the error of the specification
+port_counters    frames with FCS, runt, code, preamble and oversize errors and
+                 gap error words on every port, each port with its own
+                 MAX_LENGTH, exact port and classifier counters
+irq_sources      each interrupt source of the control unit that ``top_sys``
+                 can raise, twice, seen in IRQ_STATUS and on ``irq``, masked by
+                 IRQ_ENABLE and cleared by writing 1
+rate             a rate change armed in wall time, PPS captures before and
+                 after it against the programmed increments, then traffic
+                 timed at the new rate
+interval_swap    interval timer swaps across traffic, the spacing of the
+                 frozen intervals against INTERVAL_PERIOD, SWAPS, and every
+                 sample counted in exactly one interval
+===============  =============================================================
 
 The ``table_full`` run uses the key hash being linear over GF(2). The
 testbench finds the numbers whose keys agree with a base key in bits [21:0]
