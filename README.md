@@ -233,7 +233,9 @@ stopped three minutes in had left a few of its objects in the compiler cache.
 | `make full_long` | pass (`worst_short` and the long run) | 2,759 s: build 1,820 s, `worst_short` 122 s, long run 815 s | 773 s: build 485 s, `worst_short` 42 s, long run 246 s | 2.27 GB in the C++ compile, 0.13 GB in the simulator |
 
 The gate-level runs of one invocation of `make netlist_test` are listed
-below, smallest unit first. Each row is one Verilator build of the top-level
+below, smallest unit first. The invocation passed as a whole in 3 h 38 min
+of wall time and 17,130 s of CPU, with 7.3 GB at most (the Icarus build of
+the whole netlist). Each row is one Verilator build of the top-level
 testbench with that unit's netlist and every other unit in RTL, and one run.
 The invocation synthesized the unit netlists (1,475 s), ran the reset check
 from X on the whole netlist and on the units, then the three RTL references
@@ -263,7 +265,7 @@ counts with the NumPy recomputation of the histograms.
 | gsb_port (port 0) | `GSB_CFG_GATE` | system `basic` | 70,757 | 464 s, 1.52 GB | 31 s, 0.03 GB | pass |
 | gsb_probe_chk | `GSB_CFG_SMALL` | probe `latency` | 104,564 | 943 s, 3.50 GB | 67 s, 0.02 GB | pass |
 | gsb_classifier | `GSB_CFG_GATE` | system `basic` | 157,079 | 1,677 s, 3.07 GB | 55 s, 0.03 GB | pass |
-| gsb_correlator | `GSB_CFG_GATE` | system `basic` | 210,532 | still building when this release was closed | not run | not finished |
+| gsb_correlator | `GSB_CFG_GATE` | system `basic` | 210,532 | 2,761 s, 4.16 GB | 93 s, 0.03 GB | pass |
 
 The synthesis figures of each unit at full size (`make synth UNIT=<unit>`)
 are listed below. Area is
@@ -568,7 +570,7 @@ The known issues of this release are listed below, each with its reason.
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port. The specification allows it, and the DMA testbench matches records within 2,000 ns of reordering. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response. The interconnect must be reset with the core. |
-| Gate-level runs not on the final RTL | `make netlist_test` ran in one invocation on the RTL before the last fixes of this release. Synthesis, the reset check from X on the whole netlist and on the units, the three RTL references and nine unit rows passed with the RTL totals; the correlator row was still building when this release was closed. The time base, correlator, port and classifier changed after that invocation, so their netlists and the whole-netlist reset check have not been run on the final RTL. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
+| Gate-level runs not on the final RTL | `make netlist_test` ran in one invocation on the RTL before the last fixes of this release. It passed as a whole: synthesis, the reset check from X on the whole netlist and on the units, the three RTL references and all ten unit rows with the RTL totals. The time base, correlator, port and classifier changed after that invocation, so their netlists and the whole-netlist reset check have not been run on the final RTL. The probe generator, probe checker and DMA run at `GSB_CFG_SMALL`, because their testbenches are written for eight ports, and the probe testbench has no `basic` run, so its `latency` run stands in for it. |
 | Refusal of a START behind a cut frame not exercised | The receive admission keeps the START of a cut frame from the assembler's drop and refuses any new START behind it until it has left the record FIFO. The first half is exercised by `port_overrun` run `marker_stall`; the refusal never fires in any run, so it is covered by the design argument only. |
 | Port-domain counts at a port reset | Gap errors and overruns still waiting in the port domain when a port reset begins are lost, and a gap-error count that the assembler carries from a frame it dropped moves to the first frame after the reset. Neither is stated in the specification, and no run checks it. No sample or histogram count is affected. |
 | Late apply in the replicas of a change armed close to its time | A step or rate change armed with its time already past, or closer than the delivery delay to the ports, applies at once in the core and in each replica only when its announcement arrives, as the specification allows. Timestamps of a port in between carry the epoch of the replica, and pairs across the two epochs get the step flag. |
