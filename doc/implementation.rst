@@ -1,0 +1,1269 @@
+.. ============================================================================
+.. implementation.rst : measured results, synthesis, layout and gate level
+.. ============================================================================
+
+#######################################
+Grassbird-XLM Implementation Results
+#######################################
+
+.. sectnum::
+
+Configurations
+==============
+
+The block is built in four configurations, selected by the ``CFG`` parameter
+of ``gsb_top``. Every configuration keeps the field widths, register
+addresses and RAM macro sizes of the full design, so the paths inside a lane,
+a histogram pipeline or a FIFO entry are those of the full design. The
+configurations are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Configuration
+     - Used by
+     - Sizes
+   * - ``GSB_CFG_FULL``
+     - synthesis, ``top_full``, full-size unit tests
+     - 8 ports, 256 rules, 1,024 buckets per half, 16 stash entries per bank,
+       32 histograms, 8 probe streams
+   * - ``GSB_CFG_SMALL`` (reduced)
+     - top-level tests
+     - 256 buckets per half, 4 stash entries per bank, 16 rules, 4
+       histograms, 4 probe streams, an 8-sample probe checker buffer
+   * - ``GSB_CFG_LAYOUT``
+     - layouts of the units past about 40,000 cells
+     - 2 ports and probe lanes, 2 probe streams, 16 rules, 4 key profiles, 4
+       histograms, 256 buckets per half, 2 stash entries and a 4-entry
+       operation queue per bank, 4-entry router input FIFOs, 4 pending probe
+       frames per port, a 4-sample probe checker buffer, and port crossing
+       FIFOs of 8 record, 4 time/control and 16 probe transmit entries
+   * - ``GSB_CFG_GATE``
+     - gate-level runs
+     - 2 ports, 2 stash entries per bank, shallower bank, sample, time and
+       probe queues, and the table, rule and histogram sizes of the reduced
+       configuration
+
+The select multiplexers in front of the replicated copies are shallower in
+the layout configuration than at full size (two 2:1 levels fewer for 8 lanes
+cut to 2, for 16 FIFO entries or key profiles cut to 4, and one fewer for 32
+probe transmit entries cut to 16), and a path through one of them is
+correspondingly shorter.
+
+Every figure below was taken on one 8-core machine shared with other builds
+and layouts, so wall times are longer than on an idle machine. CPU time is
+the user and system time of the target and its children, and memory is the
+peak resident size of its largest process.
+
+The final RTL includes the last fixes of the time base (arming guard,
+announcements in the SYNC cycle), the correlator (ring retirement, own-entry
+match, counter latches), the port (cut-frame accounting) and the classifier
+barrier (a port without its SYNC). Each section states which results were
+taken before those fixes.
+
+Simulation results
+==================
+
+The figures below are measured by ``make test``, and each names its test and
+run. Each figure was read from the output of its run when the run was
+recorded, and not every figure has been read again on the final RTL. Every
+run in the table passes in the last ``.ci/run`` (section 4).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 36 22
+
+   * - Quantity
+     - Target
+     - Measured
+     - Test and run
+   * - Replica timestamp error after lock, +/-100 ppm
+     - within 1 ns
+     - 139.8 ps worst
+     - ``time_replica`` runs ``pos100``, ``neg100``, ``mixed``
+   * - SOF error against the testbench's own time
+     - within 1 ns
+     - 0.138 ns worst, latency 0.208 ns
+     - ``top_sys``, every run
+   * - One-way probe latency through a fixed delay, ports at +100 and
+       -100 ppm
+     - within 1 ns
+     - 0.438 ns worst against the programmed delay (receive start quantized
+       to a 320 ps lane), 0.391 ns against the time on the wire
+     - ``top_probe``, every run
+   * - PRBS bit errors against injected errors in locked words
+     - exact
+     - exact on every lane, lock lost and regained after bursts
+     - ``probe_chk`` run ``first_word``, ``top_probe`` runs ``bit_errors``
+       and ``first_word``
+   * - Probe loss, duplicate and reorder
+     - as the cross-connect model injects
+     - exact on every stream
+     - ``top_probe`` run ``seq_faults``
+   * - Commit write to generation boundary, full load
+     - 64 core cycles
+     - 35 cycles (register), 32.3 to 35.8 (frames), 36 with a DMA ring full
+     - ``top_sys`` runs ``commit`` and ``commit_busy``, ``top_dma`` run
+       ``full_commit``
+   * - Eight ports of 64-byte frames at line rate for 14 us, 10 us age limit
+     - nothing lost
+     - 0 table full, 0 ingress overruns, stash peak 0, bank use 0.31 to 0.33
+     - ``top_sys`` run ``worst``
+   * - Longest reachable assembler waits at line rate, 64-byte and
+       9,216-byte frames
+     - nothing lost
+     - 0 overruns, 0 cut frames, record FIFO peak 29 of 128
+     - ``top_sys`` runs ``ingress_64`` and ``ingress_jumbo``
+   * - Full-size table at full rate, 100 us age limit
+     - nothing lost, about 30% load
+     - 0 table full, stash peak 0, 0.28 to 0.30 operations per cycle per
+       bank
+     - ``corr_full`` run ``stream``
+   * - Lookups into one bank at one per core cycle, results taken as they
+       arrive
+     - one operation per cycle per bank, no intake stall
+     - 256 lookups in 256 cycles, 0 stall cycles, at full and reduced size
+     - ``corr_table`` and ``corr_full`` run ``burst``
+   * - Lookups into one bank at one per core cycle while the merge serves
+       each other bank once
+     - no intake stall
+     - 48 lookups in 48 cycles, 0 stall cycles, with a four-entry bank queue
+     - ``corr_mut_merge_wait`` run ``merge_wait``
+   * - Results of one bank held behind a stalled sample output
+     - none lost
+     - 48 of 48 samples after a 3,000-cycle hold, 48 order verdicts taken
+       during the hold
+     - ``corr_table`` run ``held``
+   * - DMA at one record every two cycles, 1 us memory latency
+     - no drop
+     - 20,000 written and 0 dropped with one ring and with four. At the top
+       level 2,856 of 2,856 written at 0.495 records per cycle, 31 bursts
+       outstanding at peak (address and response handshakes of one edge
+       counted together)
+     - ``dma`` runs ``peak`` and ``peak4``, ``top_dma`` run ``peak``
+   * - Smallest ring that the specification gives for the peak rate at 1 us
+       memory latency, 512 records
+     - no drop
+     - 20,000 written, 0 dropped, 32 bursts outstanding at peak
+     - ``dma`` run ``peak_ring512``
+   * - DMA at one record every two cycles, 2 us memory latency
+     - at most 32 bursts outstanding, every drop counted
+     - 32 bursts outstanding at the AXI4 ports for 4,400 cycles, never 33.
+       1,630 of 2,856 records written in ring order, 1,226 counted in
+       DROP_STAGING
+     - ``top_dma`` run ``burst_limit``
+   * - Histograms recomputed from the DMA records
+     - exact
+     - 0 differences in bins, count, minimum, maximum, sums and the four
+       quantiles
+     - ``top_dma`` run ``basic``
+   * - C header register addresses against the design, reduced size
+     - every header address answers OKAY, every probed word around them the
+       specified error
+     - 5,606 addresses OKAY, the 1,510 outside the frozen bins read again
+       with no change outside the bits that move alone, 2,058 probed words
+       (2,046 SLVERR, 12 DECERR) answered as specified to a read and a
+       write, in 58,228 core cycles and 48.7 s CPU
+     - ``top_sys`` run ``regmap``
+
+Runs outside CI
+===============
+
+Model checks
+------------
+
+``make model`` runs the two Murphi models of the correlator with one verifier
+thread per core. The results are given below.
+
+==================  ==============  =========  ============  ===============
+Model               States          Time (s)   Limit (s)     Result
+==================  ==============  =========  ============  ===============
+``corr_protocol``   445,505         10         300           no error found
+``corr_pipeline``   2,080,362       22         300           no error found
+==================  ==============  =========  ============  ===============
+
+Further seeds and the full-size run
+-----------------------------------
+
+``make seeds N=20`` and ``make full_long`` ran on an RTL before the last
+fixes, and both are to be rerun on the final RTL. The seeds ran as four
+streams at once with ``TEST_TIMEOUT=2400``. ``make full_long`` ran on four
+cores (``taskset -c 0-3``), its build with one compile job. The results are
+given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Target
+     - Result
+     - Figures
+   * - ``make seeds N=20``
+     - pass
+     - 20 of 20 seeds (1000 to 1019), 7,143 frames and 1,430 samples checked
+   * - ``make full_long``
+     - pass
+     - ``worst_short`` and the long run. 35,712 frames in 120 us of traffic
+       (58,124 core cycles, 229 us simulated) on eight ports of 64-byte
+       frames with four distinct tick feeds and a 100 us age limit, 14,884
+       distinct ticks within one age limit, 35,712 frames, descriptors and
+       verdicts, 13,315 samples and histogram requests and 1,024 bins
+       checked, 0 table full, 0 ingress overruns, stash peak 0, bank use
+       0.319 to 0.325, 0 commits past 64 cycles. 2,759 s wall (build
+       1,820 s, ``worst_short`` 122 s, long run 815 s), 773 s CPU (build
+       485 s, ``worst_short`` 42 s, long run 246 s), 2.27 GB in the C++
+       compile and 0.13 GB in the simulator
+
+Layout configuration
+--------------------
+
+``make layout_test`` builds the correlator unit testbench at
+``GSB_CFG_LAYOUT``, with a four-entry bank queue and a four-entry sample
+FIFO. Its results are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Run
+     - Target
+     - Measured
+   * - ``burst_matched``
+     - no hang, every sample once, intake stalls that clear
+     - 256 lookups on committed ticks in 260 cycles, 4 stall cycles (one per
+       sweep), 256 of 256 samples, every counter as the model
+   * - ``burst``
+     - no intake stall
+     - fails with 4 stall cycles, one per sweep, and every counter as the
+       model (a listed known failure)
+
+Continuous integration
+======================
+
+Test builds
+-----------
+
+The system, probe and DMA testbenches share one build of the reduced design
+(``top_small``), which holds one ``gsb_top`` beside the three harnesses.
+``+bench=<test>`` enables one harness, a multiplexer in ``tb_top_small``
+takes the clocks, resets and inputs of the design from that harness, and the
+design outputs go to all three. The idle harnesses keep their clocks stopped
+and start no test. The six classifier tests at the reduced size
+(``cls_barrier``, ``cls_barrier_queue``, ``cls_profile``, ``cls_random``,
+``cls_rate`` and ``cls_verdict``) share one build (``cls_model``) in the same
+way, and the five port tests share one build (``port_env``). A test whose
+``files.f`` is the single line ``-f <dir>/files.f`` runs on the build of
+``<dir>``.
+
+A run that uses 300 s of CPU time (``TEST_TIMEOUT``), or four times that in
+wall-clock time, is stopped and fails. The CPU-time limit does not depend on
+the load of the machine, and the cycle watchdog of each testbench stays the
+limit its tests are written against.
+
+Every test is built with line and cover-point coverage of ``rtl/``
+(testbench lines are left out). ``make coverage`` reports the last ``make
+test`` per unit against the 90% target and fails when the whole suite misses
+it or when a counted cover bin is not hit, unless the bin is listed in
+``dv/known_failures.txt`` as ``cover/<bin name>`` with a reason.
+``make mutants`` first runs each mutant against the run named for it in
+``dv/mutants/first_runs.txt``, and runs the whole test unless that run kills
+the mutant.
+
+Last run
+--------
+
+The last ``.ci/run`` ran on a clean clone with an empty HOME on six cores
+(``taskset -c 0-5``). Its phases are listed below. Lint, elaboration and the
+proofs run beside the tests.
+
+==========  ==========  ========  =============================================
+Phase       Wall (s)    CPU (s)   Result
+==========  ==========  ========  =============================================
+lint        137
+elab        420
+formal      433         973
+test        2,181       8,331     215 of 216 runs passed, builds 5,015 s and
+                                  runs 2,908 s of CPU
+coverage                          failed for the missing data of the failed
+                                  run
+mutants     966         3,484     47 of 47 killed
+total       3,153       13,278    failed
+==========  ==========  ========  =============================================
+
+The failed run was ``port_reset`` run ``reset_counters``. The frame
+accounting check of the port testbench found no checked interval in it,
+because every interval of that run held a port reset. The testbench now
+checks the intervals between the resets of that run, all 22 runs of the port
+testbench pass with it, and ``make coverage`` over the 216 runs, with the new
+data of that run, meets every target. The whole ``.ci/run`` has not been
+repeated after that fix.
+
+Coverage
+--------
+
+The coverage over the 216 runs of the last ``.ci/run``, with
+``reset_counters`` taken from its rerun, is given below.
+
+=========================  ==========  ====================================
+Quantity                   Target      Measured
+=========================  ==========  ====================================
+RTL lines                  90%         99.1%, every unit at least 98.2%
+RTL branches               90%         98.3%, every unit at least 93.6%
+test-plan cover points     every bin   143 of 143 bins
+=========================  ==========  ====================================
+
+No bin is excluded beyond the six header shapes that the parser cannot
+produce (``ignore_bins``). The ``late[1]`` and ``late[2]`` bins of
+``cg_sweep`` are hit by the ``top_sys`` run ``sweep_hold``.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 47 one-line RTL faults,
+and ``make mutants`` in the last ``.ci/run`` killed all 47. The nine rows
+M044 to M052 were also run alone (``dv/mutants/run.sh <id>``), and each was
+killed.
+
+Formal proofs
+=============
+
+The proofs run by ``make formal`` are listed below, each with one job slot on
+the 8-core machine. Times are wall clock with CPU time in parentheses, and
+each cover task reaches every cover point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 12 18 8 9 9
+
+   * - Proof
+     - Property
+     - Engine
+     - Size
+     - Depth
+     - Proof time
+     - Cover time
+   * - ``commit_ctrl``
+     - a commit never takes a settings slot with items in flight, drain
+       floor
+     - smtbmc yices, k-induction
+     - ``gsb_commit``
+     - unbounded
+     - 2 s (1 s)
+     - 1 s (1 s)
+   * - ``control_commit``
+     - one commit per COMMIT write answered OKAY, a second one while queued
+       answered SLVERR and dropped, no shadow write on the register bus from
+       the queueing of a commit to its barrier, map swap carried by the next
+       commit, no unaligned request reaching a unit
+     - smtbmc yices, k-induction
+     - ``gsb_control`` with its AXI4-Lite slave, commit queue and interrupts
+     - unbounded
+     - 1 s (1 s)
+     - 3 s (3 s)
+   * - ``commit_router``
+     - a sample is binned and filtered with the maps of its own generation
+     - smtbmc bitwuzla
+     - reduced router, 2-entry sample FIFO, one probe lane
+     - 16
+     - 249 s (118 s)
+     - 24 s (11 s)
+   * - ``corr_no_duplicate``
+     - no two VALID live entries of one key, group and generation after a
+       write-back
+     - abc bmc3 (cover by btormc)
+     - one bank, 4 buckets a half, 1 or 2 ways, 1 stash entry, 1-entry
+       queue, 3 ticks in flight over 4 keys
+     - 29 (1 way), 33 (2 ways)
+     - 71 s (50 s), 166 s (128 s)
+     - 62 s (44 s), 134 s (149 s)
+   * - ``hist_no_lost_increment``
+     - no lost histogram increment through forwarding and a bank swap
+     - abc pdr
+     - 2 banks of 2 words, 2-bit counts
+     - unbounded
+     - 1,231 s (314 s)
+     - 2 s (0 s)
+
+The correlator bounds cover the first duplicate resolution and the whole
+pipeline. All keys of the harness share right bucket 0, so the interlock
+issues one operation every six cycles with one way and every seven with two,
+from cycle 3. A duplicate resolution needs two inserts and two tick commits
+of one key. The check of the fourth operation is sampled at step 28 with one
+way and step 32 with two (a check is sampled one cycle after it occurs), so
+bounds of 29 and 33 steps include it, and the cover run reaches it at those
+steps. The cover run also reaches an order matched to a committed tick
+(steps 22 and 25).
+
+One way a half is the smallest size at which two inserts of one key collide,
+and a third tick then goes to the stash. Two ways add a second level to the
+selection tree and a choice of free way. A one-entry queue does not slow the
+issue of the harness operations, but an insert waits at most a few cycles in
+it. The harness keeps only the low 7 bits of its time count, which cannot
+overflow within the bounds (an assertion of the harness checks this), so the
+solver sees no full-width time adders.
+
+The properties of ``corr_no_duplicate`` and ``control_commit`` are also
+concurrent assertions of their modules (``a_no_duplicate`` of
+``gsb_corr_dup_check``, and the commit bookkeeping assertions at the end of
+``gsb_control``), so every simulation of those units checks them.
+
+Synthesis and timing
+====================
+
+Method
+------
+
+``make synth UNIT=<unit>`` synthesizes one unit at full size with Yosys and
+times it with OpenSTA at the ASAP7 slow corner, with the project SDC, ideal
+clocks and no wires, so its slack is an estimate. ``make synth UNIT=gsb_top``
+synthesizes each unit in its own Yosys run, keeps its netlist, and reuses it
+while the unit's sources and the synthesis script are unchanged. The
+top-level glue (core reset synchronizer, busy and interrupt ORs) is
+synthesized with the units as black boxes, and one OpenSTA run times the
+assembled hierarchical netlist, so every path between units is timed. The run
+also writes ``boundary.txt``, which lists for each unit instance every output
+bus driven by logic and every input bus that passes through logic before its
+first flop, with the latest arrival, the latest accepted arrival and the
+worst slack.
+
+The SDC times every path between two clock domains against a maximum delay
+of one period of the faster clock, counted on the data path alone, and leaves
+hold between domains unchecked. Every ``make synth`` run writes
+``crossings.txt`` beside its timing summary, with the crossing endpoints and
+worst slack of each pair of clocks and the worst crossing path in full. A
+crossing is flagged when it is not launched by a flop, when it reaches a
+synchronizer (``gsb_sync``) through logic, or when it is neither a
+synchronizer input nor a read of asynchronous FIFO storage. A flagged
+crossing, or a design with two clocks and no timed crossing, fails the
+target, and for ``gsb_top`` the flagged crossings are also listed in
+``boundary.txt``. Only the worst path to each endpoint is classified, so a
+second path to an endpoint that already has a worse one is not checked.
+
+The synthesis runs were made on an RTL before the last fixes and have not
+been repeated on the final RTL.
+
+Units
+-----
+
+The synthesis figures of each unit at full size are listed below. The setup
+target is 420 ps (20% of the core period) in the core clock and 512 ps in the
+port clock. Area is standard-cell area only, because the macro libraries
+carry none. The port row is port 0. The other seven ports have their own
+netlists, because the port index is folded into constants, and differ from
+it by less than 0.5% in cells. The rows come from each unit's own run before
+the register alignment and probe checker status changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 12 24 20
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Flops
+     - RAM macros
+     - Worst setup slack (ps)
+   * - gsb_port (one of eight)
+     - 84,974
+     - 13,069
+     - 17,875
+     - 2 fakeregfile_128x64
+     - core +735, port clock +1,282
+   * - gsb_time_base
+     - 37,946
+     - 5,876
+     - 8,389
+     - none
+     - +583
+   * - gsb_classifier
+     - 832,049
+     - 130,250
+     - 200,646
+     - 10 fakeregfile_128x64
+     - +501
+   * - gsb_correlator
+     - 426,525
+     - 67,169
+     - 97,901
+     - 64 fakeram7_256x256, 40 fakeregfile_128x64
+     - +496
+   * - gsb_control
+     - 2,459
+     - 352
+     - 380
+     - none
+     - +762
+   * - gsb_sample_router
+     - 42,000
+     - 6,440
+     - 9,067
+     - none
+     - +476
+   * - gsb_hist
+     - 84,124
+     - 11,595
+     - 11,977
+     - 266 fakeregfile_128x64
+     - +654
+   * - gsb_probe_gen
+     - 53,300
+     - 7,790
+     - 8,913
+     - none
+     - +453
+   * - gsb_probe_chk
+     - 121,704
+     - 17,885
+     - 22,598
+     - none
+     - +514
+   * - gsb_dma
+     - 25,076
+     - 3,922
+     - 5,473
+     - 8 fakeregfile_128x64
+     - +604
+   * - gsb_top, assembled
+     - 2,300,088
+     - 355,539
+     - 508,364
+     - 64 fakeram7_256x256, 340 fakeregfile_128x64
+     - core +523, port clocks +1,250, crossings +1,066
+
+Each port was also timed alone for its clock-domain crossings (``make synth
+UNIT=gsb_port`` and ``UNIT=gsb_port_1`` to ``gsb_port_7``). The worst
+crossing slack is +1,066 ps in port 0 and +1,103 to +1,147 ps in ports 1 to
+7, each from the time/control FIFO storage to the port's generation register.
+Each port has 4,207 crossing endpoints, and none is flagged.
+
+Whole design
+------------
+
+The figures of ``make synth UNIT=gsb_top`` are given below. The target is no
+negative slack. The correlator, control, router, histogram, probe generator,
+probe checker and DMA netlists were synthesized again for this run and have
+425,168, 2,483, 41,253, 83,842, 53,425, 119,298 and 25,113 cells, within 3%
+of the unit rows above. The classifier, port and time base netlists came
+from sources that differ from those of this run only in values of the layout
+configuration, which these full-size units do not read.
+
+==============================  ===============================================
+Quantity                        Measured
+==============================  ===============================================
+worst setup slack in a unit     +523 ps, in the correlator (bank stash write to
+                                the event counters)
+worst setup slack between       +710 ps, at ``ptx_ready`` of port 0
+units
+port clocks                     +1,250 ps
+worst crossing slack            +1,066 ps, from the time/control FIFO storage
+                                of port 0 to its generation register, 0
+                                crossings flagged
+unit buses with logic at the    224 of 287 (ASAP7 flops have no enable pin, so
+boundary                        an input that reaches a flop through its
+                                enable multiplexer counts as logic)
+peak memory                     9.0 GiB in the OpenSTA run, 3.0 GiB in the
+                                largest Yosys run (classifier)
+run time                        OpenSTA 7 min 24 s. Yosys 63 min for the
+                                classifier, 30 min for the correlator, 3.6 min
+                                for a port and under 13 min for each other unit
+==============================  ===============================================
+
+Every array over 4,096 bits is in macros except the classifier's rule tables
+and their shadow copies (163,840 flops), which the architecture places in
+flops. The largest other flop arrays are the correlator's bank queues (16
+entries of 252 bits, 4,032 bits each), the port's record clock-crossing FIFO
+(3,200 bits) and the result queue of each correlator bank (12 entries of 176
+bits, 2,112 bits). The Interface Specification sizes that queue in its
+section on the bank pipeline and result queue.
+
+Gate-level runs
+===============
+
+Method
+------
+
+``make netlist_test`` synthesizes ASAP7 netlists one unit at a time at
+``GSB_CFG_GATE``, checks the reset release from X in Icarus on the whole
+netlist and on the units that drive the control outputs, and then runs each
+unit netlist in turn inside the RTL top level in Verilator. The whole
+``GSB_CFG_GATE`` netlist (653,908 cells) does not fit a Verilator build in
+the machine's memory, which is why the units run one at a time.
+``NETLIST_STEPS`` selects steps, and ``NETLIST_MEM_GB`` caps each unit build
+and run (16 GB unless given).
+
+Each build takes the synthesized unit behind a shell in ``dv/gate/shell``
+that carries the unit's RTL ports and parameters, leaves that unit's RTL file
+out, and keeps every other unit in RTL with its assertions on. The port build
+replaces port 0 only, and the other ports run the port RTL. The system
+testbench runs ``basic`` at ``GSB_CFG_GATE`` for the control, time base,
+port, classifier, correlator, sample router and histogram netlists. The probe
+and DMA testbenches are written for the reduced configuration with eight
+ports, so the probe generator, probe checker and DMA are synthesized at
+``GSB_CFG_SMALL`` and run the probe run ``latency`` (the probe testbench has
+no ``basic``) and the DMA run ``basic``.
+
+A unit passes only if its run prints TEST PASSED and exactly the checked
+totals of the same run on RTL: the system scoreboard totals, the per-stream,
+per-lane and per-histogram probe counters, or the per-ring DMA counts with
+the NumPy recomputation of the histograms. A build defines
+``GSB_NETLIST_<UNIT>`` for its unit, and the system testbench drops the
+sweep-position probes inside the correlator only in the correlator build,
+because they read correlator internals. They only place frames and sample
+cover points.
+
+The system testbench's ``basic`` run follows the configured port count. A
+frame meant for an absent port p is sent on port p modulo the port count, the
+port register loops cover the present ports only, and the XGMII lanes of
+absent ports stay idle and are checked for idle on transmit. Several other
+runs of that testbench address registers of ports 2 to 7, or expect four
+stash entries, so they run only at the reduced and full sizes (at the layout
+configuration, ``port_reset``, ``random_a``, ``ingress_jumbo``,
+``sweep_hold``, ``flush`` and ``table_full`` fail for that reason).
+
+Verilator takes the platform's combinational cell models and the project's
+own models of the two flops that synthesis uses (``dv/gate/asap7_flops.sv``).
+The platform models build each flop from a UDP table, and Verilator updated
+such a flop before the RTL flops on the same clock edge had sampled it. With
+them the control netlist answered an AXI4-Lite read one cycle early as seen
+by the RTL top level, and assertion ``a_lite_read_answered`` stopped the
+run. The
+reset check from X in Icarus keeps all five platform model files.
+
+Results
+-------
+
+One invocation of ``make netlist_test`` passed as a whole in 3 h 38 min of
+wall time and 17,130 s of CPU, with 7.3 GB at most (the Icarus build of the
+whole netlist). It synthesized the unit netlists (1,475 s), ran the reset
+check from X, then the three RTL references and the ten unit rows, one build
+at a time under the 16 GB cap, with four compile jobs (``NETLIST_JOBS=4``).
+The invocation ran on an RTL before the last fixes. The time base,
+correlator, port and classifier netlists and the whole-netlist reset check
+have not been run on the final RTL.
+
+The RTL references are listed below.
+
+====================  ==============  ==========  ==========  ============
+Reference run         Configuration   Build (s)   Run (s)     Memory (GB)
+====================  ==============  ==========  ==========  ============
+system ``basic``      GSB_CFG_GATE    456         20          0.89
+probe ``latency``     GSB_CFG_SMALL   244         45          1.2 at most
+DMA ``basic``         GSB_CFG_SMALL   672         100         1.2 at most
+====================  ==============  ==========  ==========  ============
+
+The system reference checked 471 frames, 443 descriptors, 443 verdicts, 120
+samples, 120 histogram requests and 1,024 bins.
+
+The unit rows are listed below, smallest unit first. Each row is one
+Verilator build of the top-level testbench with that unit's netlist and
+every other unit in RTL, and one run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 12 14 12 10
+
+   * - Unit
+     - Configuration
+     - Run
+     - Cells
+     - Build
+     - Run
+     - Result
+   * - gsb_control
+     - ``GSB_CFG_GATE``
+     - system ``basic``
+     - 2,850
+     - 469 s, 0.88 GB
+     - 35 s, 0.03 GB
+     - pass
+   * - gsb_sample_router
+     - ``GSB_CFG_GATE``
+     - system ``basic``
+     - 18,572
+     - 202 s, 0.89 GB
+     - 25 s, 0.03 GB
+     - pass
+   * - gsb_time_base
+     - ``GSB_CFG_GATE``
+     - system ``basic``
+     - 20,501
+     - 215 s, 0.92 GB
+     - 25 s, 0.03 GB
+     - pass
+   * - gsb_dma
+     - ``GSB_CFG_SMALL``
+     - DMA ``basic``
+     - 25,064
+     - 839 s, 1.23 GB
+     - 105 s, 0.03 GB
+     - pass
+   * - gsb_hist
+     - ``GSB_CFG_GATE``
+     - system ``basic``
+     - 29,735
+     - 239 s, 0.94 GB
+     - 25 s, 0.03 GB
+     - pass
+   * - gsb_probe_gen
+     - ``GSB_CFG_SMALL``
+     - probe ``latency``
+     - 53,988
+     - 436 s, 1.31 GB
+     - 84 s, 0.02 GB
+     - pass
+   * - gsb_port (port 0)
+     - ``GSB_CFG_GATE``
+     - system ``basic``
+     - 70,757
+     - 464 s, 1.52 GB
+     - 31 s, 0.03 GB
+     - pass
+   * - gsb_probe_chk
+     - ``GSB_CFG_SMALL``
+     - probe ``latency``
+     - 104,564
+     - 943 s, 3.50 GB
+     - 67 s, 0.02 GB
+     - pass
+   * - gsb_classifier
+     - ``GSB_CFG_GATE``
+     - system ``basic``
+     - 157,079
+     - 1,677 s, 3.07 GB
+     - 55 s, 0.03 GB
+     - pass
+   * - gsb_correlator
+     - ``GSB_CFG_GATE``
+     - system ``basic``
+     - 210,532
+     - 2,761 s, 4.16 GB
+     - 93 s, 0.03 GB
+     - pass
+
+The reset checks from X are listed below. The target is that every control
+output is known from the first cycle after release, for at least 100
+cycles, with the resets released together and staggered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Netlist
+     - Measured
+     - Build and runs
+   * - whole ``GSB_CFG_GATE`` netlist
+     - all known through 186 core and 151 to 152 port cycles (together) and
+       through 297 core and 151 to 288 port cycles (staggered, each port
+       counted from its own release)
+     - Icarus build 292 s in 7.31 GB, runs 349 s and 496 s in 2.78 GB, under
+       the step's own limit (``NETLIST_RESET_MEM_GB``, 14 GB unless given)
+   * - control, DMA, time base and port 0 netlists of ``GSB_CFG_GATE`` with
+       idle inputs
+     - all known through 186 core and 152 port cycles (together) and 192 and
+       151 (staggered)
+     - build 35 s in 1.37 GB, runs 73 s and 58 s in 0.53 GB
+
+Place and route
+===============
+
+Method
+------
+
+The whole design (about 2.3 million cells) is past what the OpenROAD flow
+handles on one machine, so ``make pnr`` lays it out unit by unit on the stock
+OpenROAD flow scripts for ASAP7, from one flow configuration
+(``syn/pnr/config.mk``) and the project SDC. A unit of up to about 40,000
+cells is laid out at its full configuration, and a larger unit at
+``GSB_CFG_LAYOUT``.
+
+Each unit is timed at the slow corner (WC, 0.63 V, 100 C) and the fast
+corner (BC, 0.77 V, 25 C) together, with parasitics extracted by OpenRCX.
+The ports carry the SDC delays of 30% of the period (maximum) and 3%
+(minimum), so every output must also hold for 3% of the period after the
+clock edge, which the flow meets with hold buffers. The flow repairs hold
+after global routing, against estimated parasitics, to a margin of 15 ps
+(``HOLD_SLACK_MARGIN``), because the detailed route can take a few
+picoseconds back.
+
+The port delays count from the clock's arrival at one of the unit's own
+flops of that clock (``-reference_pin``), because the neighbouring blocks
+that launch and capture them sit on the same balanced clock tree. Counted
+from the clock source instead, the unit's whole clock insertion delay (306 to
+423 ps at WC in ``gsb_cls_key``) appears as hold violation on every
+registered input. With ideal clocks the two references are the same, so the
+figures of ``make synth`` do not change (``gsb_control`` gives the same slack
+with either).
+
+A unit passes when every net is routed, the detailed router reports no DRC
+violation and no setup or hold slack is negative at either corner.
+``syn/pnr/report.py`` reads the flow's reports and fails on a missing report
+or section, a line it cannot parse, or a violation. The flow reports the
+worst slack over both corners, so the slack columns give that worst figure
+and name the corner that sets it. ``report.py`` also prints the worst
+crossing slack, taken from the path group of the crossing exception (``path
+delay``) in the flow's final report, and prints none for a unit with one
+clock. Only ``gsb_port`` and the layouts of its two crossing FIFOs have two
+clocks, and none of them has been laid out, so no crossing slack after layout
+has been measured.
+
+Layouts
+-------
+
+The layouts run by ``make pnr`` are listed below. The SDC column gives the
+constraints each ran with. The present SDC counts port delays from the
+unit's own flop and repairs hold to the 15 ps margin. The older two counted
+port delays from the clock source, one with the margin and one without. The
+run time is the sum of the flow steps. Cells are placed standard cells
+without fill, and the area is that of the core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 5 12 8 7 6 9 5 10 5 6 11
+
+   * - Unit
+     - Configuration
+     - Cores
+     - SDC
+     - Cells
+     - Core area (um2)
+     - Utilization
+     - Worst setup slack (ps)
+     - Setup TNS (ps)
+     - Worst hold slack (ps)
+     - Router DRC
+     - Run time (min)
+     - Result
+   * - gsb_control
+     - full
+     - 4
+     - clock source, no margin
+     - 4,796
+     - 1,398
+     - 36%
+     - +700.3 (WC)
+     - 0
+     - +11.7 (WC)
+     - 0
+     - 55
+     - pass
+   * - gsb_probe_gen
+     - layout (2 lanes)
+     - 4
+     - clock source, no margin
+     - 19,373
+     - 4,826
+     - 48%
+     - +577.9 (WC)
+     - 0
+     - +37.1 (BC)
+     - 0
+     - 125
+     - pass
+   * - gsb_sample_router
+     - layout (4 histograms, 2 probe lanes, 4-entry input FIFOs)
+     - 6
+     - clock source, no margin
+     - 29,912
+     - 6,974
+     - 53%
+     - +300.9 (WC)
+     - 0
+     - +22.0 (BC)
+     - 0
+     - 147
+     - pass
+   * - gsb_port_rx
+     - layout (port sub-module, port clock)
+     - 4
+     - clock source, no margin
+     - 14,709
+     - 4,043
+     - 51%
+     - +475.4 (WC)
+     - 0
+     - +20.0 (BC)
+     - 0
+     - 47
+     - pass
+   * - gsb_port_tx
+     - layout (port sub-module, port clock)
+     - 4
+     - clock source, no margin
+     - 8,617
+     - 2,399
+     - 49%
+     - +669.0 (WC)
+     - 0
+     - +24.2 (BC)
+     - 0
+     - 45
+     - pass
+   * - gsb_time_replica
+     - layout (port sub-module, port clock)
+     - 4
+     - clock source, no margin
+     - 15,083
+     - 4,600
+     - 50%
+     - +1,087.6 (WC)
+     - 0
+     - +16.7 (BC)
+     - 0
+     - 59
+     - pass
+   * - gsb_dma
+     - full, first attempt
+     - 4
+     - clock source, no margin
+     - 40,047
+     - 14,133
+     - 51%
+     - +144.4 (WC)
+     - 0
+     - -2.2 (BC)
+     - 0
+     - 225
+     - fail (hold)
+   * - gsb_cls_key
+     - layout (classifier sub-module, 4 key profiles), first attempt
+     - 6
+     - clock source, 15 ps margin
+     - 27,630 (placed)
+     - 14,788
+     - 25%
+     - not reached
+     - not reached
+     - -199.4 (worst of both corners, in clock-tree synthesis after repair)
+     - not reached
+     - 36
+     - fail: stopped in clock-tree synthesis at the flow's limit of hold
+       buffers (5,889 inserted)
+
+The ``gsb_dma`` layout took about 3 h 45 min of wall time and reached
+11.8 GB in detailed routing. After the flow's hold repair one hold path
+misses by 2.2 ps at BC, and a second attempt has not been run. The
+``gsb_cls_key`` layout stopped in clock-tree synthesis because, with port
+delays counted from the clock source, the clock insertion delay appeared as
+hold violation on every registered input.
+
+The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
+wall-clock time. Its layout is of the RTL before unaligned register accesses
+moved to the AXI4-Lite slave, which changed one line of the router's register
+decode (address bits 1:0 now take part in it), and has not been repeated.
+
+The wall-clock time and peak memory of the port sub-module layouts are
+listed below. The peak is the largest resident size of any flow step.
+
+=================  ====================  =================  =================
+Sub-module         Wall-clock (min)      Peak memory (GB)   Largest step
+=================  ====================  =================  =================
+gsb_port_rx        50                    5.3                detailed routing
+gsb_port_tx        49                    3.3                detailed routing
+gsb_time_replica   63                    4.8                detailed routing
+=================  ====================  =================  =================
+
+Sub-module layouts
+------------------
+
+One layout fits the machine up to about 55,000 cells in the flow's
+synthesis. The correlator (244,390 cells), the classifier (132,691 cells)
+and the port (66,170 cells) are past that even at the layout configuration,
+so each is laid out as its sub-modules. Every sub-module takes the unit's
+file list, the layout configuration, the flow configuration and the SDC of
+the units, with the same port budgets. A sub-module that the unit
+instantiates several times with the same parameters is laid out once.
+``make pnr UNIT=<unit>`` runs the layouts of one unit one after another. The
+cells that no sub-module layout covers are the unit's own logic between its
+sub-modules, and they are timed only by ``make synth``.
+
+The sub-modules differ from the units in three ways:
+
+* ``gsb_cls_match`` and the port's crossing FIFOs take their side and entry
+  types as type parameters, which the flow's slang frontend cannot set. Each
+  is laid out through a top in ``syn/pnr/`` that instantiates it with the
+  type that its unit gives it. The frontend also ignores a top parameter that
+  the module does not declare, so the cells of each sub-module alone were
+  checked against its cells in the netlist of the whole unit (tables below).
+* The receive and transmit paths and the time replica of the port run on the
+  port clock but name their clock pin ``clk``. The flow configuration sets
+  ``GSB_PORT_CLOCK`` for them, and the SDC then creates the 2,560 ps port
+  clock on that pin and times every pin against it. The crossing FIFOs carry
+  both clocks, and ``GSB_PORT_PINS`` names the pins of their port side.
+* A sub-module has far more pins per cell than a unit. Where the default
+  utilization (45%) would leave too few pin slots on the die edge (about ten
+  per micron), a lower one is set so that the pins take a little over half of
+  them, which leaves the match stage at 2%.
+
+The correlator sub-modules are listed below, with their cells in the netlist
+of the whole correlator at the layout configuration (``make pnr_synth
+UNIT=gsb_correlator``) and alone (``make pnr_synth UNIT=<top>``). The four
+banks are copies of one module, and the two rings differ only in the port
+index that each compares.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 8 10 8 12
+
+   * - Sub-module (instance)
+     - Layout top
+     - Cells in the unit
+     - Share
+     - Cells alone
+     - Pins
+     - Utilization
+   * - ``gsb_corr_bank`` (``g_bank[0..3].u_bank``, each with its pipeline,
+       flags, selection tree, stash, operation and result queues and 8 RAM
+       macros)
+     - ``gsb_corr_bank``
+     - 199,522 (49,833 to 49,943 each)
+     - 81.6%
+     - 50,088
+     - 1,062
+     - 45%
+   * - ``gsb_corr_regs`` (``u_regs``)
+     - ``gsb_corr_regs``
+     - 16,813
+     - 6.9%
+     - 17,001
+     - 1,732
+     - 40%
+   * - ``gsb_corr_ring`` (``g_ring[0..1].u_ring``, with 2 macros each)
+     - ``gsb_corr_ring`` (port 0)
+     - 15,008 (7,519 and 7,489)
+     - 6.1%
+     - 7,460
+     - 889
+     - 45%
+   * - not covered: descriptor intake, retirement arbiter, result merge and
+       generation tokens of ``gsb_correlator``
+     - none
+     - 13,047
+     - 5.3%
+     -
+     -
+     -
+
+The bank queue is cut to 4 entries and the stash to 2 because with 16 and 4
+each bank is 69,911 to 70,308 cells (flow synthesis of the whole correlator,
+325,987 cells), past the size of one layout.
+
+The classifier sub-modules are listed below in the same way (``make
+pnr_synth UNIT=gsb_classifier``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 8 10 8 12
+
+   * - Sub-module (instance)
+     - Layout top
+     - Cells in the unit
+     - Share
+     - Cells alone
+     - Pins
+     - Utilization
+   * - ``gsb_cls_parse`` (``u_parse``)
+     - ``gsb_cls_parse``
+     - 13,043
+     - 9.8%
+     - 13,147
+     - 2,698
+     - 16%
+   * - ``gsb_cls_match`` (``u_match``)
+     - ``gsb_pnr_cls_match``
+     - 17,104
+     - 12.9%
+     - 17,104
+     - 8,013
+     - 2%
+   * - ``gsb_cls_key`` (``u_key``)
+     - ``gsb_cls_key``
+     - 26,788
+     - 20.2%
+     - 27,037
+     - 2,790
+     - 25%
+   * - ``gsb_cls_regs`` (``u_regs``)
+     - ``gsb_cls_regs``
+     - 48,822
+     - 36.8%
+     - 48,818
+     - 6,623
+     - 9%
+   * - ``gsb_cls_exit`` (``u_exit``, verdict lane and both descriptor queues
+       with their 2 macros)
+     - ``gsb_cls_exit``
+     - 22,085
+     - 16.6%
+     - 22,585
+     - 1,087
+     - 45%
+   * - not covered: window arbiter, commit barrier and pipeline entry of
+       ``gsb_classifier``
+     - none
+     - 4,849
+     - 3.7%
+     -
+     -
+     -
+
+The flow merges the own logic of ``gsb_cls_exit`` (about 500 cells) into the
+classifier's top, so it is counted in the last row of the unit and in the
+exit's layout alone. The key profiles are cut to 4 because each profile adds
+about 2,750 cells of shadow and active registers to ``gsb_cls_regs``, which
+is 81,837 cells at 16 profiles.
+
+The port sub-modules are listed below in the same way (``make pnr_synth
+UNIT=gsb_port``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 6 12 8 10 8 12
+
+   * - Sub-module (instance)
+     - Layout top
+     - Clock
+     - Cells in the unit
+     - Share
+     - Cells alone
+     - Pins
+     - Utilization
+   * - ``gsb_port_rx`` (``u_rx``, with realignment, generation marks and FCS
+       check)
+     - ``gsb_port_rx``
+     - port
+     - 11,643
+     - 17.6%
+     - 11,612
+     - 497
+     - 45%
+   * - ``gsb_port_tx`` (``u_tx``, with FCS insertion)
+     - ``gsb_port_tx``
+     - port
+     - 7,037
+     - 10.6%
+     - 7,088
+     - 235
+     - 45%
+   * - ``gsb_time_replica`` (``u_replica``, with its time counter)
+     - ``gsb_time_replica``
+     - port
+     - 11,949
+     - 18.1%
+     - 11,882
+     - 240
+     - 45%
+   * - ``gsb_port_rx_admit`` (``u_admit``, with its RAM FIFO and macro)
+     - ``gsb_port_rx_admit``
+     - core
+     - 2,933
+     - 4.4%
+     - 2,980
+     - 430
+     - 45%
+   * - ``gsb_port_asm`` (``u_asm``)
+     - ``gsb_port_asm``
+     - core
+     - 11,148
+     - 16.8%
+     - 10,260
+     - 1,638
+     - 35%
+   * - ``gsb_port_regs`` (``u_regs``)
+     - ``gsb_port_regs``
+     - core
+     - 3,372
+     - 5.1%
+     - 3,277
+     - 177
+     - 45%
+   * - ``gsb_async_fifo`` (``u_rec_fifo``, 8 records)
+     - ``gsb_pnr_port_rec_fifo``
+     - both
+     - 8,599
+     - 13.0%
+     - 8,553
+     - 416
+     - 45%
+   * - ``gsb_async_fifo`` (``u_ptx_fifo``, 16 probe words)
+     - ``gsb_pnr_port_ptx_fifo``
+     - both
+     - 6,470
+     - 9.8%
+     - 6,420
+     - 153
+     - 45%
+   * - not covered: 4-entry time/control FIFO, reset and setting
+       synchronizers, settle counter and lock status of ``gsb_port``
+     - none
+     - both
+     - 3,019
+     - 4.6%
+     -
+     -
+     -
+
+Units without a passing layout
+------------------------------
+
+The units below have no passing layout. Their cell counts are those of the
+flow's own synthesis, which ``make pnr_synth UNIT=<unit>`` runs alone. The
+layouts of ``gsb_corr_regs`` (port delays from the clock source, 15 ps
+margin) and ``gsb_cls_exit`` (present SDC) had not finished when these
+results were collected, and are not counted as attempts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 14 44
+
+   * - Unit
+     - Configuration
+     - Cells
+     - Reason
+   * - gsb_probe_chk
+     - layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples)
+     - 34,836 (measured with 2 pending frames per port)
+     - Not run for lack of machine time. The pending depth stays at 4. In a
+       copy with the depth set to 2, six unit runs deadlock because their
+       source offers the verdicts of all ports in one order, which the
+       classifier never does (Interface Specification, Probes, Open frames
+       of one port), and the ``open_frames`` runs, whose source keeps the
+       classifier's order, pass. The 30 counters at full width take 11,441
+       cells in the register block.
+   * - gsb_dma
+     - full
+     - 28,513
+     - The first attempt misses hold by 2.2 ps at BC (layout table). A
+       second attempt has not been run.
+   * - gsb_time_base
+     - full
+     - 42,142
+     - Not run for lack of machine time.
+   * - gsb_hist
+     - layout (4 histograms, 42 macros)
+     - 36,287
+     - Not run for lack of machine time.
+   * - gsb_port
+     - layout, as 8 sub-modules
+     - 66,170
+     - ``gsb_port_rx``, ``gsb_port_tx`` and ``gsb_time_replica`` pass. The
+       other five sub-modules have not been laid out, for lack of machine
+       time. At full size the unit is 90,474 cells, 43,217 of them in its
+       three clock-crossing FIFOs.
+   * - gsb_correlator
+     - layout, as 3 sub-modules
+     - 244,390
+     - The layout of ``gsb_corr_regs`` had not finished, and the bank and
+       ring have not been laid out, for lack of machine time. The flow's
+       synthesis passes, with 1,936 bits in each bank's result queue as the
+       largest inferred memory.
+   * - gsb_classifier
+     - layout, as 5 sub-modules
+     - 132,691
+     - The first layout of ``gsb_cls_key`` stopped in clock-tree synthesis
+       (layout table). The layout of ``gsb_cls_exit`` had not finished, and
+       the other three sub-modules have not been laid out, for lack of
+       machine time.
+
+The own logic of the port, correlator and classifier between their
+sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout.
