@@ -17,7 +17,7 @@ state, full queues, and errors and resets in mid-operation. A second reading
 of the plan against the requirements added six cases. Each finding below
 gives the failing case, its severity, the fix or the reason for none, and
 the test or run that covers it. A test named here is in ``make test`` unless
-stated otherwise, and every case has one.
+stated otherwise, and every case except R8 has one.
 
 First review
 ============
@@ -259,7 +259,7 @@ run named covers the case in the present design.
      - A 16-entry clock-crossing FIFO feeds a 128-entry 1R1W RAM FIFO of
        111-bit entries on the core side.
      - Unit tests ``prim_ram_fifo`` and the ``port_*`` tests. Synthesis
-       of ``gsb_port`` shows two RAM macros per port.
+       of ``gsb_port`` (``make synth``) shows two RAM macros per port.
    * - C4
      - The copy check reads the first-valid generation of the stored tick's
        settings slot, which four commits could overwrite.
@@ -363,8 +363,8 @@ run named covers the case in the present design.
        passed every test (mutant M020), because no test timed the marker.
      - minor
      - No RTL change. The marker run now checks that every marker leaves at
-       most 24 core cycles (one window and one cycle of crossing) later than
-       the fastest marker of the run.
+       most 25 core cycles (one window, the cycle in which it is taken and one
+       cycle of crossing) later than the fastest marker of the run.
      - Unit test ``port_rx`` (run ``marker``).
    * - C15
      - The top level carried no assertions, so a fault on the AXI4 or
