@@ -197,9 +197,9 @@ holds no newer frame of its port.
 The port's assembler asserts that at most five of its frames have a window
 taken and no verdict sent. The classifier asserts that every probe verdict
 reaches the checker after the frame's descriptor, and that a flush token
-finds every probe descriptor of its port taken. The probe checker unit runs
-``open_frames`` and ``open_frames_stall`` (``make test``) offer more open
-frames of one port than the classifier can, with verdicts in the
+finds every probe descriptor of its port taken. The runs ``open_frames`` and
+``open_frames_stall`` of the probe checker unit test (``make test``) offer
+more open frames of one port than the classifier can, with verdicts in the
 classifier's order and held back for up to 80 cycles, and check every
 sample and counter.
 
