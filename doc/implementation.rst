@@ -12,10 +12,8 @@ Configurations
 ==============
 
 The block is built in four configurations, selected by the ``CFG`` parameter
-of ``gsb_top``. Every configuration keeps the field widths, register
-addresses and RAM macro sizes of the full design, so the paths inside a lane,
-a histogram pipeline or a FIFO entry are those of the full design. The
-configurations are listed below.
+of ``gsb_top``. Every configuration keeps the field widths and register
+addresses of the full design. The configurations are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -45,11 +43,14 @@ configurations are listed below.
        probe queues, and the table, rule and histogram sizes of the reduced
        configuration
 
-The select multiplexers in front of the replicated copies are shallower in
-the layout configuration than at full size (two 2:1 levels fewer for 8 lanes
-cut to 2, for 16 FIFO entries or key profiles cut to 4, and one fewer for 32
-probe transmit entries cut to 16), and a path through one of them is
-correspondingly shorter.
+The layout configuration keeps every datapath, counter and pipeline at its
+full width and every RAM macro at its full size, so the paths inside a lane, a
+histogram pipeline or a FIFO entry are those of the full design. The select
+multiplexers in front of the replicated copies are shallower in the layout
+configuration than at full size (two 2:1 levels fewer for 8 lanes cut to 2,
+for 16 FIFO entries or key profiles cut to 4, and one fewer for 32 probe
+transmit entries cut to 16), and a path through one of them is correspondingly
+shorter.
 
 Every figure below was taken on one 8-core machine shared with other builds
 and layouts, so wall times are longer than on an idle machine. CPU time is
@@ -402,6 +403,15 @@ issue of the harness operations, but an insert waits at most a few cycles in
 it. The harness keeps only the low 7 bits of its time count, which cannot
 overflow within the bounds (an assertion of the harness checks this), so the
 solver sees no full-width time adders.
+
+An unbounded proof of ``corr_no_duplicate`` would need invariants that bound
+the age of every stored entry by the sweeper position, because deadlines
+compare modulo 2^16 units, and none has been written. The sweeper first
+issues in cycle 64, so sweeps are checked only in simulation (``corr_table``,
+``corr_full``). The 16 cycles of ``commit_router`` hold reset, a map write,
+two commits and one sample through the four-stage pipeline. Longer sequences
+of commits and samples are checked only in simulation (``router_commit``,
+``router_swap``, ``top_sys`` run ``map_commit``).
 
 The properties of ``corr_no_duplicate`` and ``control_commit`` are also
 concurrent assertions of their modules (``a_no_duplicate`` of
