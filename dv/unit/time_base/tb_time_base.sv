@@ -554,8 +554,99 @@ module tb_time_base;
   endtask
 
   // --------------------------------------------------------------------------
+  // Reset cases
+  // --------------------------------------------------------------------------
+  // U counts from its reset value of zero and adds the increment in every
+  // core cycle, also in the cycles right after a reset ends.
+  task automatic reset_count_case();
+    gsb_time_t per_cycle_low;
+    gsb_time_t previous;
+    per_cycle_low = TIME_W'(INCR_NOMINAL >> 24);
+    wait_cycles(1000);
+    @(posedge clk);
+    #1ps;
+    rst_n = 1'b0;
+    wait_cycles(5);
+    #1ps;
+    rst_n = 1'b1;
+    for (int p = 0; p < NP; p++) samples[p] = 0;
+    @(negedge clk);
+    previous = now.u;
+    for (int k = 1; k <= 12; k++) begin
+      @(negedge clk);
+      if (now.u - previous != per_cycle_low && now.u - previous != per_cycle_low + 1) begin
+        $display("ERROR: cycle %0d after the reset, U advanced by 0x%0h, expected 0x%0h or one more",
+                 k, now.u - previous, per_cycle_low);
+        errors++;
+      end
+      previous = now.u;
+    end
+  endtask
+
+  // A core reset that spans two rising edges, as the shortest one released
+  // through the two-stage reset synchronizer does, after W has passed a
+  // whole second. W restarts from zero, so no PPS pulse or event is due for
+  // a whole period, and a U_NS_LO read in the first cycle after the reset
+  // returns a U close to zero.
+  int time_event_count = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && irq_src.time_event) time_event_count++;
+  end
+
+  task automatic short_reset_case();
+    logic [31:0] word;
+    int          pulses;
+    int          time_events;
+    reg_write(16'h0C0, PPS_WIDTH);
+    do @(negedge clk); while ((now.u >> TIME_FRAC_W) < TIME_W'(PPS_PERIOD * 3 / 2));
+    if (pps_rises == 0) begin
+      $display("ERROR: no PPS pulse before the reset");
+      errors++;
+    end
+
+    @(posedge clk);
+    #1ps;
+    rst_n = 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    #1ps;
+    rst_n   = 1'b1;
+    reg_req = '{valid: 1'b1, write: 1'b0, addr: {BLK_TIME, 16'h010}, wdata: '0};
+    time_events = time_event_count;
+    for (int p = 0; p < NP; p++) samples[p] = 0;
+    do @(posedge clk); while (!reg_rsp.ready);
+    word = reg_rsp.rdata;
+    #1ps;
+    reg_req = '0;
+    if (word >= 32'd100) begin
+      $display("ERROR: U_NS_LO read in the first cycle after the reset returned %0d ns", word);
+      errors++;
+    end
+
+    pulses = 0;
+    for (int c = 0; c < 3000; c++) begin
+      @(negedge clk);
+      if (pps_out) pulses++;
+    end
+    time_events = time_event_count - time_events;
+    if (pulses != 0 || time_events != 0) begin
+      $display("ERROR: after the reset pps_out high for %0d cycles and %0d time_event pulses",
+               pulses, time_events);
+      errors++;
+    end
+    reg_read(16'h008, word);
+    if (word != 32'h0) begin
+      $display("ERROR: EVENT 0x%0h after the reset, W below one second", word);
+      errors++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
+  string test_name;
+
   initial begin
     logic [63:0] wall_ns;
     logic [31:0] word;
@@ -589,6 +680,20 @@ module tb_time_base;
     wait_cycles(5);
     @(negedge clk);
     rst_n = 1'b1;
+
+    // Reset cases run alone
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (test_name != "") begin
+      if (test_name == "reset_count") reset_count_case();
+      else if (test_name == "short_reset") short_reset_case();
+      else begin
+        $display("ERROR: unknown test %s", test_name);
+        errors++;
+      end
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED: %0d errors", errors);
+      $finish;
+    end
 
     // first access right after reset, and register errors
     reg_read(16'h034, word);
