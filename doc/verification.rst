@@ -807,31 +807,38 @@ Most unit tests are described in their own testbenches. The unit runs below
 check figures and rules of the interface specification that no top-level
 run measures.
 
-=================  ==========================================================
-Test or run        Purpose
-=================  ==========================================================
-dma/peak_ring512   one ring of 512 records, the smallest that the
-                   specification gives for the peak rate at 1 us memory
-                   latency, takes 20,000 records at one record every two
-                   cycles with no drop
-dma/late_okay      OKAY responses after ENABLE is cleared and after an error
-                   stop, none counted in WRITTEN, the write index or the
-                   moderation count
-hist_engine        every scan timed from ``hist_swap`` to ``quantile_ready``
-                   against CFG.num_hists x (CFG.num_bins + 19) cycles plus
-                   one cycle per overlapping bin read, with one scan that has
-                   no bin read held to the bound exactly
-time_base          whole seconds with PPS_OUT_EN clear, rate changes
-                   armed at ten cycle offsets around the apply cycle of a
-                   3,000 ns step, and steps and rate changes re-armed at
-                   cycle offsets around the re-arm guard before and after
-                   the apply, with the SLVERR boundary checked to the cycle
-time_replica       steps and rate changes re-armed just outside the re-arm
-                   guard, just inside it and in their apply cycles, and
-                   steps re-armed after their apply with port 0 held about
-                   180 ns behind the core, with no replica applying a
-                   change that the core replaced or missing one it applied
-=================  ==========================================================
+=====================  ==========================================================
+Test or run            Purpose
+=====================  ==========================================================
+dma/peak_ring512       one ring of 512 records, the smallest that the
+                       specification gives for the peak rate at 1 us memory
+                       latency, takes 20,000 records at one record every two
+                       cycles with no drop
+dma/late_okay          OKAY responses after ENABLE is cleared and after an error
+                       stop, none counted in WRITTEN, the write index or the
+                       moderation count
+hist_engine            every scan timed from ``hist_swap`` to ``quantile_ready``
+                       against CFG.num_hists x (CFG.num_bins + 19) cycles plus
+                       one cycle per overlapping bin read, with one scan that has
+                       no bin read held to the bound exactly
+time_base/time_base    whole seconds with PPS_OUT_EN clear, rate changes
+                       armed at ten cycle offsets around the apply cycle of a
+                       3,000 ns step, and steps and rate changes re-armed at
+                       cycle offsets around the re-arm guard before and after
+                       the apply, with the SLVERR boundary checked to the cycle
+time_base/reset_count  U advancing by the increment in each of the first twelve
+                       cycles after a core reset
+time_base/short_reset  a core reset that spans two clock edges, the shortest
+                       that the reset synchronizer releases, after W has
+                       passed a whole second, with a U_NS_LO read in the first
+                       cycle after it and no PPS pulse or event for 3,000
+                       cycles
+time_replica           steps and rate changes re-armed just outside the re-arm
+                       guard, just inside it and in their apply cycles, and
+                       steps re-armed after their apply with port 0 held about
+                       180 ns behind the core, with no replica applying a
+                       change that the core replaced or missing one it applied
+=====================  ==========================================================
 
 Layout configuration
 ====================
