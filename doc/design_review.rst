@@ -602,3 +602,23 @@ statement.
        the core; no replica applies a change the core replaced, and every
        replica applies every change the core applied). The tests before
        the apply failed on the design without the guard.
+   * - R10
+     - A CONTROL.CLEAR write taken at the edge at which a drop, an error
+       response or a stray response is counted clears that event with the
+       earlier counts, and the DMA register chapter did not give the
+       outcome.
+     - minor
+     - No RTL change. The chapter gives the edge at which each event is
+       counted and states that the clear wins at its own edge, so every
+       event is either cleared or counted.
+     - Unit test ``dma`` (run ``clear_edge``).
+   * - R11
+     - A record whose ring check falls at the edge after a write that sets
+       ENABLE is dropped and counted in DROP_STOPPED, while STATUS.ENABLED
+       already reads 1.
+     - minor
+     - No RTL change. The ring resets its indexes at that edge and takes
+       records from the second edge after the write, which the DMA register
+       chapter now states together with the edges around a write that
+       clears ENABLE.
+     - Unit test ``dma`` (run ``enable_edge``).

@@ -817,6 +817,15 @@ dma/peak_ring512       one ring of 512 records, the smallest that the
 dma/late_okay          OKAY responses after ENABLE is cleared and after an error
                        stop, none counted in WRITTEN, the write index or the
                        moderation count
+dma/clear_edge         CONTROL.CLEAR taken from two edges before to two edges
+                       after the edge at which a drop, an OKAY response, a
+                       SLVERR response or a stray response is counted, with
+                       DROP_STOPPED, WRITTEN, ERRORS and STRAY_RESPONSES
+                       checked against the write timing of the DMA registers
+dma/enable_edge        one record whose ring check falls from one edge before
+                       to three edges after a write that sets ENABLE, and the
+                       same around a write that clears it, with RECORD_NUMBER
+                       and DROP_STOPPED checked against the write timing
 hist_engine            every scan timed from ``hist_swap`` to ``quantile_ready``
                        against CFG.num_hists x (CFG.num_bins + 19) cycles plus
                        one cycle per overlapping bin read, with one scan that has

@@ -150,3 +150,38 @@ Each ring r has the registers below at 0x100 + r x 0x100.
      - RO
      - 0
      - [31:0] SLVERR and DECERR write responses of the ring
+
+Write timing
+~~~~~~~~~~~~
+
+A register write takes effect at the core clock edge at which the block takes
+it, and a read taken at the next edge returns the new value. A request from
+the router reaches its ring's check (acceptance or one of the drop reasons of
+the record DMA chapter) at the fourth edge after the edge that takes it.
+
+CONTROL.CLEAR sets every counter to zero at the edge that takes the write. An
+event due to be counted at that same edge is cleared with the counts before
+it, and an event counted at any later edge counts from zero, so every event
+is either cleared or counted. The edges at which events are counted are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Event
+     - Counters
+     - Counted at
+   * - Record dropped
+     - DROP_FULL, DROP_STAGING, DROP_STOPPED
+     - the edge after its ring check
+   * - Write response
+     - WRITTEN, ERRORS, STRAY_RESPONSES
+     - the edge after its ``bvalid`` and ``bready`` handshake
+
+A write that sets ENABLE resets the ring's indexes and state at the edge after
+it, and the ring takes records from the second edge after the write. A record
+whose ring check falls at the write edge or the edge after it is dropped and
+counted in DROP_STOPPED, although STATUS.ENABLED already reads 1 at the
+second of those edges. A write that clears ENABLE lets a record checked at the
+write edge be accepted, and drops every record checked at a later edge.

@@ -38,6 +38,14 @@ module tb_dma;
   localparam logic [19:0] R_DROP_STOPPED = 20'h40;
   localparam logic [19:0] R_ERRORS = 20'h44;
 
+  // Edges from the register section: a request reaches the ring check at the
+  // fourth edge after the one that takes it, its drop is counted one edge
+  // later, and a write response is counted one edge after its handshake.
+  localparam int BURST_RECORDS = 8;
+  localparam int RING_CHECK_EDGES = 4;
+  localparam int DROP_COUNT_EDGES = RING_CHECK_EDGES + 1;
+  localparam int RESPONSE_COUNT_EDGES = 1;
+
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [1:0] DECERR = 2'b11;
@@ -227,6 +235,8 @@ module tb_dma;
   int                               error_ring = -1;
   int                               error_burst = 0;
   logic            [           1:0] error_resp = SLVERR;
+  int                               stray_at = -1;
+  int                               stray_ring = 0;
 
   // Model observations
   int                               bursts_issued          [RINGS];
@@ -238,6 +248,8 @@ module tb_dma;
   int                               last_aw_len            [RINGS];
   int                               last_b_cycle           [RINGS];
   bit                               b_presented = 1'b0;
+  bit                               stray_presented = 1'b0;
+  int                               last_stray_cycle = -1;
 
   // Ring state known to the model, for address checks and moderation
   longint unsigned                  ring_base              [RINGS];
@@ -361,9 +373,19 @@ module tb_dma;
           bid         = AXI_ID_W'(pick);
           bresp       = response_queue[pick][0].resp;
           b_presented = 1'b1;
+        end else if (stray_at == cycle) begin
+          bvalid          = 1'b1;
+          bid             = AXI_ID_W'(stray_ring);
+          bresp           = OKAY;
+          b_presented     = 1'b1;
+          stray_presented = 1'b1;
         end
       end
-      if (bvalid && bready) begin
+      if (bvalid && bready && stray_presented) begin
+        b_presented      = 1'b0;
+        stray_presented  = 1'b0;
+        last_stray_cycle = cycle;
+      end else if (bvalid && bready) begin
         b_entry_t b;
         int r;
         r = int'(bid);
@@ -1138,6 +1160,171 @@ module tb_dma;
     error_ring = -1;
   endtask
 
+  // Edge-exact stimulus. Edge n is the rising edge after which cycle reads n,
+  // and the inputs set at the falling edge before it are taken at it.
+  task automatic wait_before_edge(int clock_edge);
+    check(cycle < clock_edge, $sformatf("edge %0d already passed at cycle %0d", clock_edge, cycle));
+    while (cycle < clock_edge - 1) @(negedge clk);
+  endtask
+
+  task automatic write_at(int clock_edge, logic [19:0] address, logic [31:0] data);
+    wait_before_edge(clock_edge);
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr  = address;
+    reg_req.wdata = data;
+    @(negedge clk);
+    check(reg_rsp.ready && !reg_rsp.error && cycle == clock_edge, $sformatf(
+          "write %h not taken at edge %0d", address, clock_edge));
+    reg_req.valid = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic send_at(int clock_edge, int ring);
+    wait_before_edge(clock_edge);
+    send(1, 1 << ring, 0);
+  endtask
+
+  // Ring 1 writes one burst, and its response is presented when due. The
+  // handshake edge is returned once the burst's last beat is accepted. The
+  // model raises bvalid and takes the response at the same falling edge, so
+  // the handshake is at the rising edge after the cycle it records.
+  task automatic burst_for_response(output int handshake_edge);
+    program_ring(1, 64'h0000_00A0_0000_0000, 4, 0);
+    send(BURST_RECORDS, 4'h2, 0);
+    while (response_queue[1].size() == 0) @(negedge clk);
+    handshake_edge = response_queue[1][0].due + 1;
+  endtask
+
+  // A counter event at edge count_edge, with CLEAR written at count_edge + d,
+  // is kept only when it comes after the clear.
+  task automatic test_clear_edge();
+    logic [31:0] value;
+    int          request_edge;
+    int          handshake_edge;
+    int          count_edge;
+    int          clear_edge;
+    int          expected;
+    int          responses_before;
+    latency_min    = 100;
+    latency_jitter = 0;
+
+    // Drops of the disabled ring 0
+    for (int d = -2; d <= 2; d++) begin
+      reg_write(DMA_CONTROL, 32'h1);
+      request_edge = cycle + 20;
+      count_edge   = request_edge + DROP_COUNT_EDGES;
+      clear_edge   = count_edge + d;
+      fork
+        send_at(request_edge, 0);
+        write_at(clear_edge, DMA_CONTROL, 32'h1);
+      join
+      repeat (10) @(negedge clk);
+      expected = (count_edge > clear_edge) ? 1 : 0;
+      reg_read(ring_reg(0, R_DROP_STOPPED), value);
+      check(int'(value) == expected, $sformatf(
+            "clear_edge: drop %0d edges from CLEAR, DROP_STOPPED %0d, expected %0d",
+            count_edge - clear_edge, value, expected));
+    end
+
+    // OKAY and SLVERR responses of ring 1, counted in WRITTEN and ERRORS
+    for (int error = 0; error < 2; error++) begin
+      for (int d = -2; d <= 2; d++) begin
+        error_ring  = error ? 1 : -1;
+        error_burst = bursts_issued[1] + 1;
+        error_resp  = SLVERR;
+        reg_write(DMA_CONTROL, 32'h1);
+        responses_before = responses[1];
+        burst_for_response(handshake_edge);
+        count_edge = handshake_edge + RESPONSE_COUNT_EDGES;
+        clear_edge = count_edge + d;
+        write_at(clear_edge, DMA_CONTROL, 32'h1);
+        while (responses[1] == responses_before) @(negedge clk);
+        check(last_b_cycle[1] + 1 == handshake_edge, $sformatf(
+              "clear_edge: response at edge %0d, planned %0d", last_b_cycle[1] + 1, handshake_edge));
+        count_edge = last_b_cycle[1] + 1 + RESPONSE_COUNT_EDGES;
+        repeat (10) @(negedge clk);
+        if (error) begin
+          expected = (count_edge > clear_edge) ? 1 : 0;
+          reg_read(ring_reg(1, R_ERRORS), value);
+          check(int'(value) == expected, $sformatf(
+                "clear_edge: error response %0d edges from CLEAR, ERRORS %0d, expected %0d",
+                count_edge - clear_edge, value, expected));
+        end else begin
+          expected = (count_edge > clear_edge) ? BURST_RECORDS : 0;
+          reg_read(ring_reg(1, R_WRITTEN_LO), value);
+          check(int'(value) == expected, $sformatf(
+                "clear_edge: OKAY response %0d edges from CLEAR, WRITTEN %0d, expected %0d",
+                count_edge - clear_edge, value, expected));
+        end
+        reg_write(ring_reg(1, R_CONTROL), 32'd0);
+        ring_enabled[1] = 1'b0;
+      end
+    end
+    error_ring = -1;
+
+    // Stray responses on the idle ring 2
+    stray_ring = 2;
+    for (int d = -2; d <= 2; d++) begin
+      reg_write(DMA_CONTROL, 32'h1);
+      stray_at       = cycle + 20;
+      handshake_edge = stray_at + 1;
+      count_edge     = handshake_edge + RESPONSE_COUNT_EDGES;
+      clear_edge     = count_edge + d;
+      write_at(clear_edge, DMA_CONTROL, 32'h1);
+      repeat (10) @(negedge clk);
+      check(last_stray_cycle + 1 == handshake_edge, $sformatf(
+            "clear_edge: stray response at edge %0d, planned %0d", last_stray_cycle + 1,
+            handshake_edge));
+      expected = (count_edge > clear_edge) ? 1 : 0;
+      reg_read(DMA_STRAY, value);
+      check(int'(value) == expected, $sformatf(
+            "clear_edge: stray response %0d edges from CLEAR, STRAY_RESPONSES %0d, expected %0d",
+            count_edge - clear_edge, value, expected));
+    end
+    stray_at = -1;
+    $display("clear_edge: drops, OKAY, SLVERR and stray responses swept across CLEAR");
+  endtask
+
+  // A record reaching the ring check d edges after the write that sets or
+  // clears ENABLE. Setting takes records from d = 2, clearing drops from d = 1.
+  task automatic test_enable_edge();
+    logic [31:0] value;
+    int          write_edge;
+    int          dropped_before;
+    int          taken;
+    program_ring(0, 64'h0000_00B0_0000_0000, 4, 0);
+    reg_write(ring_reg(0, R_CONTROL), 32'd0);
+    ring_enabled[0] = 1'b0;
+
+    for (int set = 1; set >= 0; set--) begin
+      for (int d = -1; d <= 3; d++) begin
+        if (!set) reg_write(ring_reg(0, R_CONTROL), 32'd1);
+        reg_read(ring_reg(0, R_DROP_STOPPED), value);
+        dropped_before = int'(value);
+        write_edge     = cycle + 20;
+        fork
+          send_at(write_edge + d - RING_CHECK_EDGES, 0);
+          write_at(write_edge, ring_reg(0, R_CONTROL), 32'(set));
+        join
+        repeat (10) @(negedge clk);
+        taken = set ? int'(d >= 2) : int'(d <= 0);
+        reg_read(ring_reg(0, R_RECORD_NUMBER), value);
+        check(int'(value) == taken, $sformatf(
+              "enable_edge: ENABLE %0d, record %0d edges after, RECORD_NUMBER %0d, expected %0d",
+              set, d, value, taken));
+        reg_read(ring_reg(0, R_DROP_STOPPED), value);
+        check(int'(value) == dropped_before + 1 - taken, $sformatf(
+              "enable_edge: ENABLE %0d, record %0d edges after, DROP_STOPPED %0d, expected %0d",
+              set, d, value, dropped_before + 1 - taken));
+        if (set) reg_write(ring_reg(0, R_CONTROL), 32'd0);
+        reg_read(DMA_STATUS, value);
+        check(value[8] == 1'b0, "enable_edge: ring 0 busy with no burst taken");
+      end
+    end
+    $display("enable_edge: records swept across setting and clearing ENABLE");
+  endtask
+
   // A register read is presented as the reset falls and held through it. The
   // block must not answer while in reset, and must answer within REG_TIMEOUT
   // cycles after the reset ends.
@@ -1309,6 +1496,8 @@ module tb_dma;
       "peak4":        test_peak(4'hF, 480);
       "peak_slow":    test_peak(4'h1, 700);
       "late_okay":    test_late_okay();
+      "clear_edge":   test_clear_edge();
+      "enable_edge":  test_enable_edge();
       default:        check(0, {"unknown test ", test_name});
     endcase
     repeat (10) @(negedge clk);
