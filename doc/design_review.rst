@@ -219,9 +219,10 @@ and testbenches, C14 to C16 from the closing review, C17 from a later
 reading of the port reset path, C18 and C19 from a review of the
 correlator against its registers and retirement rules, C20 from a run of
 the port benches with the classifier's ready timing of the specification,
-C21 from a review of how a retract finds its entry after port resets, and
+C21 from a review of how a retract finds its entry after port resets,
 C22 from a unit run of the port and time base with a commit right after a
-port release.
+port release, and C23 from a check of the house rule of assertions at the
+end of each module.
 Each fix of C1 to C6 and of C17 to C22 has a test that failed on the earlier
 design. For the later rows the test or
 run named covers the case in the present design.
@@ -488,6 +489,20 @@ run named covers the case in the present design.
        never loaded in a commit cycle or the three after it.
      - Unit test ``port_sys`` (run ``release_commit``), which hung on the
        earlier design, and top-level ``top_sys`` run ``release_commit``.
+   * - C23
+     - The histogram map, the square of the statistics path and the DMA
+       record format carried no assertions, so a fault in them was seen only
+       when the testbench compared bins, sums or records.
+     - minor
+     - Assertions at the end of each module, under the guard of their units:
+       ``a_bin_log_linear`` and ``a_bin_linear`` compare the bin with the map
+       definition applied to the input three cycles earlier, ``a_square``
+       compares the square with the input four cycles earlier, and
+       ``a_record_latency``, ``a_record_fields`` and ``a_record_wall_time``
+       compare the record valid, its fields and its wall time with the
+       request four cycles earlier. Synthesis does not see them.
+     - Unit tests ``hist_engine``, ``hist_engine_full`` and ``dma``. Each
+       assertion fired on a planted fault.
 
 Specification review
 ====================

@@ -118,4 +118,65 @@ module gsb_dma_format
   assign unused_fields = ^{request_q.sample.end_ts.u[TIME_W-1:WALL_W], sample.end_ts.u,
                            sample.end_ts.locked};
 
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned LATENCY = ADD_STAGES + 1;
+
+  logic         [$clog2(LATENCY+1)-1:0] settled_q;
+  gsb_sample_t                          input_sample;
+  logic         [         RECORD_W-1:0] fields_expected;
+  logic         [           WALL_W-1:0] wall_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= '0;
+    end else if (settled_q != ($clog2(LATENCY + 1))'(LATENCY)) begin
+      settled_q <= settled_q + 1'b1;
+    end
+  end
+
+  // Record layout with the wall time and record number left zero
+  assign input_sample    = dma_req.sample;
+  assign fields_expected = {
+    32'b0,
+    input_sample.seq,
+    24'b0,
+    dma_req.interval,
+    input_sample.end_ts.epoch,
+    input_sample.end_port,
+    input_sample.start_port,
+    input_sample.end_tag,
+    input_sample.start_tag,
+    64'b0,
+    4'b0,
+    input_sample.source >= SOURCE_W'(PROBE_SOURCE0),
+    input_sample.end_locked,
+    input_sample.start_locked,
+    input_sample.step,
+    input_sample.start_gen,
+    input_sample.gen,
+    3'b0,
+    input_sample.source,
+    input_sample.latency
+  };
+  assign wall_expected = input_sample.end_ts.u[WALL_W-1:0] +
+      wall_offset[input_sample.end_ts.epoch][WALL_W-1:0];
+
+  a_record_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_q == ($clog2(LATENCY + 1))'(LATENCY) |-> record_valid == $past(dma_valid, LATENCY));
+
+  a_record_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid |-> record_ring == $past(dma_req.ring, LATENCY) &&
+      {record[RECORD_W-1:2*HIST_WORD_W], HIST_WORD_W'(0), record[HIST_WORD_W-1:0]} ==
+      $past(fields_expected, LATENCY));
+
+  a_record_wall_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid |-> record[2*HIST_WORD_W-1:HIST_WORD_W] == $past(wall_expected, LATENCY));
+`endif
+
 endmodule

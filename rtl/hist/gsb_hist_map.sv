@@ -115,4 +115,50 @@ module gsb_hist_map
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned LATENCY = 3;
+
+  // Bin of the map definition, with the octave found by counting
+  function automatic logic [BW-1:0] reference_bin(map_cfg_t cfg, logic signed [LATENCY_W-1:0] value);
+    longint x;
+    longint y;
+    longint r;
+    longint e;
+    x = longint'(value) - longint'(cfg.offset);
+    if (x < 0) return UNDERFLOW;
+    y = x >>> cfg.shift;
+    if (cfg.mode == MAP_LINEAR || y < longint'(SUB_BINS)) begin
+      r = y;
+    end else begin
+      e = longint'(SUB_BITS);
+      while ((y >>> (e + 1)) != 0) e++;
+      r = (e + 1 - longint'(SUB_BITS)) * longint'(SUB_BINS) +
+          ((y >>> (e - longint'(SUB_BITS))) & (longint'(SUB_BINS) - 1));
+    end
+    return (r >= longint'(REGULAR)) ? OVERFLOW : BW'(r + 1);
+  endfunction
+
+  // The map has no reset, so the checks wait until the pipeline has filled.
+  logic [LATENCY-1:0] filled_q;
+
+  initial filled_q = '0;
+
+  always @(posedge clk) begin
+    filled_q <= {filled_q[LATENCY-2:0], 1'b1};
+  end
+
+  a_bin_log_linear :
+  assert property (@(posedge clk)
+      filled_q[LATENCY-1] && $past(in_cfg.mode, LATENCY) == MAP_LOG |->
+      out_bin == reference_bin($past(in_cfg, LATENCY), $past(in_value, LATENCY)));
+
+  a_bin_linear :
+  assert property (@(posedge clk)
+      filled_q[LATENCY-1] && $past(in_cfg.mode, LATENCY) == MAP_LINEAR |->
+      out_bin == reference_bin($past(in_cfg, LATENCY), $past(in_value, LATENCY)));
+`endif
+
 endmodule

@@ -69,4 +69,25 @@ module gsb_hist_square
     out_square <= {high_high_d_q + LATENCY_W'(cross_high_q) + LATENCY_W'(lower_carry_q), lower_q};
   end
 
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned LATENCY = 4;
+
+  // The square has no reset, so the check waits until the pipeline has filled.
+  logic [LATENCY-1:0] filled_q;
+
+  initial filled_q = '0;
+
+  always @(posedge clk) begin
+    filled_q <= {filled_q[LATENCY-2:0], 1'b1};
+  end
+
+  a_square :
+  assert property (@(posedge clk)
+      filled_q[LATENCY-1] |->
+      out_square == SQUARE_W'(longint'($past(in_value, LATENCY)) * longint'($past(in_value, LATENCY))));
+`endif
+
 endmodule
