@@ -76,7 +76,7 @@ package gsb_corr_pkg;
     logic [RETRY_W-1:0]    retry_slot;
   } corr_rsp_req_t;
 
-  // A waited-for tick is tick.port and tick.tag
+  // A waited-for tick is tick.port and tick.tick_time
   typedef struct packed {
     corr_rsp_req_t req;
     logic          wait_valid;

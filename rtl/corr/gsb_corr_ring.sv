@@ -33,12 +33,10 @@ module gsb_corr_ring
     input corr_rsp_t commit_rsp,
 
     // Retirement of every port
-    input  logic [TAG_W-1:0] retired_tag    [NP],
-    input  logic [TAG_W-1:0] newest_tag     [NP],
-    input  logic [   NP-1:0] ring_empty,
-    output logic [TAG_W-1:0] own_retired_tag,
-    output logic [TAG_W-1:0] own_newest_tag,
-    output logic             own_empty,
+    input  logic [ENTRY_TIME_W-1:0] retired_time    [NP],
+    input  logic [          NP-1:0] ring_empty,
+    output logic [ENTRY_TIME_W-1:0] own_retired_time,
+    output logic                    own_empty,
 
     // Table operations
     output logic      op_valid,
@@ -52,7 +50,7 @@ module gsb_corr_ring
 
   localparam int unsigned RD = CFG.ring_depth;
   localparam int unsigned RIW = $clog2(RD);
-  localparam int unsigned WAIT_W = 1 + PORT_W + TAG_W;
+  localparam int unsigned WAIT_W = 1 + PORT_W + ENTRY_TIME_W;
   localparam int unsigned VRD_DEPTH = 8;
 
   typedef logic [RIW:0] pointer_t;
@@ -75,17 +73,16 @@ module gsb_corr_ring
     SLOT_WAITING
   } slot_state_e;
 
-  // A tick has retired once it has left the ring of its port, which holds
-  // the tags after the last retired one up to the newest pushed one. Frames
-  // that never reach the correlator take tags too, so the last retired tag
-  // alone can lag the ring by more than half the tag range.
-  function automatic logic retired(logic [TAG_W-1:0] last_tag, logic [TAG_W-1:0] newest,
-                                   logic empty, logic [TAG_W-1:0] tag);
-    logic [TAG_W-1:0] span;
-    logic [TAG_W-1:0] distance;
-    span     = newest - last_tag;
-    distance = newest - tag;
-    return empty || (distance >= span);
+  // A tick has retired once it has left the ring of its port. A ring holds
+  // its port's frames in SOF order, so that is when the ring is empty or the
+  // tick's SOF is not after the last one retired. Tags cannot tell, because
+  // they restart at 0 after a port reset while frames from before the reset
+  // can still be in the ring.
+  function automatic logic retired(logic [ENTRY_TIME_W-1:0] last_time, logic empty,
+                                   logic [ENTRY_TIME_W-1:0] tick_time);
+    logic [ENTRY_TIME_W-1:0] behind;
+    behind = last_time - tick_time;
+    return empty || !behind[ENTRY_TIME_W-1];
   endfunction
 
   // --------------------------------------------------------------------------
@@ -234,34 +231,35 @@ module gsb_corr_ring
       .rdata(head_wait),
       .wen  (lookup_valid),
       .waddr(lookup_rsp.req.ring_index[RIW-1:0]),
-      .wdata({lookup_rsp.wait_valid, lookup_rsp.tick.port, lookup_rsp.tick.tag})
+      .wdata({lookup_rsp.wait_valid, lookup_rsp.tick.port, lookup_rsp.tick.tick_time})
   );
 
   // --------------------------------------------------------------------------
   // Retry slots for order commits
   // --------------------------------------------------------------------------
 
-  slot_state_e                   slot_state_q   [RETRY_SLOTS];
-  corr_req_t                     slot_req_q     [RETRY_SLOTS];
-  logic        [     PORT_W-1:0] slot_port_q    [RETRY_SLOTS];
-  logic        [      TAG_W-1:0] slot_tag_q     [RETRY_SLOTS];
-  logic                          slot_free;
-  logic        [    RETRY_W-1:0] free_slot;
-  logic                          reissue;
-  logic        [    RETRY_W-1:0] reissue_slot;
-  logic        [RETRY_SLOTS-1:0] slot_ready;
-  logic                          slot_take;
+  slot_state_e                    slot_state_q   [RETRY_SLOTS];
+  corr_req_t                      slot_req_q     [RETRY_SLOTS];
+  logic        [      PORT_W-1:0] slot_port_q    [RETRY_SLOTS];
+  logic        [ENTRY_TIME_W-1:0] slot_time_q    [RETRY_SLOTS];
+  logic                           slot_free;
+  logic        [     RETRY_W-1:0] free_slot;
+  logic                           reissue;
+  logic        [     RETRY_W-1:0] reissue_slot;
+  logic        [ RETRY_SLOTS-1:0] slot_ready;
+  logic                           slot_take;
 
   // Allocation order of the slots: older_q[s][o] is set when slot s was
   // taken before slot o. It replaces an age compare on the retirement path.
-  logic        [RETRY_SLOTS-1:0] older_q        [RETRY_SLOTS];
+  logic        [ RETRY_SLOTS-1:0] older_q        [RETRY_SLOTS];
 
   // Retirement of a waited-for tick is compared a cycle ahead and registered,
-  // because the tags come from every other ring. A slot is ready only while
-  // it is still WAITING, so a flag taken before a reissue cannot repeat it.
-  logic        [RETRY_SLOTS-1:0] slot_retired_q;
-  logic                          head_retired_q;
-  logic                          head_checked_q;
+  // because the retired times come from every other ring. A slot is ready
+  // only while it is still WAITING, so a flag taken before a reissue cannot
+  // repeat it.
+  logic        [ RETRY_SLOTS-1:0] slot_retired_q;
+  logic                           head_retired_q;
+  logic                           head_checked_q;
 
   always_comb begin
     slot_free    = 1'b0;
@@ -294,19 +292,24 @@ module gsb_corr_ring
   // Head retirement
   // --------------------------------------------------------------------------
 
-  logic                   head_wait_valid;
-  logic      [PORT_W-1:0] head_wait_port;
-  logic      [ TAG_W-1:0] head_wait_tag;
-  logic                   head_blocked;
-  logic                   head_wants_op;
-  logic                   head_drops;
-  corr_req_t              head_req;
-  logic                   take_head;
-  logic      [ TAG_W-1:0] last_tag_q;
-  logic      [ TAG_W-1:0] newest_tag_q;
-  logic                   ring_drains;
+  logic                         head_wait_valid;
+  logic      [      PORT_W-1:0] head_wait_port;
+  logic      [ENTRY_TIME_W-1:0] head_wait_time;
+  logic                         head_blocked;
+  logic                         head_wants_op;
+  logic                         head_drops;
+  corr_req_t                    head_req;
+  logic                         take_head;
+  logic      [ENTRY_TIME_W-1:0] last_time_q;
+  logic      [ENTRY_TIME_W-1:0] head_time;
+  logic      [ENTRY_TIME_W-1:0] push_time;
+  logic      [ENTRY_TIME_W-1:0] head_ahead;
+  logic                         ring_drains;
 
-  assign {head_wait_valid, head_wait_port, head_wait_tag} = wait_q;
+  assign {head_wait_valid, head_wait_port, head_wait_time} = wait_q;
+  assign head_time = ENTRY_TIME_W'(time16(entry_q.ts.u));
+  assign push_time = ENTRY_TIME_W'(time16(push_entry.ts.u));
+  assign head_ahead = head_time - last_time_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,18 +318,11 @@ module gsb_corr_ring
       head_checked_q <= 1'b0;
     end else begin
       for (int s = 0; s < RETRY_SLOTS; s++) begin
-        slot_retired_q[s] <= (slot_state_q[s] == SLOT_WAITING) && retired(
-            retired_tag[slot_port_q[s]],
-            newest_tag[slot_port_q[s]],
-            ring_empty[slot_port_q[s]],
-            slot_tag_q[s]
-        );
+        slot_retired_q[s] <= (slot_state_q[s] == SLOT_WAITING) &&
+            retired(retired_time[slot_port_q[s]], ring_empty[slot_port_q[s]], slot_time_q[s]);
       end
       head_retired_q <= retired(
-          retired_tag[head_wait_port],
-          newest_tag[head_wait_port],
-          ring_empty[head_wait_port],
-          head_wait_tag
+          retired_time[head_wait_port], ring_empty[head_wait_port], head_wait_time
       );
       head_checked_q <= head_state_q == HEAD_READY;
     end
@@ -371,8 +367,7 @@ module gsb_corr_ring
     if (!rst_n) begin
       head_state_q <= HEAD_IDLE;
       head_q       <= '0;
-      last_tag_q   <= '0;
-      newest_tag_q <= '0;
+      last_time_q  <= '0;
     end else begin
       unique case (head_state_q)
         HEAD_IDLE:  if (ring_ren) head_state_q <= HEAD_READ;
@@ -385,14 +380,13 @@ module gsb_corr_ring
       end
 
       // A frame pushed into a ring that is left empty has no older frame of
-      // the port still in the ring
+      // the port still in the ring. Otherwise the retired time never moves
+      // back, so a tick read as retired stays so even if a replica's coarse
+      // set gave a later frame an earlier SOF.
       if (push && ring_drains) begin
-        last_tag_q <= push_entry.tag - 1'b1;
-      end else if (advance) begin
-        last_tag_q <= entry_q.tag;
-      end
-      if (push) begin
-        newest_tag_q <= push_entry.tag;
+        last_time_q <= push_time - 1'b1;
+      end else if (advance && !head_ahead[ENTRY_TIME_W-1]) begin
+        last_time_q <= head_time;
       end
     end
   end
@@ -437,16 +431,15 @@ module gsb_corr_ring
       if (slot_take && (free_slot == RETRY_W'(s))) slot_req_q[s] <= head_req;
       if (commit_valid && commit_rsp.wait_valid && (commit_rsp.req.retry_slot == RETRY_W'(s))) begin
         slot_port_q[s] <= commit_rsp.tick.port;
-        slot_tag_q[s]  <= commit_rsp.tick.tag;
+        slot_time_q[s] <= commit_rsp.tick.tick_time;
       end
     end
   end
 
-  assign own_retired_tag = last_tag_q;
-  assign own_newest_tag  = newest_tag_q;
-  assign own_empty       = !has_entry;
-  assign release_valid   = head_drops;
-  assign release_gen     = entry_q.gen;
+  assign own_retired_time = last_time_q;
+  assign own_empty        = !has_entry;
+  assign release_valid    = head_drops;
+  assign release_gen      = entry_q.gen;
 
   logic unused;
   assign unused = ^{vrd, lookup_rsp, commit_rsp, vrd_count};

@@ -238,52 +238,49 @@ module gsb_correlator
   // Rings
   // --------------------------------------------------------------------------
 
-  logic      [TAG_W-1:0] retired_tag   [NP];
-  logic      [TAG_W-1:0] newest_tag    [NP];
-  logic      [   NP-1:0] ring_empty;
-  logic                  port_op_valid [NP];
-  corr_req_t             port_op_req   [NP];
-  logic      [   NP-1:0] port_grant;
-  logic                  release_valid [NP];
-  logic      [GEN_W-1:0] release_gen   [NP];
-  logic      [   NP-1:0] ring_idle;
-  logic                  ring_vrd_ready[NP];
-  logic                  lookup_valid  [NP];
-  logic                  commit_valid  [NP];
-  corr_rsp_t             merged_rsp;
+  logic      [ENTRY_TIME_W-1:0] retired_time  [NP];
+  logic      [          NP-1:0] ring_empty;
+  logic                         port_op_valid [NP];
+  corr_req_t                    port_op_req   [NP];
+  logic      [          NP-1:0] port_grant;
+  logic                         release_valid [NP];
+  logic      [       GEN_W-1:0] release_gen   [NP];
+  logic      [          NP-1:0] ring_idle;
+  logic                         ring_vrd_ready[NP];
+  logic                         lookup_valid  [NP];
+  logic                         commit_valid  [NP];
+  corr_rsp_t                    merged_rsp;
 
   for (genvar p = 0; p < NP; p++) begin : g_ring
     gsb_corr_ring #(
         .CFG       (CFG),
         .PORT_INDEX(p)
     ) u_ring (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .push           (ring_push[p]),
-        .push_entry     (desc_entry),
-        .full           (ring_full[p]),
-        .almost_full    (ring_almost_full[p]),
-        .push_index     (ring_index[p]),
-        .vrd_valid      (vrd_valid && vrd_ready && (PW'(vrd.port) == PW'(p))),
-        .vrd            (vrd),
-        .vrd_ready      (ring_vrd_ready[p]),
-        .flush_ahead    (flush_ahead[p]),
-        .lookup_valid   (lookup_valid[p]),
-        .lookup_rsp     (merged_rsp),
-        .commit_valid   (commit_valid[p]),
-        .commit_rsp     (merged_rsp),
-        .retired_tag    (retired_tag),
-        .newest_tag     (newest_tag),
-        .ring_empty     (ring_empty),
-        .own_retired_tag(retired_tag[p]),
-        .own_newest_tag (newest_tag[p]),
-        .own_empty      (ring_empty[p]),
-        .op_valid       (port_op_valid[p]),
-        .op_req         (port_op_req[p]),
-        .op_grant       (port_grant[p]),
-        .release_valid  (release_valid[p]),
-        .release_gen    (release_gen[p]),
-        .idle           (ring_idle[p])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .push            (ring_push[p]),
+        .push_entry      (desc_entry),
+        .full            (ring_full[p]),
+        .almost_full     (ring_almost_full[p]),
+        .push_index      (ring_index[p]),
+        .vrd_valid       (vrd_valid && vrd_ready && (PW'(vrd.port) == PW'(p))),
+        .vrd             (vrd),
+        .vrd_ready       (ring_vrd_ready[p]),
+        .flush_ahead     (flush_ahead[p]),
+        .lookup_valid    (lookup_valid[p]),
+        .lookup_rsp      (merged_rsp),
+        .commit_valid    (commit_valid[p]),
+        .commit_rsp      (merged_rsp),
+        .retired_time    (retired_time),
+        .ring_empty      (ring_empty),
+        .own_retired_time(retired_time[p]),
+        .own_empty       (ring_empty[p]),
+        .op_valid        (port_op_valid[p]),
+        .op_req          (port_op_req[p]),
+        .op_grant        (port_grant[p]),
+        .release_valid   (release_valid[p]),
+        .release_gen     (release_gen[p]),
+        .idle            (ring_idle[p])
     );
   end
 

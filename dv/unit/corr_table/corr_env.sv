@@ -181,6 +181,7 @@ module corr_env
     bit              lk_wait;
     bit [2:0]        lk_port;
     bit [7:0]        lk_tag;
+    bit [31:0]       lk_t16;
     bit [7:0]        fvg;
     bit              first;
     bit [15:0]       deadline;
@@ -188,8 +189,9 @@ module corr_env
 
   typedef struct {
     m_frame_t frame;
-    bit [2:0] wait_port;
-    bit [7:0] wait_tag;
+    bit [2:0]  wait_port;
+    bit [7:0]  wait_tag;
+    bit [31:0] wait_t16;
   } m_retry_t;
 
   m_frame_t        ring_m         [NP] [ $];
@@ -208,6 +210,14 @@ module corr_env
   // Expected counters
   int unsigned c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait;
   int unsigned c_samples;
+
+  // Table operations issued per bank, sweeps not included
+  int unsigned m_ops[NB];
+
+  function automatic void zero_counts();
+    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+    for (int b = 0; b < NB; b++) m_ops[b] = 0;
+  endfunction
 
   typedef struct {
     bit [4:0]        source;
@@ -375,6 +385,7 @@ module corr_env
 
   function automatic void m_tick_commit(m_frame_t f);
     int own, partner;
+    m_ops[f.key[1:0]]++;
     own = m_own(f);
     if (own < 0) begin
       c_full++;
@@ -398,25 +409,30 @@ module corr_env
   function automatic void m_retract(m_frame_t f);
     int own;
     c_retract++;
+    m_ops[f.key[1:0]]++;
     own = m_own(f);
     if (own >= 0) m_del(own);
   endfunction
 
   // Returns 1 when the order must wait, with the tick it waits for
-  function automatic bit m_order_commit(m_frame_t f, output bit [2:0] wp, output bit [7:0] wt);
+  function automatic bit m_order_commit(m_frame_t f, output bit [2:0] wp, output bit [7:0] wt,
+                                        output bit [31:0] wt16);
     int c;
     m_sample_t s;
-    wp = 0;
-    wt = 0;
-    c  = m_earliest(f, 0);
+    wp   = 0;
+    wt   = 0;
+    wt16 = 0;
+    m_ops[f.key[1:0]]++;
+    c    = m_earliest(f, 0);
     if (c < 0) begin
       c_unmatched++;
       return 0;
     end
     if (table_m[c].state == M_PENDING) begin
       c_wait++;
-      wp = table_m[c].port;
-      wt = table_m[c].tag;
+      wp   = table_m[c].port;
+      wt   = table_m[c].tag;
+      wt16 = table_m[c].t16;
       return 1;
     end
     if (f.first && table_m[c].matched) begin
@@ -444,8 +460,12 @@ module corr_env
     return 0;
   endfunction
 
-  function automatic bit m_in_ring(bit [2:0] p, bit [7:0] t);
-    foreach (ring_m[p][i]) if (!ring_m[p][i].is_order && ring_m[p][i].tag == t) return 1;
+  // A tick is named by its port, tag and SOF, because tags restart after a
+  // port reset while older frames of the port can still be in its ring
+  function automatic bit m_in_ring(bit [2:0] p, bit [7:0] t, bit [31:0] t16);
+    foreach (ring_m[p][i]) begin
+      if (!ring_m[p][i].is_order && ring_m[p][i].tag == t && ring_m[p][i].t16 == t16) return 1;
+    end
     return 0;
   endfunction
 
@@ -457,12 +477,15 @@ module corr_env
       for (int p = 0; p < NP; p++) begin
         // waiting order commits, oldest first
         for (int i = 0; i < retry_m[p].size(); i++) begin
-          if (!m_in_ring(retry_m[p][i].wait_port, retry_m[p][i].wait_tag)) begin
+          if (!m_in_ring(retry_m[p][i].wait_port, retry_m[p][i].wait_tag,
+                         retry_m[p][i].wait_t16)) begin
             bit [2:0] wp;
             bit [7:0] wt;
-            if (m_order_commit(retry_m[p][i].frame, wp, wt)) begin
+            bit [31:0] wt16;
+            if (m_order_commit(retry_m[p][i].frame, wp, wt, wt16)) begin
               retry_m[p][i].wait_port = wp;
               retry_m[p][i].wait_tag  = wt;
+              retry_m[p][i].wait_t16  = wt16;
             end else begin
               retry_m[p].delete(i);
             end
@@ -481,11 +504,12 @@ module corr_env
           end else if (f.verdict == 2) begin
             void'(ring_m[p].pop_front());
             progress = 1;
-          end else if (!(f.lk_wait && m_in_ring(f.lk_port, f.lk_tag))) begin
+          end else if (!(f.lk_wait && m_in_ring(f.lk_port, f.lk_tag, f.lk_t16))) begin
             bit [2:0] wp;
             bit [7:0] wt;
-            if (m_order_commit(f, wp, wt))
-              retry_m[p].push_back('{frame: f, wait_port: wp, wait_tag: wt});
+            bit [31:0] wt16;
+            if (m_order_commit(f, wp, wt, wt16))
+              retry_m[p].push_back('{frame: f, wait_port: wp, wait_tag: wt, wait_t16: wt16});
             void'(ring_m[p].pop_front());
             progress = 1;
           end
@@ -591,6 +615,13 @@ module corr_env
   // waiting for the core to go quiet
   bit back_to_back = 0;
 
+  // Set by a case whose core runs for the time between its events, because
+  // what it checks depends on how long a wait lasts
+  bit timed = 0;
+
+  // Set by a case that also checks the operations of every bank
+  bit ops_checked = 0;
+
   // Descriptor of a new frame; returns its tag
   // Model side of a descriptor
   function automatic m_frame_t model_desc(bit is_order, int port, bit [7:0] tag, bit [63:0] key,
@@ -613,6 +644,7 @@ module corr_env
     f.deadline = d64(f.t16) + 16'(age_m[gen_now[1:0]][group]) + 16'd1;
 
     m_reclaim();
+    m_ops[key[1:0]]++;
     if (is_order) begin
       int c;
       c = m_earliest(f, 0);
@@ -620,6 +652,7 @@ module corr_env
         f.lk_wait = 1;
         f.lk_port = table_m[c].port;
         f.lk_tag  = table_m[c].tag;
+        f.lk_t16  = table_m[c].t16;
         c_wait++;
       end
     end else begin
@@ -807,6 +840,29 @@ module corr_env
         where, c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_samples);
   endtask
 
+  // Each bank issues one sweep per 64 core cycles besides its table
+  // operations, so every bank's count less the model's is the same number of
+  // sweeps. The reads start just after a sweep and end before the next one.
+  task automatic check_bank_ops(string where);
+    bit [31:0] ops[NB];
+    bit [31:0] cycles;
+    longint sweeps;
+    settle();
+    do @(posedge clk); while (int'(u_dut.g_bank[0].u_bank.sweep_timer_q) != 1);
+    for (int b = 0; b < NB; b++) reg_read(R_OPS + 16'(8 * b), ops[b]);
+    reg_read(R_CYCLES, cycles);
+    sweeps = longint'(ops[0]) - longint'(m_ops[0]);
+    for (int b = 0; b < NB; b++) begin
+      $display("%s: bank %0d issued %0d operations, model %0d table operations and %0d sweeps",
+               where, b, ops[b], m_ops[b], sweeps);
+      if (longint'(ops[b]) - longint'(m_ops[b]) != sweeps)
+        fail($sformatf("%s: bank %0d issued %0d operations, want %0d", where, b, ops[b],
+                       longint'(m_ops[b]) + sweeps));
+    end
+    if (sweeps < longint'(cycles / 64) - 1 || sweeps > longint'(cycles / 64) + 1)
+      fail($sformatf("%s: %0d sweeps in %0d core cycles", where, sweeps, cycles));
+  endtask
+
   // --------------------------------------------------------------------------
   // Scenario events
   // --------------------------------------------------------------------------
@@ -814,6 +870,11 @@ module corr_env
   localparam longint unsigned NS16 = 16;  // one ns in 1/16 ns
   localparam longint unsigned BYTE16 = 5;  // 0.32 ns per byte, rounded to 1/16 ns
   localparam longint unsigned US16 = 16_000;
+  localparam longint unsigned CORE_MHZ = 480;
+
+  function automatic longint unsigned core_cycles(longint unsigned t16);
+    return t16 * CORE_MHZ / (1000 * NS16);
+  endfunction
 
   bit [63:0] key_seq = 64'h1234_5678_0000_0000;
 
@@ -979,6 +1040,7 @@ module corr_env
     foreach (events[i]) begin
       frame_t f;
       bit [7:0] tag;
+      if (timed && i > 0) repeat (core_cycles(events[i].t - events[i-1].t)) @(posedge clk);
       advance_to(events[i].t);
       case (events[i].kind)
         EV_DESC: begin
@@ -1007,13 +1069,14 @@ module corr_env
     events.delete();
     frames.delete();
     back_to_back = 0;
+    timed = 0;
   endtask
 
   // --------------------------------------------------------------------------
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 30;
+  localparam int NUM_CASES = 31;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1046,7 +1109,8 @@ module corr_env
         "held results",
         "merge wait",
         "tag gap before a pending tick",
-        "tag reuse after two port resets"
+        "tag reuse after two port resets",
+        "wait on a tick that reuses a cut tick's tag"
     };
     return names[c];
   endfunction
@@ -1302,6 +1366,26 @@ module corr_env
         add_frame(0, 5, k1, 2, t0 + 1000 * NS16, 64, 1);
         add_frame(1, 6, k1, 2, t0 + 4000 * NS16, 64, 1);
       end
+      // As above, but the next tick of port 5 after the second reset takes
+      // the cut tick's tag on a key of its own and ends 950 ns after the long
+      // tick of port 0. The order of port 6 finds it PENDING and must hold its
+      // ring until its verdict, although the cut tick with the same tag
+      // retires first. Only its lookup counts a wait, and its bank sees one
+      // order commit.
+      30: begin
+        timed = 1;
+        back_to_back = 1;
+        ops_checked = 1;
+        add_frame(0, 0, k2, 2, t0 + 50 * NS16, 9000, 1);
+        add_simple(EV_TAG_RESTART, t0 + 100 * NS16, 5);
+        add_frame(1, 5, k2, 2, t0 + 200 * NS16, 64, 1);
+        add_frame(0, 5, k1, 2, t0 + 400 * NS16, 9000, 2);
+        add_simple(EV_FLUSH, t0 + 700 * NS16, 5);
+        add_simple(EV_TAG_RESTART, t0 + 710 * NS16, 5);
+        add_simple(EV_TAG_GAP, t0 + 720 * NS16, 5, 1);
+        add_frame(0, 5, k3, 2, t0 + 1000 * NS16, 9000, 1);
+        add_frame(1, 6, k3, 2, t0 + 1200 * NS16, 64, 1);
+      end
       13: random_traffic(frames_total);
       15: add_simple(EV_IDLE, now16 + 100 * NS16, 0, 300 * US16);
       default: ;
@@ -1428,7 +1512,7 @@ module corr_env
 
     // counters restart here together with the model's
     reg_write(R_CONTROL, 32'd1);
-    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+    zero_counts();
 
     base = now16 + 200 * NS16;
     for (int i = 0; i < per_port; i++) begin
@@ -1580,7 +1664,7 @@ module corr_env
     int ports[$];
 
     reg_write(R_CONTROL, 32'd1);
-    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+    zero_counts();
 
     // Ticks on the burst keys
     if (matched) begin
@@ -1663,7 +1747,7 @@ module corr_env
     bit holding;
 
     reg_write(R_CONTROL, 32'd1);
-    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+    zero_counts();
 
     k = new_key();
     send_desc(0, 0, k, group, now16, tag);
@@ -1727,7 +1811,7 @@ module corr_env
     longint unsigned sof16;
 
     reg_write(R_CONTROL, 32'd1);
-    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+    zero_counts();
 
     for (int b = 1; b < 4; b++) begin
       k = new_key();
@@ -1807,7 +1891,7 @@ module corr_env
     end
     expected.delete();
     expected_count = 0;
-    {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+    zero_counts();
     reclaimed_at = 16'hFFFF;
     for (int n = 0; n < 4; n++) begin
       for (int g = 0; g < 16; g++) begin
@@ -1975,9 +2059,15 @@ module corr_env
         continue;
       end else begin
         build_case(c, frames_total);
+        if (ops_checked) begin
+          reg_write(R_CONTROL, 32'd1);
+          zero_counts();
+        end
         run_events();
       end
       check_counters(case_name(c));
+      if (ops_checked) check_bank_ops(case_name(c));
+      ops_checked = 0;
     end
 
     if (busy_slot != '0) fail("busy_slot set at the end");
