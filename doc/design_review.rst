@@ -219,10 +219,10 @@ and testbenches, C14 to C16 from the closing review, C17 from a later
 reading of the port reset path, C18 and C19 from a review of the
 correlator against its registers and retirement rules, C20 from a run of
 the port benches with the classifier's ready timing of the specification,
-C21 from a review of how a retract finds its entry after port resets, and
+C21 from a review of how a retract finds its entry after port resets,
 C22 from a unit run of the port and time base with a commit right after a
-port release.
-Each fix of C1 to C6 and of C17 to C22 has a test that failed on the earlier
+port release, and C23 from a reading of ring retirement after a tag restart.
+Each fix of C1 to C6 and of C17 to C23 has a test that failed on the earlier
 design. For the later rows the test or
 run named covers the case in the present design.
 
@@ -430,7 +430,7 @@ run named covers the case in the present design.
        outside the span from the last retired tag to the newest pushed one.
        A frame pushed into a ring that is left empty sets the last retired
        tag to the one before its own, which also covers the tag restart
-       after a port reset.
+       after a port reset. Row C23 later replaced the tags with SOF times.
      - Unit test ``corr_table`` (run ``tag_gap``), which timed out on the
        earlier design because the banks never went quiet.
    * - C19
@@ -488,6 +488,30 @@ run named covers the case in the present design.
        never loaded in a commit cycle or the three after it.
      - Unit test ``port_sys`` (run ``release_commit``), which hung on the
        earlier design, and top-level ``top_sys`` run ``release_commit``.
+   * - C23
+     - Port 5 is reset twice, and its first order waits at the ring head on
+       a long tick of port 0, so a tick of port 5 cut by the second reset
+       stays in the ring behind it. The next tick of port 5 takes the cut
+       tick's tag after the tag restart, and an order of port 6 finds it
+       PENDING. Once the cut tick retired, the tag span read the new tick
+       as retired, so the order issued its commit at once and reissued it
+       from a retry slot about every 11 core cycles until the tick's
+       verdict. The sample was right, but each reissue took a bank cycle
+       and counted in WAITS.
+     - serious
+     - A wait names its tick by port and stored tick time, and each ring
+       keeps the SOF time of the last frame it retired in place of its tags.
+       A tick has retired when its port's ring is empty or its time is not
+       after that one. A frame pushed into a ring that is left empty sets
+       the time to one unit before its own, and the time otherwise never
+       moves back. The compare stays in the registered stage ahead of the
+       retry slots and the ring head, where one 31-bit subtract replaces
+       two 8-bit subtracts and a compare. The wait record grows from 12 to
+       35 bits within its RAM tile.
+     - Unit test ``corr_table`` (run ``tag_restart``), which failed on the
+       earlier design with WAITS at 43 instead of 2 and 41 order commits
+       more than the model in the tick's bank during the 950 ns wait. Runs
+       ``tag_gap`` and ``tag_reuse`` cover the cases of C18 and C21.
 
 Specification review
 ====================

@@ -630,9 +630,10 @@ insert         tick descriptor arrives      Allocates a PENDING entry, or
                                             notes for the commit that the
                                             table was full.
 lookup         order descriptor arrives     Finds the earliest candidate. If
-                                            it is PENDING, that tick (port,
-                                            tag) is recorded for the order to
-                                            wait for. Nothing is written.
+                                            it is PENDING, that tick (port
+                                            and tick time) is recorded for
+                                            the order to wait for. Nothing is
+                                            written.
 tick commit    good tick verdict            Marks the entry VALID and resolves
                                             a duplicate partner. Counts table
                                             full if the insert failed.
@@ -715,7 +716,7 @@ the SOF timestamp, the ring index and retry slot, the wait and sample flags,
 and the stored tick as the selection tree saw it. It does not carry the key,
 the deadline or the group settings, which no consumer of a result reads. The
 operation's t16 time is taken from the SOF timestamp, and a waited-for tick
-is the port and tag of the stored tick, so neither is carried twice.
+is the port and tick time of the stored tick, so neither is carried twice.
 
 Rings, waiting and flush tokens
 -------------------------------
@@ -728,15 +729,20 @@ a PENDING tick holds its ring until that tick's port has retired the tick. An
 order whose order commit finds a PENDING earliest candidate is set aside in
 one of four retry slots of its port, and later frames of the port go on
 retiring. When the tick's port has retired the tick, the order commit is
-issued again. When several retry slots of a port are ready, they are issued
-again in the order in which they were taken, and ahead of the ring head. When
-all four retry slots are taken, the ring waits. This cannot deadlock, because
-a waited-for tick has a SOF not after the order's, and each port retires in
-SOF order, so a cycle of waits would need a SOF earlier than itself. A flush
-token retracts the port's frames that have a descriptor but no verdict, in
-order. An order of the reset port that already has a good verdict and waits
-for a PENDING tick of another port is not retracted and keeps waiting. An
-order of any port waiting on a retracted tick then searches again.
+issued again. A waited-for tick is named by its port and stored tick time,
+because a later tick of the port can take the same tag after a port reset
+while the earlier one is still in the ring. A port's frames reach its ring in
+SOF order, so a tick has retired when its port's ring is empty or its tick
+time is not after that of the last frame the ring retired. When several retry
+slots of a port are ready, they are issued again in the order in which they
+were taken, and ahead of the ring head. When all four retry slots are taken,
+the ring waits. This cannot deadlock, because a waited-for tick has a SOF not
+after the order's, and each port retires in SOF order, so a cycle of waits
+would need a SOF earlier than itself. A flush token retracts the port's frames
+that have a descriptor but no verdict, in order. An order of the reset port
+that already has a good verdict and waits for a PENDING tick of another port
+is not retracted and keeps waiting. An order of any port waiting on a
+retracted tick then searches again.
 
 Verdicts and flush tokens are taken from the verdict lane into a queue of
 eight per port and applied to the ring in order. A verdict waits there until

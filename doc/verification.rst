@@ -831,6 +831,11 @@ time_replica       steps and rate changes re-armed just outside the re-arm
                    steps re-armed after their apply with port 0 held about
                    180 ns behind the core, with no replica applying a
                    change that the core replaced or missing one it applied
+corr_table         in run ``tag_restart``, a tick of port 5 takes the tag of
+                   a tick cut by a port reset and an order of port 6 waits on
+                   it. The order must hold its ring until the tick's verdict,
+                   950 ns after the cut tick retires, so WAITS and each
+                   bank's BANK_OPS less its sweeps equal the model's counts
 =================  ==========================================================
 
 Layout configuration
