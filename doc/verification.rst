@@ -144,6 +144,9 @@ unaligned        one write and one read with address bits 1:0 set in every
 regmap           every register address of ``sw/gsb_regs.h`` at the reduced
                  sizes answers OKAY, and the words around the registers answer
                  the error of the specification
+regmap_a to l    one read of every aligned word of one mapped block per run
+                 (blocks 0x0 to 0xB), OKAY exactly at the header addresses and
+                 the error of the specification with zero data elsewhere
 port_counters    frames with FCS, runt, code, preamble and oversize errors and
                  gap error words on every port, each port with its own
                  MAX_LENGTH, exact port and classifier counters
@@ -265,7 +268,25 @@ ERROR_STATUS, which move without a write. A register missing from the design fai
 OKAY read, a register in the design at an address that the header does not
 give fails the probe of its word when it lies in a probed page or just past
 an array, and a register missing from the header stops the build of the DPI
-function. The probe set is not a sweep of the whole address space.
+function. The probe set alone is not a sweep of the whole address space.
+
+The ``regmap_a`` to ``regmap_l`` runs sweep the twelve mapped blocks
+(0x00000 to 0xBFFFF), one block per run, because one read takes four to six
+core cycles and a block of 16,384 words already takes 86 s to 140 s of CPU
+on a loaded machine. Each run brings the design up and builds the header list as
+``regmap`` does, then reads every aligned word of its block once. A read must
+answer OKAY exactly where the header lists a register, and everywhere else
+the response that the first matching row of the response table gives, with
+zero read data. At the reduced sizes every port is present, so that response
+is SLVERR throughout the mapped blocks. ERROR_STATUS is then checked and
+cleared as after the probes. The sweep reads only, because a read of an
+unlisted word has no side effect and each header register is read once, so
+a register that the design decodes at an address that the header does not
+give fails wherever it lies in a mapped block. A write decoded at such an
+address is caught only where ``regmap`` probes it. Each run prints the
+number of words read and of OKAY, SLVERR and DECERR answers beside the
+numbers that the header gives, and fails if a count is zero that the header
+makes nonzero.
 
 The ``port_counters`` run draws for every port a MAX_LENGTH from 256 to 2,000
 bytes and 30 to 50 frames, each good or with one error (bad FCS, a runt of 20
@@ -969,7 +990,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Units, control
      - access rules, register map, commit registers, interrupt sources on
        ``irq``
-     - unaligned, regmap, commit_busy, irq_sources, top_dma/moderation
+     - unaligned, regmap, regmap_a to l, commit_busy, irq_sources,
+       top_dma/moderation
    * - Acceptance 2, one sample per committed pair with the model latency,
        bins equal the count, nothing from a bad FCS
      - records matched to their tick and order, correlator counters,

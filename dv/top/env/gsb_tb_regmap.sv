@@ -44,6 +44,8 @@ class gsb_regmap_test extends gsb_access_test;
   localparam int LIST_REGISTERS = 0;
   localparam int LIST_BEYOND = 1;
   localparam int PAGE_BYTES = 256;
+  localparam int MAPPED_BLOCKS = 12;
+  localparam int BLOCK_BYTES = 32'h1_0000;
   localparam logic [31:0] WRITE_PATTERN = 32'hFFFF_FFFF;
 
   typedef struct {
@@ -63,6 +65,10 @@ class gsb_regmap_test extends gsb_access_test;
   int          decerr_probes;
   int          held_registers;
   int          second_reads;
+  int          sweep_reads;
+  int          sweep_okay;
+  int          sweep_slverr;
+  int          sweep_decerr;
 
   function new(gsb_env env);
     super.new(env);
@@ -244,20 +250,78 @@ class gsb_regmap_test extends gsb_access_test;
     if (block >= 0) check_error_status(block);
   endtask
 
+  // Reads every aligned word of the mapped blocks once. A word answers OKAY
+  // exactly where the header lists a register, and otherwise the error of the
+  // response table with zero data, so a register that the design decodes
+  // outside the header fails here wherever it lies.
+  task automatic sweep_blocks(int first_block, int last_block);
+    logic [ 1:0] resp = '0;
+    logic [ 1:0] expected;
+    logic [31:0] data = '0;
+    logic [19:0] addr;
+    int          expected_okay = 0;
+    int          expected_slverr = 0;
+    int          expected_decerr = 0;
+    int          block_mismatches;
+
+    env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_ERROR_STATUS), 32'hFFFF_FFFF);
+    for (int block = first_block; block <= last_block; block++) begin
+      block_mismatches = 0;
+      for (int offset = 0; offset < BLOCK_BYTES; offset += 4) begin
+        addr = 20'((block * BLOCK_BYTES) + offset);
+        expected = mapped.exists(addr) ? RESP_OKAY : expected_error(addr);
+        case (expected)
+          RESP_OKAY:   expected_okay++;
+          RESP_DECERR: expected_decerr++;
+          default:     expected_slverr++;
+        endcase
+
+        env.bus.read(addr, data, resp);
+        sweep_reads++;
+        case (resp)
+          RESP_OKAY:   sweep_okay++;
+          RESP_SLVERR: sweep_slverr++;
+          RESP_DECERR: sweep_decerr++;
+          default:     ;
+        endcase
+        if (resp !== expected || (expected != RESP_OKAY && data !== 32'h0)) begin
+          block_mismatches++;
+          env.fail($sformatf("sweep 0x%05h: read answered %0d with 0x%08h, expected %0d%s", addr,
+                             resp, data, expected, (expected == RESP_OKAY) ? "" : " and zero"));
+        end
+      end
+      if (block_mismatches != 0)
+        $display("regmap: sweep of block 0x%0h, %0d of %0d words answered otherwise than the header gives",
+                 block, block_mismatches, BLOCK_BYTES / 4);
+      check_error_status(block);
+    end
+
+    $display("regmap: sweep of blocks 0x%0h to 0x%0h, %0d addresses read, %0d OKAY, %0d SLVERR, %0d DECERR",
+             first_block, last_block, sweep_reads, sweep_okay, sweep_slverr, sweep_decerr);
+    $display("regmap: header gives %0d OKAY, %0d SLVERR, %0d DECERR", expected_okay,
+             expected_slverr, expected_decerr);
+    if (sweep_reads != expected_okay + expected_slverr + expected_decerr)
+      env.fail($sformatf("sweep read %0d addresses, expected %0d", sweep_reads,
+                         expected_okay + expected_slverr + expected_decerr));
+    if (expected_okay != 0 && sweep_okay == 0) env.fail("no sweep read answered OKAY");
+    if (expected_slverr != 0 && sweep_slverr == 0) env.fail("no sweep read answered SLVERR");
+    if (expected_decerr != 0 && sweep_decerr == 0) env.fail("no sweep read answered DECERR");
+  endtask
+
   // --------------------------------------------------------------------------
   // Scenario
   // --------------------------------------------------------------------------
 
-  task automatic scenario_regmap();
+  // Bring-up at the reduced sizes, which the design must report, and the
+  // header lists for them. Returns 0 when the lists cannot be built.
+  task automatic prepare(output bit ready);
     logic [31:0] value = '0;
-    realtime     start_time;
 
     // No traffic and no commit, so every register holds still except the
     // few named in hold_mask
     env.reset_all();
     env.wait_ready();
 
-    // The header list is built for the reduced sizes, which the design must report
     env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_CONFIG0), value);
     if (value != {8'(REDUCED_BANKS), 8'(REDUCED_HISTS), 8'(REDUCED_GROUPS), 8'(REDUCED_PORTS)})
       env.fail($sformatf("CONFIG0 0x%08h is not the reduced size", value));
@@ -272,10 +336,19 @@ class gsb_regmap_test extends gsb_access_test;
       env.fail($sformatf("probe checker STATUS 0x%08h is not the reduced size", value));
     env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_ID), value);
     if (value != GSB_CTRL_ID_VALUE) env.fail($sformatf("ID reads 0x%08h", value));
-    if (!build_lists()) return;
+    ready = build_lists();
 
     env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_ERROR_STATUS), 32'hFFFF_FFFF);
     env.bus.wr(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_IRQ_STATUS), 32'hFFFF_FFFF);
+  endtask
+
+  task automatic scenario_regmap();
+    logic [31:0] value = '0;
+    bit          ready;
+    realtime     start_time;
+
+    prepare(ready);
+    if (!ready) return;
     env.bus.timeout_cycles = longint'(ACCESS_TIMEOUT);
     start_time = $realtime;
 
@@ -299,10 +372,36 @@ class gsb_regmap_test extends gsb_access_test;
       env.fail("not every access was answered as specified");
   endtask
 
+  // One slice of the sweep, blocks first_block to last_block. The whole
+  // sweep does not fit in the CPU-time limit of one run, so the runs file
+  // splits it.
+  task automatic scenario_regmap_sweep();
+    int      first_block = 0;
+    int      last_block = MAPPED_BLOCKS - 1;
+    bit      ready;
+    realtime start_time;
+
+    void'($value$plusargs("first_block=%d", first_block));
+    void'($value$plusargs("last_block=%d", last_block));
+    if (first_block < 0 || last_block >= MAPPED_BLOCKS || first_block > last_block) begin
+      env.fail($sformatf("no mapped block in %0d to %0d", first_block, last_block));
+      return;
+    end
+
+    prepare(ready);
+    if (!ready) return;
+    env.bus.timeout_cycles = longint'(ACCESS_TIMEOUT);
+    start_time = $realtime;
+    sweep_blocks(first_block, last_block);
+    env.bus.timeout_cycles = 200000;
+    $display("regmap: %0d core cycles of accesses", longint'(($realtime - start_time) / CORE_PERIOD));
+  endtask
+
   task run(string name);
     case (name)
-      "regmap": scenario_regmap();
-      default:  super.run(name);
+      "regmap":       scenario_regmap();
+      "regmap_sweep": scenario_regmap_sweep();
+      default:        super.run(name);
     endcase
   endtask
 endclass
