@@ -58,6 +58,7 @@ module gsb_dma_format
       .SEGMENTS(ADD_STAGES)
   ) u_wall_add (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (request_q.sample.end_ts.u[WALL_W-1:0]),
       .b       (offset_q),
       .carry_in(1'b0),

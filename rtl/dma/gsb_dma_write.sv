@@ -201,6 +201,7 @@ module gsb_dma_write
       .SEGMENTS(ADD_STAGES)
   ) u_address_add (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (chosen_base_q),
       .b       (chosen_offset_q),
       .carry_in(1'b0),

@@ -4,9 +4,11 @@
 
 module gsb_time_add #(
     parameter int unsigned WIDTH    = 80,
-    parameter int unsigned SEGMENTS = 3
+    parameter int unsigned SEGMENTS = 3,
+    parameter bit          RESET    = 1'b0
 ) (
     input  logic             clk,
+    input  logic             rst_n,
     input  logic [WIDTH-1:0] a,
     input  logic [WIDTH-1:0] b,
     input  logic             carry_in,
@@ -17,7 +19,8 @@ module gsb_time_add #(
 
   // Segment s is added in stage s with the registered carry of segment s - 1.
   // Upper operand bits ride along so every segment sees inputs of one cycle,
-  // and sum appears SEGMENTS cycles after its operands.
+  // and sum appears SEGMENTS cycles after its operands. With RESET every
+  // stage clears to zero, for sums that are used without a valid flag.
   for (genvar s = 0; s < SEGMENTS; s++) begin : g_stage
     localparam int unsigned LO = s * SEG_W;
     localparam int unsigned HI = ((s + 1) * SEG_W < WIDTH) ? (s + 1) * SEG_W - 1 : WIDTH - 1;
@@ -43,8 +46,18 @@ module gsb_time_add #(
       assign result_next = {seg_low, g_stage[s-1].result_q};
     end
 
-    always_ff @(posedge clk) begin
-      result_q <= result_next;
+    if (RESET) begin : g_result_reset
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          result_q <= '0;
+        end else begin
+          result_q <= result_next;
+        end
+      end
+    end else begin : g_result
+      always_ff @(posedge clk) begin
+        result_q <= result_next;
+      end
     end
 
     if (LAST) begin : g_top
@@ -55,28 +68,63 @@ module gsb_time_add #(
       logic                carry_q;
       logic [WIDTH-1:HI+1] upper_a_q;
       logic [WIDTH-1:HI+1] upper_b_q;
+      logic [WIDTH-1:HI+1] upper_a_next;
+      logic [WIDTH-1:HI+1] upper_b_next;
 
       assign seg_sum = {1'b0, seg_a} + {1'b0, seg_b} + (SW + 1)'(seg_carry);
       assign seg_low = seg_sum[SW-1:0];
 
       if (s == 0) begin : g_from_input
-        always_ff @(posedge clk) begin
-          upper_a_q <= a[WIDTH-1:HI+1];
-          upper_b_q <= b[WIDTH-1:HI+1];
-        end
+        assign upper_a_next = a[WIDTH-1:HI+1];
+        assign upper_b_next = b[WIDTH-1:HI+1];
       end else begin : g_from_stage
-        always_ff @(posedge clk) begin
-          upper_a_q <= g_stage[s-1].g_upper.upper_a_q[WIDTH-1:HI+1];
-          upper_b_q <= g_stage[s-1].g_upper.upper_b_q[WIDTH-1:HI+1];
-        end
+        assign upper_a_next = g_stage[s-1].g_upper.upper_a_q[WIDTH-1:HI+1];
+        assign upper_b_next = g_stage[s-1].g_upper.upper_b_q[WIDTH-1:HI+1];
       end
 
-      always_ff @(posedge clk) begin
-        carry_q <= seg_sum[SW];
+      if (RESET) begin : g_upper_reset
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            upper_a_q <= '0;
+            upper_b_q <= '0;
+            carry_q   <= 1'b0;
+          end else begin
+            upper_a_q <= upper_a_next;
+            upper_b_q <= upper_b_next;
+            carry_q   <= seg_sum[SW];
+          end
+        end
+      end else begin : g_upper_free
+        always_ff @(posedge clk) begin
+          upper_a_q <= upper_a_next;
+          upper_b_q <= upper_b_next;
+          carry_q   <= seg_sum[SW];
+        end
       end
     end
   end
 
   assign sum = g_stage[SEGMENTS-1].result_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Stages that a reset cleared hold no sum of earlier operands, so the check
+  // starts SEGMENTS cycles after the reset ends.
+  logic [SEGMENTS-1:0] settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= '0;
+    end else begin
+      settled_q <= SEGMENTS'({settled_q, 1'b1});
+    end
+  end
+
+  a_sum_of_operands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_q[SEGMENTS-1] |-> sum == $past(a + b + WIDTH'(carry_in), SEGMENTS));
+`endif
 
 endmodule

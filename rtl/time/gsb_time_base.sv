@@ -182,23 +182,34 @@ module gsb_time_base
   gsb_time_t               wall_u_q    [ADD_LAT];
   logic      [EPOCH_W-1:0] wall_epoch_q[ADD_LAT];
 
+  // The wall pipeline is reset because the PPS compare and the U_NS_LO
+  // snapshot use it without a valid flag.
   gsb_time_add #(
       .WIDTH   (TIME_W),
-      .SEGMENTS(ADD_LAT)
+      .SEGMENTS(ADD_LAT),
+      .RESET   (1'b1)
   ) u_wall_add (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (now_q.u),
       .b       (offsets_q[now_q.epoch]),
       .carry_in(1'b0),
       .sum     (wall)
   );
 
-  always_ff @(posedge clk) begin
-    wall_u_q[0]     <= now_q.u;
-    wall_epoch_q[0] <= now_q.epoch;
-    for (int i = 1; i < ADD_LAT; i++) begin
-      wall_u_q[i]     <= wall_u_q[i-1];
-      wall_epoch_q[i] <= wall_epoch_q[i-1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < ADD_LAT; i++) begin
+        wall_u_q[i]     <= '0;
+        wall_epoch_q[i] <= '0;
+      end
+    end else begin
+      wall_u_q[0]     <= now_q.u;
+      wall_epoch_q[0] <= now_q.epoch;
+      for (int i = 1; i < ADD_LAT; i++) begin
+        wall_u_q[i]     <= wall_u_q[i-1];
+        wall_epoch_q[i] <= wall_epoch_q[i-1];
+      end
     end
   end
 
@@ -215,6 +226,7 @@ module gsb_time_base
       .SEGMENTS(ADD_LAT)
   ) u_commit_add (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (now_q.u),
       .b       (TIME_W'(incr_q >> LEAD_SHIFT)),
       .carry_in(1'b0),

@@ -51,6 +51,11 @@ module gsb_time_base_adjust
 
   typedef logic [INCR_W-1:0] incr_t;
 
+  // U after a number of cycles at the nominal increment
+  function automatic gsb_time_t start_time(int unsigned cycles);
+    return TIME_W'((ACC_W'(INCR_NOMINAL) * ACC_W'(cycles)) >> (INCR_FRAC_W - TIME_FRAC_W));
+  endfunction
+
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
@@ -75,9 +80,17 @@ module gsb_time_base_adjust
   // --------------------------------------------------------------------------
   // Time counter
   // --------------------------------------------------------------------------
+  // U is zero at reset and advances by the increment from the first cycle
+  // after it, so the ADD_LAT + 1 stages from the counter to now_q reset to
+  // the multiples of the increment that lead zero.
+  localparam int unsigned START_LEAD = ADD_LAT + 1;
+
   gsb_time_t               u_resolved;
 
-  gsb_time_counter u_counter (
+  gsb_time_counter #(
+      .START_INCR(INCR_NOMINAL),
+      .START_LEAD(START_LEAD)
+  ) u_counter (
       .clk         (clk),
       .rst_n       (rst_n),
       .incr        (incr_q),
@@ -106,6 +119,7 @@ module gsb_time_base_adjust
       .SEGMENTS(ADD_LAT)
   ) u_step_cmp (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (u_resolved),
       .b       (~step_ref_q),
       .carry_in(1'b1),
@@ -117,6 +131,7 @@ module gsb_time_base_adjust
       .SEGMENTS(ADD_LAT)
   ) u_rate_cmp (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (u_resolved),
       .b       (~rate_ref_q),
       .carry_in(1'b1),
@@ -125,7 +140,7 @@ module gsb_time_base_adjust
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < ADD_LAT; i++) u_delay_q[i] <= '0;
+      for (int i = 0; i < ADD_LAT; i++) u_delay_q[i] <= start_time(START_LEAD - 1 - i);
     end else begin
       u_delay_q[0] <= u_resolved;
       for (int i = 1; i < ADD_LAT; i++) u_delay_q[i] <= u_delay_q[i-1];
@@ -243,6 +258,7 @@ module gsb_time_base_adjust
       .SEGMENTS(ADD_LAT)
   ) u_arm_add (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (arm_wall),
       .b       (~offsets_q[epoch_q]),
       .carry_in(1'b1),
@@ -254,6 +270,7 @@ module gsb_time_base_adjust
       .SEGMENTS(ADD_LAT)
   ) u_offset_add (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (offsets_q[epoch_q]),
       .b       (step_delta_reg),
       .carry_in(1'b0),

@@ -5,7 +5,9 @@
 module gsb_time_counter
   import gsb_pkg::*;
 #(
-    localparam int unsigned ACC_W = TIME_NS_W + INCR_FRAC_W
+    parameter  logic        [INCR_FRAC_W+1:0] START_INCR = '0,
+    parameter  int unsigned                   START_LEAD = 0,
+    localparam int unsigned                   ACC_W      = TIME_NS_W + INCR_FRAC_W
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -22,6 +24,19 @@ module gsb_time_counter
 
   typedef logic [SEG_W-1:0] segment_t;
   typedef logic [1:0] carry_t;
+
+  // --------------------------------------------------------------------------
+  // Reset values
+  // --------------------------------------------------------------------------
+  // Each stage resets to the value it would hold had the count run at
+  // START_INCR from zero, with time_out START_LEAD increments ahead of zero.
+  // A user that delays time_out by START_LEAD cycles then sees the time
+  // advance in the first cycle after the reset ends. The values are constants,
+  // so the reset costs no logic.
+  localparam logic [ACC_W-1:0] START_OUT = ACC_W'(START_INCR) * ACC_W'(START_LEAD);
+  localparam logic [ACC_W-1:0] START_R2 = START_OUT + ACC_W'(START_INCR);
+  localparam logic [ACC_W-1:0] START_R1 = START_R2 + ACC_W'(START_INCR);
+  localparam logic [ACC_W-1:0] START_ACC = START_R1 + ACC_W'(START_INCR);
 
   // --------------------------------------------------------------------------
   // Accumulator
@@ -50,7 +65,7 @@ module gsb_time_counter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < SEGMENTS; i++) seg_q[i] <= '0;
+      for (int i = 0; i < SEGMENTS; i++) seg_q[i] <= START_ACC[i*SEG_W+:SEG_W];
       for (int i = 0; i < SEGMENTS - 1; i++) carry_q[i] <= '0;
     end else begin
       for (int i = 0; i < SEGMENTS; i++) seg_q[i] <= seg_sum[i][SEG_W-1:0];
@@ -91,23 +106,23 @@ module gsb_time_counter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_seg0_q  <= '0;
-      r1_seg1_q  <= '0;
+      r1_seg0_q  <= START_R1[SEG_W-1:DROP_W];
+      r1_seg1_q  <= START_R1[SEG_W+:SEG_W];
       r1_carry_q <= 1'b0;
-      r1_seg2_q  <= '0;
-      r1_seg3_q  <= '0;
+      r1_seg2_q  <= START_R1[2*SEG_W+:SEG_W];
+      r1_seg3_q  <= START_R1[3*SEG_W+:SEG_W];
       r1_pend1_q <= '0;
       r1_pend2_q <= '0;
-      r2_seg0_q  <= '0;
-      r2_seg1_q  <= '0;
-      r2_seg2_q  <= '0;
+      r2_seg0_q  <= START_R2[SEG_W-1:DROP_W];
+      r2_seg1_q  <= START_R2[SEG_W+:SEG_W];
+      r2_seg2_q  <= START_R2[2*SEG_W+:SEG_W];
       r2_carry_q <= 1'b0;
-      r2_seg3_q  <= '0;
+      r2_seg3_q  <= START_R2[3*SEG_W+:SEG_W];
       r2_pend2_q <= '0;
-      r3_seg0_q  <= '0;
-      r3_seg1_q  <= '0;
-      r3_seg2_q  <= '0;
-      r3_seg3_q  <= '0;
+      r3_seg0_q  <= START_OUT[SEG_W-1:DROP_W];
+      r3_seg1_q  <= START_OUT[SEG_W+:SEG_W];
+      r3_seg2_q  <= START_OUT[2*SEG_W+:SEG_W];
+      r3_seg3_q  <= START_OUT[3*SEG_W+:SEG_W];
     end else begin
       r1_seg0_q  <= seg_q[0][SEG_W-1:DROP_W];
       r1_seg1_q  <= r1_sum[SEG_W-1:0];

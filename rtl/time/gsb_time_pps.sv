@@ -251,6 +251,7 @@ module gsb_time_pps
       .SEGMENTS(ADD_LAT)
   ) u_back_add (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (edge_u_q),
       .b       (edge_back_q),
       .carry_in(1'b1),
@@ -262,6 +263,7 @@ module gsb_time_pps
       .SEGMENTS(ADD_LAT)
   ) u_wall_add (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (back_u),
       .b       (offsets[epoch_pipe_q[ADD_LAT+SYNC_CYCLES]]),
       .carry_in(1'b0),

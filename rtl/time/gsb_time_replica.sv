@@ -99,6 +99,7 @@ module gsb_time_replica
       .SEGMENTS(ADD_LAT)
   ) u_step_cmp (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (u_resolved),
       .b       (~step_time_q),
       .carry_in(1'b1),
@@ -110,6 +111,7 @@ module gsb_time_replica
       .SEGMENTS(ADD_LAT)
   ) u_rate_cmp (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (u_resolved),
       .b       (~rate_time_q),
       .carry_in(1'b1),
@@ -230,6 +232,7 @@ module gsb_time_replica
       .SEGMENTS(ADD_LAT)
   ) u_target_add (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (msg_u_q),
       .b       (CROSSING_DELAY),
       .carry_in(1'b0),
@@ -241,6 +244,7 @@ module gsb_time_replica
       .SEGMENTS(ADD_LAT)
   ) u_error_add (
       .clk     (clk),
+      .rst_n   (rst_n),
       .a       (pop_u_delay_q[ADD_LAT-1]),
       .b       (~target),
       .carry_in(1'b1),
