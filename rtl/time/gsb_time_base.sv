@@ -474,8 +474,9 @@ module gsb_time_base
         event_q <= event_q | event_set;
       end
 
+      // a capture in the cycle of a clear is counted after it
       if (access && is_write && offset == REG_CTRL && reg_req.wdata[CTRL_CLEAR]) begin
-        cap_count_q <= '0;
+        cap_count_q <= 32'(capture_valid);
       end else if (capture_valid && cap_count_q != '1) begin
         cap_count_q <= cap_count_q + 1'b1;
       end

@@ -642,6 +642,93 @@ module tb_time_base;
     end
   endtask
 
+  // CTRL.CLEAR written at cycle offsets around the cycle in which a pps_in
+  // edge is captured, that is the cycle of its time_event pulse. The clear
+  // comes first, so CAP_COUNT reads 1 when the capture falls in the accept
+  // cycle of the write or later, and 0 when it falls earlier. Each trial
+  // starts with a capture of its own, so a lost clear shows as well.
+  int capture_cycle = -1;
+
+  always @(negedge clk) begin
+    if (rst_n && irq_src.time_event) capture_cycle = cycle;
+  end
+
+  task automatic pps_edge(input int high_cycles);
+    @(negedge clk);
+    pps_in = 1'b1;
+    wait_cycles(high_cycles);
+    @(negedge clk);
+    pps_in = 1'b0;
+  endtask
+
+  task automatic cap_clear_case();
+    logic [31:0] word;
+    int          accept_cycle;
+    int          start_cycle;
+    int          expected;
+    int          earlier;
+    int          same;
+    int          later;
+    earlier = 0;
+    same    = 0;
+    later   = 0;
+    for (int lead = 0; lead < 16; lead++) begin
+      pps_edge(10);
+      wait_cycles(20);
+      reg_write(16'h008, 32'hF);
+      start_cycle = cycle;
+
+      // edge, then the write lead cycles later
+      @(negedge clk);
+      pps_in = 1'b1;
+      wait_cycles(lead + 1);
+      #1ps;
+      reg_req = '{valid: 1'b1, write: 1'b1, addr: {BLK_TIME, 16'h000}, wdata: 32'h103};
+      @(negedge clk);
+      accept_cycle = cycle;
+      @(negedge clk);
+      if (!reg_rsp.ready) begin
+        $display("ERROR: CLEAR write not answered in the cycle after it was presented");
+        errors++;
+      end
+      @(posedge clk);
+      #1ps;
+      reg_req = '0;
+      wait_cycles(30);
+      @(negedge clk);
+      pps_in = 1'b0;
+      wait_cycles(5);
+
+      if (capture_cycle <= start_cycle) begin
+        $display("ERROR: trial %0d, no capture seen", lead);
+        errors++;
+        continue;
+      end
+      expected = (capture_cycle >= accept_cycle) ? 1 : 0;
+      if (capture_cycle < accept_cycle) earlier++;
+      else if (capture_cycle == accept_cycle) same++;
+      else later++;
+      reg_read(16'h0EC, word);
+      if (word != 32'(expected)) begin
+        $display("ERROR: capture %0d cycles after the CLEAR write, CAP_COUNT %0d, expected %0d",
+                 capture_cycle - accept_cycle, word, expected);
+        errors++;
+      end
+      reg_read(16'h008, word);
+      if (word != 32'h1) begin
+        $display("ERROR: EVENT 0x%0h after a capture around a CLEAR write", word);
+        errors++;
+      end
+    end
+    if (earlier == 0 || same == 0 || later == 0) begin
+      $display("ERROR: CLEAR write: %0d captures before, %0d in, %0d after its cycle", earlier,
+               same, later);
+      errors++;
+    end
+    $display("CLEAR write: %0d captures before, %0d in, %0d after its cycle", earlier, same,
+             later);
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -686,6 +773,7 @@ module tb_time_base;
     if (test_name != "") begin
       if (test_name == "reset_count") reset_count_case();
       else if (test_name == "short_reset") short_reset_case();
+      else if (test_name == "cap_clear") cap_clear_case();
       else begin
         $display("ERROR: unknown test %s", test_name);
         errors++;
