@@ -219,10 +219,11 @@ and testbenches, C14 to C16 from the closing review, C17 from a later
 reading of the port reset path, C18 and C19 from a review of the
 correlator against its registers and retirement rules, C20 from a run of
 the port benches with the classifier's ready timing of the specification,
-C21 from a review of how a retract finds its entry after port resets, and
+C21 from a review of how a retract finds its entry after port resets,
 C22 from a unit run of the port and time base with a commit right after a
-port release.
-Each fix of C1 to C6 and of C17 to C22 has a test that failed on the earlier
+port release, and C23 to C25 from a review of the time base under short
+core resets and of its capture count.
+Each fix of C1 to C6 and of C17 to C25 has a test that failed on the earlier
 design. For the later rows the test or
 run named covers the case in the present design.
 
@@ -488,6 +489,44 @@ run named covers the case in the present design.
        never loaded in a commit cycle or the three after it.
      - Unit test ``port_sys`` (run ``release_commit``), which hung on the
        earlier design, and top-level ``top_sys`` run ``release_commit``.
+   * - C23
+     - A core reset that spans two clock edges, the shortest that the reset
+       synchronizer releases, leaves the last stage of the unreset wall-time
+       pipeline (U, epoch and the three-stage W adder) holding the time from
+       before the reset. After W had passed a whole second, the first
+       U_NS_LO read returned the old U, and the PPS compare fired at once,
+       raising ``pps_out`` with EVENT.PPS_OUT and a ``time_event`` pulse.
+     - serious
+     - The wall-time pipeline is reset. The adder takes a reset option that
+       only this instance uses, so the other wide adders keep their plain
+       flops, and no gate is added to the adder or compare paths.
+     - Unit test ``time_base`` (run ``short_reset``), which failed on the
+       earlier design with a U_NS_LO of 30,002 ns, ``pps_out`` high for the
+       whole window and EVENT 0x8.
+   * - C24
+     - ``now.u`` stood still at zero for seven cycles after every core reset,
+       because the counter's resolve stages and the apply-compare delay
+       restarted from zero. A TC_SYNC loaded in those cycles carried a U
+       that the core reached only later, so its replica started up to seven
+       increments ahead of the core.
+     - minor
+     - The stages from the accumulator to ``now`` reset to the multiples of
+       the nominal increment that lead zero, which are constants. ``now.u``
+       is zero until the first edge after the reset and advances by the
+       increment at every edge from then on, as the time register section
+       states.
+     - Unit test ``time_base`` (run ``reset_count``), which failed on the
+       earlier design with U unchanged in cycles 1 to 7.
+   * - C25
+     - A CTRL.CLEAR write accepted in the cycle in which a ``pps_in`` edge is
+       captured zeroed CAP_COUNT and lost that edge, while the capture
+       registers and EVENT.PPS_CAPTURED showed it.
+     - minor
+     - The clear takes effect first and the capture of that cycle is
+       counted after it, so CAP_COUNT reads 1. The PPS section of the time
+       register chapter states the rule.
+     - Unit test ``time_base`` (run ``cap_clear``), which failed on the
+       earlier design with CAP_COUNT 0 for the capture in the write's cycle.
 
 Specification review
 ====================

@@ -833,6 +833,10 @@ time_base/short_reset  a core reset that spans two clock edges, the shortest
                        passed a whole second, with a U_NS_LO read in the first
                        cycle after it and no PPS pulse or event for 3,000
                        cycles
+time_base/cap_clear    CTRL.CLEAR written at sixteen cycle offsets around the
+                       capture of a ``pps_in`` edge, with CAP_COUNT 0 for a
+                       capture before the write's cycle and 1 for one in it
+                       or after it, and PPS_CAPTURED set every time
 time_replica           steps and rate changes re-armed just outside the re-arm
                        guard, just inside it and in their apply cycles, and
                        steps re-armed after their apply with port 0 held about

@@ -131,6 +131,13 @@ and CAP_EPOCH is that epoch. An edge just before a step's apply time is
 therefore captured in the old epoch even when it is detected after the step
 has applied. The capture registers hold their values until the next edge.
 
+``CAP_COUNT`` counts captured edges and saturates at its maximum. An edge is
+counted, and ``EVENT.PPS_CAPTURED`` is set, in the cycle in which the
+``time_event`` source pulses for it. A write of 1 to ``CTRL.CLEAR`` that is
+accepted in that same cycle clears the count first, and the edge is then
+counted, so CAP_COUNT reads 1 and agrees with the capture registers and the
+event.
+
 Time and control messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -172,10 +179,15 @@ Resets
 
 A core reset returns U, the offsets, the epoch, the increment and every
 register to their reset values, and drops any armed change and waiting
-message. When it ends, TC_SYNC is sent to every port. While a port is in
-reset (``port_in_reset`` high) its waiting messages are discarded, and TC_SYNC
-follows once ``port_in_reset`` is low and no barrier is pending, then any
-armed rate change and step. A replica is reset with its port domain, which a
+message. This holds for a reset of any length, down to one that spans two
+clock edges, and no value from before the reset is seen afterwards at
+``now``, ``pps_out``, the events or a register read. When the reset ends,
+TC_SYNC is sent to every port. ``now.u`` stays zero until the first clock edge
+after the reset ends, and advances by the increment at that edge and at every
+later one, so a TC_SYNC carries the core's U of the cycle in which it is
+loaded. While a port is in reset (``port_in_reset`` high) its waiting
+messages are discarded, and TC_SYNC follows once ``port_in_reset`` is low and
+no barrier is pending, then any armed rate change and step. A replica is reset with its port domain, which a
 core reset also resets, and takes its time, epoch and increment from the
 TC_SYNC that follows.
 
