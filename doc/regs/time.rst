@@ -187,9 +187,9 @@ after the reset ends, and advances by the increment at that edge and at every
 later one, so a TC_SYNC carries the core's U of the cycle in which it is
 loaded. While a port is in reset (``port_in_reset`` high) its waiting
 messages are discarded, and TC_SYNC follows once ``port_in_reset`` is low and
-no barrier is pending, then any armed rate change and step. A replica is reset with its port domain, which a
-core reset also resets, and takes its time, epoch and increment from the
-TC_SYNC that follows.
+no barrier is pending, then any armed rate change and step. A replica is
+reset with its port domain, which a core reset also resets, and takes its
+time, epoch and increment from the TC_SYNC that follows.
 
 Port replica
 ~~~~~~~~~~~~

@@ -123,8 +123,9 @@ module gsb_time_add #(
   end
 
   a_sum_of_operands :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      settled_q[SEGMENTS-1] |-> sum == $past(a + b + WIDTH'(carry_in), SEGMENTS));
+  assert property (@(posedge clk) disable iff (!rst_n) settled_q[SEGMENTS-1] |-> sum == $past(
+      a + b + WIDTH'(carry_in), SEGMENTS
+  ));
 `endif
 
 endmodule

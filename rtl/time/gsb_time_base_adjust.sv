@@ -85,7 +85,7 @@ module gsb_time_base_adjust
   // the multiples of the increment that lead zero.
   localparam int unsigned START_LEAD = ADD_LAT + 1;
 
-  gsb_time_t               u_resolved;
+  gsb_time_t u_resolved;
 
   gsb_time_counter #(
       .START_INCR(INCR_NOMINAL),
