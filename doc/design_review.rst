@@ -222,10 +222,11 @@ the port benches with the classifier's ready timing of the specification,
 C21 from a review of how a retract finds its entry after port resets,
 C22 from a unit run of the port and time base with a commit right after a
 port release, C23 from a check of the house rule of assertions at the
-end of each module, and C24 from a reading of ring retirement after a tag
-restart.
-Each fix of C1 to C6, of C17 to C22 and of C24 has a test that failed on the
-earlier
+end of each module, C24 from a reading of ring retirement after a tag
+restart, and C25 to C27 from a review of the time base under short core
+resets and of its capture count.
+Each fix of C1 to C6, of C17 to C22 and of C24 to C27 has a test that failed
+on the earlier
 design. For the later rows the test or
 run named covers the case in the present design.
 
@@ -433,7 +434,7 @@ run named covers the case in the present design.
        outside the span from the last retired tag to the newest pushed one.
        A frame pushed into a ring that is left empty sets the last retired
        tag to the one before its own, which also covers the tag restart
-       after a port reset. Row C23 later replaced the tags with SOF times.
+       after a port reset. Row C24 later replaced the tags with SOF times.
      - Unit test ``corr_table`` (run ``tag_gap``), which timed out on the
        earlier design because the banks never went quiet.
    * - C19
@@ -529,6 +530,44 @@ run named covers the case in the present design.
        earlier design with WAITS at 43 instead of 2 and 41 order commits
        more than the model in the tick's bank during the 950 ns wait. Runs
        ``tag_gap`` and ``tag_reuse`` cover the cases of C18 and C21.
+   * - C25
+     - A core reset that spans two clock edges, the shortest that the reset
+       synchronizer releases, leaves the last stage of the unreset wall-time
+       pipeline (U, epoch and the three-stage W adder) holding the time from
+       before the reset. After W had passed a whole second, the first
+       U_NS_LO read returned the old U, and the PPS compare fired at once,
+       raising ``pps_out`` with EVENT.PPS_OUT and a ``time_event`` pulse.
+     - serious
+     - The wall-time pipeline is reset. The adder takes a reset option that
+       only this instance uses, so the other wide adders keep their plain
+       flops, and no gate is added to the adder or compare paths.
+     - Unit test ``time_base`` (run ``short_reset``), which failed on the
+       earlier design with a U_NS_LO of 30,002 ns, ``pps_out`` high for the
+       whole window and EVENT 0x8.
+   * - C26
+     - ``now.u`` stood still at zero for seven cycles after every core reset,
+       because the counter's resolve stages and the apply-compare delay
+       restarted from zero. A TC_SYNC loaded in those cycles carried a U
+       that the core reached only later, so its replica started up to seven
+       increments ahead of the core.
+     - minor
+     - The stages from the accumulator to ``now`` reset to the multiples of
+       the nominal increment that lead zero, which are constants. ``now.u``
+       is zero until the first edge after the reset and advances by the
+       increment at every edge from then on, as the time register section
+       states.
+     - Unit test ``time_base`` (run ``reset_count``), which failed on the
+       earlier design with U unchanged in cycles 1 to 7.
+   * - C27
+     - A CTRL.CLEAR write accepted in the cycle in which a ``pps_in`` edge is
+       captured zeroed CAP_COUNT and lost that edge, while the capture
+       registers and EVENT.PPS_CAPTURED showed it.
+     - minor
+     - The clear takes effect first and the capture of that cycle is
+       counted after it, so CAP_COUNT reads 1. The PPS section of the time
+       register chapter states the rule.
+     - Unit test ``time_base`` (run ``cap_clear``), which failed on the
+       earlier design with CAP_COUNT 0 for the capture in the write's cycle.
 
 Specification review
 ====================
