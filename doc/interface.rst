@@ -146,6 +146,13 @@ A port reset alone has the following effects.
   without a record.
 * A header window that is complete but not yet taken by the classifier when
   the reset begins is dropped, with the verdict of its frame.
+* A count that has not been added to the port's counters when the reset is
+  seen in the core domain is discarded. This applies to a frame whose end
+  fields are still in the record FIFOs, to gap errors and ingress overruns
+  that wait in the port domain or in the FIFOs to be reported with a later
+  frame, and to the gap errors that the assembler carries from a frame it
+  has dropped. The first frame after the reset therefore reports only the
+  gap errors found after the reset ends. The counters keep their values.
 * A flush token is placed on the verdict lane behind the port's last
   delivered verdict. It retracts, in order, every frame of the port whose
   window was delivered and whose verdict was not, so no table or ring entry

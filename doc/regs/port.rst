@@ -67,10 +67,10 @@ INGRESS_OVERRUNS or INGRESS_TRUNCATED raises the ``error`` interrupt source.
 
 A frame is counted when its end fields reach the core-side assembler. A port
 reset leaves every counter and RECORD_PEAK unchanged, because they are
-cleared only by a core reset or CLEAR. A frame cut by a port reset, and a
-frame whose end fields are still in the record FIFOs when the reset is seen
-in the core domain, is counted in none of them (FRAMES, GOOD_FRAMES and
-BYTES included).
+cleared only by a core reset or CLEAR. It discards the counts not yet added
+(section 2.4), so a frame cut by the reset, or whose end fields are still in
+the record FIFOs when the reset is seen in the core domain, is counted in
+none of them (FRAMES, GOOD_FRAMES and BYTES included).
 
 Frame rules
 ~~~~~~~~~~~
@@ -110,7 +110,8 @@ character or a terminate adds one to the gap error count. A start character
 that follows a terminate in the same word is not accepted, so that frame is
 discarded and counted as one gap error word for each of its words. The count
 saturates at 255 and is reported with the next frame, and a frame dropped by
-an ingress overrun passes its count on to the frame after it.
+an ingress overrun passes its count on to the frame after it unless a port
+reset discards it first.
 
 A frame is dropped whole as an ingress overrun in three cases. The receiver
 drops it at its start character when the clock-crossing FIFO has fewer than

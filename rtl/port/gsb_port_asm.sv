@@ -394,7 +394,8 @@ module gsb_port_asm
   // Dropped frames
   // --------------------------------------------------------------------------
   // The entries of a dropped frame are popped with no frame active, so they
-  // leave nothing behind. Its gap errors move to the next delivered frame.
+  // leave nothing behind. Its gap errors move to the next delivered frame,
+  // unless a port reset discards them first.
   logic [GAP_ERR_W:0] gap_sum;
   logic discard_end;
 
@@ -415,7 +416,9 @@ module gsb_port_asm
         discard_q <= 1'b0;
       end
 
-      if (discard_end) begin
+      if (port_reset) begin
+        gap_carry_q <= '0;
+      end else if (discard_end) begin
         gap_carry_q <= gap_sum[GAP_ERR_W] ? '1 : gap_sum[GAP_ERR_W-1:0];
       end else if (do_word && rec_data.end_valid) begin
         gap_carry_q <= '0;
@@ -490,6 +493,9 @@ module gsb_port_asm
   // Windows stay empty from a port reset until its flush token has gone
   a_no_window_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) flush_pending_q |-> !win_valid);
+
+  a_no_carry_through_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) port_reset |=> gap_carry_q == '0);
 
   a_discard_not_sent :
   assert property (@(posedge clk) disable iff (!rst_n) vrd_discard |-> !vrd_valid);
