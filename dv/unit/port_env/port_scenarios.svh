@@ -702,6 +702,81 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // START refused behind a cut frame
+  // --------------------------------------------------------------------------
+  // A marker holds the window lane, a probe frame of 400 to 680 bytes fills
+  // part of the record FIFO and the 1518-byte probe frame behind it is cut.
+  // Once the lane moves, the earlier frame drains ahead of the cut START, so
+  // minimum frames arriving then find room and must still be refused. Each
+  // round moves the release and the drain against the minimum frames.
+  localparam int START_ROOM_ENTRIES = 22;
+
+  int refused_behind_cut = 0;
+  int refused_for_room = 0;
+  bit cut_open = 0;
+
+  // A cut START can be in the FIFO only from its cut to its bad verdict
+  always @(posedge clk_core) begin
+    if (rst_core_n && u_dut.u_admit.in_valid_q && u_dut.u_admit.in_q.kind == FREC_START &&
+        !u_dut.u_admit.write) begin
+      if (int'(u_dut.u_admit.free) < START_ROOM_ENTRIES) refused_for_room++;
+      else if (cut_open) refused_behind_cut++;
+      else fail($sformatf("start refused with %0d free entries and no cut frame",
+                          u_dut.u_admit.free));
+    end
+    if (rst_core_n && u_dut.u_admit.cut) cut_open = 1;
+    if (rst_core_n && vrd_valid && vrd_ready && vrd.kind == VERDICT_END && vrd.errors.truncated)
+      cut_open = 0;
+  end
+
+  task automatic run_cut_refusal();
+    int          rounds = 8;
+    logic [31:0] overruns;
+    logic [31:0] truncated;
+
+    sync_port(8'd60);
+    set_max_length(MAX_FRAME);
+    checking        = 0;
+    stall_truncated = 0;
+    error_events    = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int guard = 0;
+      int room_drops = refused_for_room;
+      int refused = refused_behind_cut;
+      queue_marker_stall(8'(61 + round), 0);
+      send_frame(400 + 40 * round, ETH_PROBE_DFLT);
+      send_frame(1518, ETH_PROBE_DFLT);
+      for (int i = 0; i < 40; i++) send_frame(64, ETH_IPV4);
+
+      // The lane moves once the cut frame has ended on the wire
+      while (refused_for_room == room_drops && guard < 20000) begin
+        @(posedge clk_core);
+        guard++;
+      end
+      if (refused_for_room == room_drops)
+        fail($sformatf("round %0d: no start was dropped for room while the lane was held", round));
+      repeat (3 * round) @(posedge clk_core);
+      win_ready_pct = 100;
+      while (stim.q.size() != 0) @(posedge clk_port);
+      repeat (200) @(posedge clk_port);
+      check_accounting();
+      $display("cut refusal round %0d: %0d starts refused behind the cut START", round,
+               refused_behind_cut - refused);
+    end
+
+    reg_read(R_OVERRUNS, overruns);
+    reg_read(R_TRUNCATED, truncated);
+    $display("cut refusal: %0d starts refused behind a cut START, %0d for room, %0d cut, %0d overruns",
+             refused_behind_cut, refused_for_room, truncated, overruns);
+    if (refused_behind_cut == 0) fail("no start was refused behind the START of a cut frame");
+    if (truncated != rounds || stall_truncated != rounds)
+      fail($sformatf("INGRESS_TRUNCATED %0d, %0d cut verdicts, expected %0d", truncated,
+                     stall_truncated, rounds));
+    if (error_events == 0) fail("no error event for the losses");
+    if (busy_slot != 0) fail($sformatf("busy_slot %b with nothing in flight", busy_slot));
+  endtask
+
+  // --------------------------------------------------------------------------
   // Transmit path: timestamp insertion, FCS and gap, looped back to receive
   // --------------------------------------------------------------------------
   byte unsigned tx_sent_q[$][$];
@@ -1211,6 +1286,116 @@
       fail($sformatf("%0d flush tokens, expected 3", flushes_received));
   endtask
 
+  // --------------------------------------------------------------------------
+  // Counts waiting at a port reset
+  // --------------------------------------------------------------------------
+  // With the window lane held, the assembler drops a 9,216-byte probe frame
+  // at its START and carries the gap errors reported with it. A minimum frame
+  // then waits in the record FIFO and gap errors wait in the port domain when
+  // the port is reset. None of these counts may reach the counters, so the
+  // first frame after the reset reports only the gap errors sent after it.
+  task automatic put_gap_words(int count);
+    for (int i = 0; i < count; i++) begin
+      align_to(0);
+      put_ctrl(XGMII_ERROR);
+      put_idle(7);
+    end
+  endtask
+
+  function automatic longint unsigned counter_at(const ref logic [31:0] values[COUNTER_WORDS],
+                                                 input int offset, input bit wide);
+    int index;
+    index = (offset - COUNTER_FIRST) / 4;
+    return wide ? {values[index+1], values[index]} : longint'(values[index]);
+  endfunction
+
+  task automatic expect_moved(string name, int offset, bit wide,
+                              const ref logic [31:0] saved[COUNTER_WORDS],
+                              const ref logic [31:0] current[COUNTER_WORDS],
+                              input longint unsigned by);
+    longint unsigned moved;
+    moved = counter_at(current, offset, wide) - counter_at(saved, offset, wide);
+    if (moved != by) fail($sformatf("%s moved by %0d across the reset, model %0d", name, moved, by));
+  endtask
+
+  task automatic run_reset_carry();
+    logic [31:0] saved  [COUNTER_WORDS];
+    logic [31:0] current[COUNTER_WORDS];
+    counts_t     at_reset;
+    bit          arrived;
+
+    sync_port(8'd44);
+    set_max_length(MAX_FRAME);
+    for (int i = 0; i < 12; i++) begin
+      put_gap_words($urandom_range(2, 0));
+      send_frame($urandom_range(300, 64), pick_type(20));
+    end
+    wait_drained();
+    check_counters(1);
+    check_accounting();
+
+    // Dropped frame, waiting frame and waiting gap errors
+    checking      = 0;
+    win_ready_pct = 0;
+    send_frame(64, ETH_IPV4);
+    send_frame(64, ETH_IPV4);
+    put_gap_words(6);
+    send_frame(MAX_FRAME, ETH_PROBE_DFLT);
+    put_gap_words(4);
+    send_frame(64, ETH_IPV4);
+    put_gap_words(3);
+    while (stim.q.size() != 0) @(posedge clk_port);
+    repeat (100) @(posedge clk_port);
+    if (u_dut.u_asm.gap_carry_q == 0) fail("the assembler carries no gap count into the reset");
+    if (u_dut.u_rx.gap_count_q == 0) fail("no gap count waits in the port domain");
+    read_counters(saved);
+    at_reset = m_counts;
+
+    // Quiet wire around the reset, so every gap error after it is known
+    checking   = 1;
+    model_hold = 1'b1;
+    @(posedge clk_port);
+    rst_port_n <= 1'b0;
+    flush_expected = 1;
+    @(posedge clk_port);
+    model_reset();
+    retract_windows  = exp_win_q.size();
+    retract_verdicts = exp_vrd_q.size();
+    retract_pwords   = exp_pword_q.size();
+    repeat (12) @(posedge clk_port);
+    rst_port_n <= 1'b1;
+    model_hold    = 1'b0;
+    win_ready_pct = 100;
+    wait_flush(1, arrived);
+    if (!arrived) return;
+    check_accounting();
+
+    // Two gap error words, then a probe frame that reports them
+    sync_port(8'd45);
+    put_gap_words(2);
+    send_frame(200, ETH_PROBE_DFLT);
+    for (int i = 0; i < 12; i++) send_frame($urandom_range(300, 64), pick_type(20));
+    wait_drained();
+    read_counters(current);
+    expect_moved("FRAMES", R_FRAMES_LO, 1, saved, current, m_counts.frames - at_reset.frames);
+    expect_moved("GOOD_FRAMES", R_GOOD_LO, 1, saved, current, m_counts.good - at_reset.good);
+    expect_moved("BYTES", R_BYTES_LO, 1, saved, current, m_counts.bytes - at_reset.bytes);
+    expect_moved("FCS_ERRORS", R_FCS, 0, saved, current, m_counts.fcs - at_reset.fcs);
+    expect_moved("RUNTS", R_RUNTS, 0, saved, current, m_counts.runts - at_reset.runts);
+    expect_moved("OVERSIZE", R_OVERSIZE, 0, saved, current, m_counts.oversize - at_reset.oversize);
+    expect_moved("CODE_ERRORS", R_CODE, 0, saved, current, m_counts.code - at_reset.code);
+    expect_moved("PREAMBLE_ERRORS", R_PREAMBLE, 0, saved, current,
+                 m_counts.preamble - at_reset.preamble);
+    expect_moved("GAP_ERRORS", R_GAP, 0, saved, current, m_counts.gap - at_reset.gap);
+    expect_moved("INGRESS_OVERRUNS", R_OVERRUNS, 0, saved, current, 0);
+    expect_moved("INGRESS_TRUNCATED", R_TRUNCATED, 0, saved, current, 0);
+    $display("counts at a reset: GAP_ERRORS %0d before, %0d after, %0d sent after the reset",
+             counter_at(saved, R_GAP, 0), counter_at(current, R_GAP, 0),
+             m_counts.gap - at_reset.gap);
+    check_idle();
+    if (flushes_received != 1) fail($sformatf("%0d flush tokens, expected 1", flushes_received));
+  endtask
+
   // RX_ENABLE cleared inside a frame: the frame completes with its own
   // verdict, and starts refused while it is clear count nowhere
   task automatic run_rx_enable_traffic();
@@ -1390,6 +1575,7 @@
       "long_stall":          run_long_stall();
       "commit_b2b":          run_commit_b2b();
       "marker_stall":        run_marker_stall();
+      "cut_refusal":         run_cut_refusal();
       "tx":                  run_tx();
       "flush_token":         run_flush_token();
       "reset_around_commit": run_reset_around_commit();
@@ -1397,6 +1583,7 @@
       "reset_flush_hold":    run_reset_flush_hold();
       "core_reset":          run_core_reset();
       "reset_counters":      run_reset_counters();
+      "reset_carry":         run_reset_carry();
       "rx_enable_traffic":   run_rx_enable_traffic();
       "regs":                run_regs();
       default:               fail({"unknown scenario ", name});
