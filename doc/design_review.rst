@@ -219,10 +219,11 @@ and testbenches, C14 to C16 from the closing review, C17 from a later
 reading of the port reset path, C18 and C19 from a review of the
 correlator against its registers and retirement rules, C20 from a run of
 the port benches with the classifier's ready timing of the specification,
-C21 from a review of how a retract finds its entry after port resets, and
+C21 from a review of how a retract finds its entry after port resets,
 C22 from a unit run of the port and time base with a commit right after a
-port release.
-Each fix of C1 to C6 and of C17 to C22 has a test that failed on the earlier
+port release, and C23 from a reading of the counts that a port reset finds
+still waiting.
+Each fix of C1 to C6 and of C17 to C23 has a test that failed on the earlier
 design. For the later rows the test or
 run named covers the case in the present design.
 
@@ -488,6 +489,20 @@ run named covers the case in the present design.
        never loaded in a commit cycle or the three after it.
      - Unit test ``port_sys`` (run ``release_commit``), which hung on the
        earlier design, and top-level ``top_sys`` run ``release_commit``.
+   * - C23
+     - The window lane is held, the assembler drops a frame at its START and
+       carries the gap errors reported with it, and the port is reset before
+       the next frame reaches the assembler. The gap errors of the frame
+       waiting in the record FIFO and those waiting in the port domain were
+       discarded with the reset, but the carried count was kept and added
+       to GAP_ERRORS with the first frame after it.
+     - minor
+     - A port reset clears the carried count, so every count not yet added
+       to the counters when the reset is seen in the core domain is
+       discarded, as the port reset rules now state.
+     - Unit test ``port_reset`` (run ``reset_carry``), which failed on the
+       earlier design with GAP_ERRORS moved by 8 for the 2 gap error words
+       sent after the reset.
 
 Specification review
 ====================

@@ -757,8 +757,11 @@ restart the account after each flush token or core reset and check the
 traffic between resets. A CLEAR in ``port_rx/regs`` restarts it too. A run
 fails unless it checks at least one interval with frames. In the runs that
 force losses, ``port_rx/marker_probe_cut`` ends with 34 overruns and no cut,
-``port_rx/long_stall`` with 9 overruns, and ``port_overrun/marker_stall``
-with 3 overruns and 1 cut (``make test``).
+``port_rx/long_stall`` with 9 overruns, ``port_overrun/marker_stall``
+with 3 overruns and 1 cut, and ``port_overrun/cut_refusal`` with 63 overruns
+and 8 cuts (``make test``). In every run, a START that the record FIFO refuses
+with 22 or more free entries fails the run unless a frame has been cut and
+its bad verdict has not yet been delivered.
 
 The runs ``port_rx/marker`` and ``port_rx/marker_probe`` time every
 generation marker from the first port cycle whose replica time is at or past
@@ -807,31 +810,43 @@ Most unit tests are described in their own testbenches. The unit runs below
 check figures and rules of the interface specification that no top-level
 run measures.
 
-=================  ==========================================================
-Test or run        Purpose
-=================  ==========================================================
-dma/peak_ring512   one ring of 512 records, the smallest that the
-                   specification gives for the peak rate at 1 us memory
-                   latency, takes 20,000 records at one record every two
-                   cycles with no drop
-dma/late_okay      OKAY responses after ENABLE is cleared and after an error
-                   stop, none counted in WRITTEN, the write index or the
-                   moderation count
-hist_engine        every scan timed from ``hist_swap`` to ``quantile_ready``
-                   against CFG.num_hists x (CFG.num_bins + 19) cycles plus
-                   one cycle per overlapping bin read, with one scan that has
-                   no bin read held to the bound exactly
-time_base          whole seconds with PPS_OUT_EN clear, rate changes
-                   armed at ten cycle offsets around the apply cycle of a
-                   3,000 ns step, and steps and rate changes re-armed at
-                   cycle offsets around the re-arm guard before and after
-                   the apply, with the SLVERR boundary checked to the cycle
-time_replica       steps and rate changes re-armed just outside the re-arm
-                   guard, just inside it and in their apply cycles, and
-                   steps re-armed after their apply with port 0 held about
-                   180 ns behind the core, with no replica applying a
-                   change that the core replaced or missing one it applied
-=================  ==========================================================
+========================  ==========================================================
+Test or run               Purpose
+========================  ==========================================================
+dma/peak_ring512          one ring of 512 records, the smallest that the
+                          specification gives for the peak rate at 1 us memory
+                          latency, takes 20,000 records at one record every two
+                          cycles with no drop
+dma/late_okay             OKAY responses after ENABLE is cleared and after an error
+                          stop, none counted in WRITTEN, the write index or the
+                          moderation count
+hist_engine               every scan timed from ``hist_swap`` to ``quantile_ready``
+                          against CFG.num_hists x (CFG.num_bins + 19) cycles plus
+                          one cycle per overlapping bin read, with one scan that has
+                          no bin read held to the bound exactly
+port_overrun/cut_refusal  eight rounds in which minimum frames reach the record
+                          FIFO with 22 or more free entries while the START of
+                          a cut frame is still in it. Each must be dropped as an
+                          ingress overrun, with exactly one cut per round and
+                          the frame accounting of every round (32 such drops
+                          in ``make test``)
+port_reset/reset_carry    a port reset while the assembler carries the gap
+                          errors of a frame it dropped, a frame waits in the
+                          record FIFO and gap errors wait in the port domain.
+                          Every counter must then move by the model's counts of
+                          the frames after the reset alone, so GAP_ERRORS moves
+                          by the two gap error words sent after the SYNC
+time_base                 whole seconds with PPS_OUT_EN clear, rate changes
+                          armed at ten cycle offsets around the apply cycle of a
+                          3,000 ns step, and steps and rate changes re-armed at
+                          cycle offsets around the re-arm guard before and after
+                          the apply, with the SLVERR boundary checked to the cycle
+time_replica              steps and rate changes re-armed just outside the re-arm
+                          guard, just inside it and in their apply cycles, and
+                          steps re-armed after their apply with port 0 held about
+                          180 ns behind the core, with no replica applying a
+                          change that the core replaced or missing one it applied
+========================  ==========================================================
 
 Layout configuration
 ====================
