@@ -223,9 +223,10 @@ C21 from a review of how a retract finds its entry after port resets,
 C22 from a unit run of the port and time base with a commit right after a
 port release, C23 from a check of the house rule of assertions at the
 end of each module, C24 from a reading of ring retirement after a tag
-restart, and C25 to C27 from a review of the time base under short core
-resets and of its capture count.
-Each fix of C1 to C6, of C17 to C22 and of C24 to C27 has a test that failed
+restart, C25 to C27 from a review of the time base under short core
+resets and of its capture count, and C28 from a reading of the counts that
+a port reset finds still waiting.
+Each fix of C1 to C6, of C17 to C22 and of C24 to C28 has a test that failed
 on the earlier
 design. For the later rows the test or
 run named covers the case in the present design.
@@ -568,6 +569,20 @@ run named covers the case in the present design.
        register chapter states the rule.
      - Unit test ``time_base`` (run ``cap_clear``), which failed on the
        earlier design with CAP_COUNT 0 for the capture in the write's cycle.
+   * - C28
+     - The window lane is held, the assembler drops a frame at its START and
+       carries the gap errors reported with it, and the port is reset before
+       the next frame reaches the assembler. The gap errors of the frame
+       waiting in the record FIFO and those waiting in the port domain were
+       discarded with the reset, but the carried count was kept and added
+       to GAP_ERRORS with the first frame after it.
+     - minor
+     - A port reset clears the carried count, so every count not yet added
+       to the counters when the reset is seen in the core domain is
+       discarded, as the port reset rules now state.
+     - Unit test ``port_reset`` (run ``reset_carry``), which failed on the
+       earlier design with GAP_ERRORS moved by 8 for the 2 gap error words
+       sent after the reset.
 
 Specification review
 ====================
