@@ -83,7 +83,7 @@ The repository holds the folders below.
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi models of the correlator protocol and bank pipeline |
 | `syn/` | elaboration, synthesis, timing and layout scripts, SDC, lint waivers |
-| `sw/` | C register header, checked against the register tables and the testbench register package by the unit test `reg_names`, and against the design's register map by the `top_sys` run `regmap` |
+| `sw/` | C register header, checked against the register tables and the testbench register package by the unit test `reg_names`, and against the design by the `top_sys` runs `regmap` (every header address, and the words around them read and written) and `regmap_a` to `regmap_l` (one read of every aligned word of the mapped blocks, which must answer OKAY exactly at the header addresses) |
 
 ## 3. Building and testing
 
@@ -160,10 +160,9 @@ The known issues are listed below, each with its reason.
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port, as the specification allows. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response, so the interconnect must be reset with the core. |
-| Refusal of a START behind a cut frame not exercised | The refusal never fires in any run, so it rests on the design argument alone. |
-| Port-domain counts at a port reset | Gap errors and overruns still in the port domain at a port reset are lost or moved, which the specification does not state and no run checks. |
+| Port-domain overruns at a port reset not exercised | A port reset discards every count not yet added to the port's counters, and `port_reset` run `reset_carry` checks it for gap errors. An ingress overrun waiting in the port domain needs a clock-crossing FIFO short of room, which only a fault causes, so that case rests on the design argument. |
 | Late apply in the replicas of a change armed close to its time | A change armed with its time past or too close applies in each replica only when its announcement arrives, and samples across the two epochs get the step flag. |
 | Reset storm draws are uniform | Verilator ignores `dist` weights in `randomize()`, so reset anchors and durations are drawn uniformly. |
 | Specification silent on four error cases | Gap errors of a late-terminated oversize frame, BYTES of a frame with a code error, rounding of CAP_U and wall time below zero are not specified. |
 | Two requirements partly checked at the ports | The generation boundary of each frame is checked on the descriptor channel, and PROBE_EVENT is not read by the probe testbench. |
-| Early reissue after a tag restart | A tick cut by a port reset and a later tick with the same tag make an order reissue early, found by reading with no run. Samples stay correct. |
+| Retirement assumes rising SOF times | The correlator judges a waited-for tick retired by comparing SOF times, so a coarse set of a port's replica that moves a later SOF time back can make an order reissue early while the ring holds entries, or be released late once it has emptied. Found by reading, with no run. |
