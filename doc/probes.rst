@@ -262,7 +262,10 @@ ERROR_BITS. The locked words are grouped into windows of LOCK_WINDOW words
 from the lock. When the errors within the current window exceed
 LOCK_THRESHOLD, the lane is unlocked from the next word and its lock run
 starts again from 0. Every lock gain and loss is counted and raises the
-``probe_event`` interrupt source.
+``probe_event`` interrupt source. The lane's LOCKED bit in the checker's
+STATUS register and the PROBE_EVENT bit of IRQ_STATUS follow a gain or loss
+within 12 core cycles of the word that decides it, without waiting for the
+next word.
 
 The reference of a word is the 64 bits that follow the reference of the
 previous payload word. After any word that brings the match run to LOCK_RUN

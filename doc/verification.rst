@@ -564,6 +564,23 @@ records are matched to the order and tick frames by port and frame tag, and
 the NumPy script ``dv/scripts/hist_records.py`` recomputes each frozen
 histogram, its statistics and its quantiles from the records of its interval.
 
+The ``bit_errors`` run reads PROBE_EVENT in IRQ_STATUS and the LOCKED bits
+of the checker's STATUS at fixed points: before the first probe, after the
+first lock, after the single errors, after the two bursts, at the end, and
+around a third burst in word 178 of a 1,500-byte probe, which makes lane 1
+lose lock in one frame and relock in the next, 3.3 us later. The model
+places the lock changes of a frame between its receive SOF and 1 us after
+its end, because the specification bounds the path from the receive pins to
+a lane only through the record FIFO waits. PROBE_EVENT must be set when a
+lock change lies wholly between the last write of 1 to the bit and the read,
+and clear when none can, and each point must see the changes it is placed
+for (gains only, losses only, both or none). LOCKED must equal the lane
+state of the model. Around the third burst both registers are read in turn
+from the receive SOF of the frame, and a change seen in one must show in the
+other 12 core cycles later. IRQ_ENABLE holds PROBE_EVENT alone, and ``irq``
+is sampled 12 core cycles after every access. It must equal PROBE_EVENT of
+the model while enabled and stay low while masked.
+
 Runs
 ----
 
@@ -576,9 +593,10 @@ Run                        Purpose
 top_probe/latency          four links, ports 0 (+100 ppm) and 1 (-100 ppm)
                            both ways, 64 to 1,500-byte probes, every latency
                            within 1 ns of the delay
-top_probe/bit_errors       single errors, a random error rate and two bursts
-                           that break lock, exact error, checked and
-                           unlocked bit counts and relock
+top_probe/bit_errors       single errors, a random error rate and three
+                           bursts that break lock, exact error, checked and
+                           unlocked bit counts and relock, PROBE_EVENT,
+                           LOCKED and ``irq`` around each lock change
 top_probe/seq_faults       drops, duplicates and reordering, exact stream
                            counters and reseeds
 top_probe/first_word       errors in the first payload word of 64-byte and
@@ -952,7 +970,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
        sequence, timestamp, PRBS, FCS), generator counters
      - top_probe/latency, top_probe/first_word, top_probe/commit_lane
    * - Units, probe checker
-     - stream and lane counters, lock and relock, exact bit-error counts
+     - stream and lane counters, lock and relock, exact bit-error counts,
+       LOCKED and PROBE_EVENT at each lock change
      - top_probe/bit_errors, top_probe/seq_faults, top_probe/stray
    * - Units, sample router
      - source and generation of every record, threshold filter, router
@@ -969,7 +988,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Units, control
      - access rules, register map, commit registers, interrupt sources on
        ``irq``
-     - unaligned, regmap, commit_busy, irq_sources, top_dma/moderation
+     - unaligned, regmap, commit_busy, irq_sources, top_dma/moderation,
+       top_probe/bit_errors
    * - Acceptance 2, one sample per committed pair with the model latency,
        bins equal the count, nothing from a bad FCS
      - records matched to their tick and order, correlator counters,
@@ -992,9 +1012,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
      - port_reset, core_reset, flush, commit_reset, release_commit,
        top_probe/port_reset, top_dma/core_reset
 
-Two requirements have only a partial check at the ports. The generation
+One requirement has only a partial check at the ports. The generation
 boundary of each frame (Requirements 3, one instant) is measured on the
 descriptor channel, and at the ports only through the generations carried in
-records. The PROBE_EVENT interrupt source (Units, control) is not observed,
-because ``top_probe`` does not read IRQ_STATUS. The SymbiYosys properties of
+records. The SymbiYosys properties of
 Acceptance 5 are run by ``make formal`` and are not top-level runs.

@@ -122,6 +122,7 @@ module tb_top_probe (
   localparam logic [19:0] C_STREAM_COUNT = 20'h100;
   localparam logic [19:0] C_LANE_COUNT = 20'h400;
   localparam logic [19:0] C_STREAM = 20'h8000;
+  localparam logic [19:0] A_IRQ_ENABLE = 20'h00030;
   localparam int HISTS = 4;
 
   // --------------------------------------------------------------------------
@@ -190,6 +191,60 @@ module tb_top_probe (
   real                worst_start_error;
   int                 displaced         [NP];
   longint             checked_records;
+
+  // PROBE_EVENT and lane lock observations
+  typedef enum int {
+    EXPECT_NONE,
+    EXPECT_QUIET,
+    EXPECT_GAIN,
+    EXPECT_LOSS,
+    EXPECT_BOTH
+  } probe_expect_e;
+
+  typedef struct {
+    string         label;
+    probe_expect_e want;
+    bit            lanes;  // checker STATUS, else IRQ_STATUS
+    realtime       start;
+    realtime       stop;
+    logic [31:0]   value;
+    int            clear_index;
+  } probe_read_t;
+
+  typedef struct {
+    realtime start;
+    realtime stop;
+  } span_t;
+
+  typedef struct {
+    int      port;
+    realtime start;
+    realtime stop;
+    longint  gains;
+    longint  losses;
+    bit      locked;
+  } lock_event_t;
+
+  typedef struct {
+    string   label;
+    realtime at;
+    bit      irq;
+    bit      enable;
+    int      clear_index;
+  } pin_sample_t;
+
+  // A lock change is placed anywhere from the receive SOF of its frame to
+  // 1 us after the frame's end, which covers the record FIFO waits between
+  // the receive pins and the PRBS lane.
+  localparam real LOCK_TOLERANCE = 1000.0;
+  localparam int IRQ_CYCLES = 12;
+  localparam int PROBE_EVENT = 7;
+
+  probe_read_t        probe_reads       [ $];
+  span_t              irq_clears        [ $];
+  lock_event_t        lock_events       [ $];
+  pin_sample_t        pin_samples       [ $];
+  bit                 irq_enabled;
 
   function automatic void fail(string msg);
     errors++;
@@ -493,8 +548,12 @@ module tb_top_probe (
             slack_bits[q] += 8 * (w.data.size() - 36);
             continue;
           end
-          if (lane_model[q] != null)
+          if (lane_model[q] != null) begin
+            longint gains = lane_model[q].lock_gains;
+            longint losses = lane_model[q].lock_losses;
             lane_model[q].take_frame(w.data, links[s].enable && links[s].dest == q, w.code_error);
+            note_lock(q, w, lane_model[q].lock_gains - gains, lane_model[q].lock_losses - losses);
+          end
           if (!(links[s].enable && links[s].dest == q)) continue;
           seq_model[s].take(h.seq, good);
           check_start(w, (i == 0) ? null : list[i-1]);
@@ -507,6 +566,18 @@ module tb_top_probe (
           samples[s]++;
         end
       end
+    endfunction
+
+    // Lock changes of one frame, placed from its receive SOF to its end plus
+    // the tolerance
+    function automatic void note_lock(int port, gsb_wire_frame w, longint gains, longint losses);
+      lock_event_t e;
+      if (gains == 0 && losses == 0) return;
+      e = '{port, w.rx.sof_edge, w.rx.eof_time + LOCK_TOLERANCE, gains, losses,
+            lane_model[port].locked};
+      lock_events.push_back(e);
+      $display("lane %0d: %0d gains, %0d losses in frame %0d of port %0d, %0.1f to %0.1f ns",
+               port, gains, losses, w.index, w.source, e.start, e.stop);
     endfunction
 
     // Receive SOF of a cross-connected frame against its source SOF plus the
@@ -746,6 +817,252 @@ module tb_top_probe (
       $display("%0d DMA records checked", written);
     endtask
 
+    // --------------------------------------------------------------------------
+    // Probe events
+    // --------------------------------------------------------------------------
+
+    task automatic read_probe(string label, probe_expect_e want, bit lanes,
+                              output logic [31:0] value);
+      realtime start = $realtime;
+      bus.rd(lanes ? A_PCHK + C_STATUS : A_IRQ_STATUS, value);
+      probe_reads.push_back('{label, want, lanes, start, $realtime, value, irq_clears.size() - 1});
+    endtask
+
+    // IRQ_STATUS, then the LOCKED bits, then irq
+    task automatic probe_point(string label, probe_expect_e want);
+      logic [31:0] status = '0;
+      logic [31:0] lanes = '0;
+      read_probe(label, want, 1'b0, status);
+      read_probe(label, want, 1'b1, lanes);
+      $display("%s: PROBE_EVENT %0d, LOCKED 0x%02h", label, status[PROBE_EVENT], lanes[7:0]);
+      sample_pin(label);
+    endtask
+
+    task automatic sample_pin(string label);
+      repeat (IRQ_CYCLES) @(posedge clk_core);
+      pin_samples.push_back('{label, $realtime, irq, irq_enabled, irq_clears.size() - 1});
+    endtask
+
+    task automatic clear_probe_event(string label);
+      realtime start = $realtime;
+      bus.wr(A_IRQ_STATUS, 32'(1) << PROBE_EVENT);
+      irq_clears.push_back('{start, $realtime});
+      sample_pin(label);
+    endtask
+
+    task automatic enable_probe_event(string label, bit enable);
+      bus.wr(A_IRQ_ENABLE, 32'(enable) << PROBE_EVENT);
+      irq_enabled = enable;
+      sample_pin(label);
+    endtask
+
+    task automatic find_frame(int source, int index, output gsb_wire_frame frame);
+      int port = xc.dest[source];
+      frame = null;
+      while (frame == null || !frame.rx.sent) begin
+        @(posedge clk_core);
+        if (frame == null)
+          foreach (xc.delivered[port][i])
+          if (xc.delivered[port][i].source == source && xc.delivered[port][i].index == index)
+            frame = xc.delivered[port][i];
+      end
+    endtask
+
+    // Returns once the frame is past its lock change tolerance
+    task automatic wait_past(int source, int index);
+      gsb_wire_frame frame;
+      find_frame(source, index, frame);
+      while (frame.rx.eof_time == 0 || $realtime <= frame.rx.eof_time + LOCK_TOLERANCE)
+        @(posedge clk_core);
+    endtask
+
+    // Reads STATUS and IRQ_STATUS in turn from the receive SOF of a frame
+    // until both show the lock change that the frame brings to its lane.
+    // Each change must show in the other register IRQ_CYCLES later.
+    task automatic watch_lock(string label, int source, int index, bit gain);
+      int            port = xc.dest[source];
+      int            first = probe_reads.size();
+      gsb_wire_frame frame;
+      logic   [31:0] value = '0;
+      realtime       lanes_seen = -1.0;
+      realtime       event_seen = -1.0;
+      realtime       settle = 3 * IRQ_CYCLES * CORE_PERIOD;
+      realtime       margin = IRQ_CYCLES * CORE_PERIOD;
+      find_frame(source, index, frame);
+      forever begin
+        read_probe(label, EXPECT_NONE, 1'b1, value);
+        if (lanes_seen < 0 && value[port] == gain) lanes_seen = $realtime;
+        read_probe(label, EXPECT_NONE, 1'b0, value);
+        if (event_seen < 0 && value[PROBE_EVENT]) event_seen = $realtime;
+        if (lanes_seen >= 0 && event_seen >= 0 && $realtime > lanes_seen + settle &&
+            $realtime > event_seen + settle)
+          break;
+        if (frame.rx.eof_time != 0 && $realtime > frame.rx.eof_time + LOCK_TOLERANCE) break;
+      end
+
+      if (lanes_seen < 0)
+        fail($sformatf("%s: lane %0d LOCKED never read %0d", label, port, gain));
+      if (event_seen < 0) fail($sformatf("%s: PROBE_EVENT never read set", label));
+      for (int i = first; i < probe_reads.size(); i++) begin
+        probe_read_t r = probe_reads[i];
+        if (r.lanes && event_seen >= 0 && r.start >= event_seen + margin && r.value[port] != gain)
+          fail($sformatf(
+               "%s: LOCKED of lane %0d still %0d at %0.1f ns, PROBE_EVENT set by %0.1f ns",
+               label,
+               port,
+               r.value[port],
+               r.start,
+               event_seen
+               ));
+        if (!r.lanes && lanes_seen >= 0 && r.start >= lanes_seen + margin &&
+            !r.value[PROBE_EVENT])
+          fail($sformatf(
+               "%s: PROBE_EVENT clear at %0.1f ns, lane %0d LOCKED changed by %0.1f ns",
+               label,
+               r.start,
+               port,
+               lanes_seen
+               ));
+      end
+      $display("%s: lane %0d LOCKED read %0d by %0.1f ns and PROBE_EVENT set by %0.1f ns %s",
+               label, port, gain, lanes_seen - frame.rx.sof_edge, event_seen - frame.rx.sof_edge,
+               "after the frame's receive SOF");
+    endtask
+
+    // PROBE_EVENT of the model between the clear before an access and the
+    // access: 1 or 0 when certain, -1 when a lock change may fall either side
+    function automatic int predicted_event(int clear_index, realtime start, realtime stop,
+                                           output longint gains, output longint losses);
+      realtime from_start = (clear_index < 0) ? 0.0 : irq_clears[clear_index].start;
+      realtime from_stop = (clear_index < 0) ? 0.0 : irq_clears[clear_index].stop;
+      bit      certain = 0;
+      bit      possible = 0;
+      gains  = 0;
+      losses = 0;
+      foreach (lock_events[i]) begin
+        lock_event_t e = lock_events[i];
+        if (e.stop > from_start && e.start < stop) begin
+          possible = 1;
+          gains += e.gains;
+          losses += e.losses;
+        end
+        if (e.start > from_stop && e.stop < start) certain = 1;
+      end
+      return certain ? 1 : possible ? -1 : 0;
+    endfunction
+
+    // LOCKED of a lane in the model, -1 while a lock change may be under way
+    function automatic int predicted_lock(int port, realtime start, realtime stop);
+      int state = 0;
+      foreach (lock_events[i]) begin
+        if (lock_events[i].port != port) continue;
+        if (lock_events[i].start < stop && lock_events[i].stop > start) return -1;
+        if (lock_events[i].stop <= start) state = int'(lock_events[i].locked);
+      end
+      return state;
+    endfunction
+
+    function automatic string expect_name(probe_expect_e want);
+      case (want)
+        EXPECT_QUIET: return "no lock change";
+        EXPECT_GAIN:  return "lock gains only";
+        EXPECT_LOSS:  return "lock losses only";
+        EXPECT_BOTH:  return "losses and gains";
+        default:      return "any";
+      endcase
+    endfunction
+
+    // Every read and irq sample against the lock changes of the model
+    function automatic void check_probe_events();
+      int event_checks = 0;
+      int lock_checks = 0;
+      int pin_checks = 0;
+      foreach (probe_reads[i]) begin
+        probe_read_t r = probe_reads[i];
+        longint      gains;
+        longint      losses;
+        int          model;
+        bit          premise;
+        if (r.lanes) begin
+          for (int q = 0; q < NP; q++) begin
+            model = predicted_lock(q, r.start, r.stop);
+            if (model < 0) begin
+              if (r.want != EXPECT_NONE)
+                fail($sformatf("%s: lane %0d may change lock during the read", r.label, q));
+              continue;
+            end
+            lock_checks++;
+            if (r.value[q] != model[0])
+              fail($sformatf(
+                   "%s: lane %0d LOCKED %0d at %0.1f ns, model %0d",
+                   r.label,
+                   q,
+                   r.value[q],
+                   r.start,
+                   model
+                   ));
+          end
+          continue;
+        end
+
+        model = predicted_event(r.clear_index, r.start, r.stop, gains, losses);
+        case (r.want)
+          EXPECT_QUIET: premise = model == 0;
+          EXPECT_GAIN:  premise = model == 1 && losses == 0;
+          EXPECT_LOSS:  premise = model == 1 && gains == 0;
+          EXPECT_BOTH:  premise = model == 1 && gains > 0 && losses > 0;
+          default:      premise = 1;
+        endcase
+        if (!premise)
+          fail($sformatf(
+               "%s: the model has %0d gains and %0d losses since the last clear%s, not %s",
+               r.label,
+               gains,
+               losses,
+               (model < 0) ? " near the read" : "",
+               expect_name(
+                   r.want
+               )
+               ));
+        if (model < 0) continue;
+        event_checks++;
+        if (r.value[PROBE_EVENT] != model[0])
+          fail($sformatf(
+               "%s: PROBE_EVENT %0d at %0.1f ns, model %0d (%0d gains, %0d losses since the last clear)",
+               r.label,
+               r.value[PROBE_EVENT],
+               r.start,
+               model,
+               gains,
+               losses
+               ));
+      end
+
+      foreach (pin_samples[i]) begin
+        pin_sample_t s = pin_samples[i];
+        longint      gains;
+        longint      losses;
+        int          model;
+        model = predicted_event(s.clear_index, s.at, s.at, gains, losses);
+        if (model < 0) begin
+          fail($sformatf("%s: a lock change may fall on the irq sample", s.label));
+          continue;
+        end
+        pin_checks++;
+        if (s.irq != (model[0] && s.enable))
+          fail($sformatf(
+               "%s: irq %0d at %0.1f ns, PROBE_EVENT %0d in the model and enable %0d",
+               s.label,
+               s.irq,
+               s.at,
+               model,
+               s.enable
+               ));
+      end
+      $display("%0d lock changes in the model: %0d PROBE_EVENT, %0d LOCKED and %0d irq checks",
+               lock_events.size(), event_checks, lock_checks, pin_checks);
+    endfunction
+
     task automatic finish();
       if (mem.violations != 0) fail($sformatf("%0d AXI4 rule violations", mem.violations));
       if (bus.errors != 0)
@@ -795,15 +1112,26 @@ module tb_top_probe (
     // Single errors, a random rate, then a burst that breaks lock
     task automatic scenario_bit_errors();
       int positions[$];
+      int frame;
       bring_up();
       link(0, 0, 1, 31, 1500, 1600, 200.0);
       link(1, 1, 0, 15, 256, 300, 200.0);
+      probe_point("before the probes", EXPECT_QUIET);
       start_lanes();
       run_for(8000.0);
+
+      // First lock of both lanes with irq masked, then enabled and cleared
+      probe_point("first lock", EXPECT_GAIN);
+      enable_probe_event("enabled after the first lock", 1'b1);
+      clear_probe_event("cleared after the first lock");
+      probe_point("cleared after the first lock", EXPECT_QUIET);
+
       xc.plan_errors(0, 0, '{gsb_xconnect::payload_bit(5, 3)});
       xc.plan_errors(0, 1, '{gsb_xconnect::payload_bit(0, 63), gsb_xconnect::payload_bit(17, 0)});
       xc.plan_errors(1, 0, '{gsb_xconnect::payload_bit(2, 40)});
       run_for(10000.0);
+      probe_point("single errors", EXPECT_QUIET);
+
       positions.delete();
       for (int b = 0; b < 20; b++) positions.push_back(gsb_xconnect::payload_bit(40, b));
       xc.plan_errors(0, 0, positions);
@@ -811,6 +1139,29 @@ module tb_top_probe (
       for (int b = 0; b < 12; b++) positions.push_back(gsb_xconnect::payload_bit(10 + b, 7));
       xc.plan_errors(1, 0, positions);
       run_for(10000.0);
+      probe_point("bursts", EXPECT_BOTH);
+      clear_probe_event("cleared after the bursts");
+      probe_point("cleared after the bursts", EXPECT_QUIET);
+
+      // Burst in word 178 of 183, so lane 1 relocks in the next frame of
+      // the stream, 3.3 us later
+      frame = xc.tx_frames[0] + 1;
+      positions.delete();
+      for (int b = 0; b < 20; b++) positions.push_back(gsb_xconnect::payload_bit(178, b));
+      xc.plan_errors(0, 1, positions);
+      watch_lock("loss", 0, frame, 1'b0);
+      wait_past(0, frame);
+      probe_point("after the loss", EXPECT_LOSS);
+      enable_probe_event("masked while unlocked", 1'b0);
+      enable_probe_event("enabled while unlocked", 1'b1);
+      clear_probe_event("cleared while unlocked");
+      probe_point("cleared while unlocked", EXPECT_QUIET);
+      watch_lock("relock", 0, frame + 1, 1'b1);
+      wait_past(0, frame + 1);
+      probe_point("after the relock", EXPECT_GAIN);
+      clear_probe_event("cleared after the relock");
+      probe_point("cleared after the relock", EXPECT_QUIET);
+
       xc.bit_rate[1] = 2.0e-5;
       run_for(20000.0);
       xc.bit_rate[1] = 0.0;
@@ -825,7 +1176,9 @@ module tb_top_probe (
         run_for(2000.0);
       end
       run_for(4000.0);
+      probe_point("random errors", EXPECT_QUIET);
       check_all();
+      check_probe_events();
       if (lane_model[1].lock_losses == 0 || lane_model[0].lock_losses == 0)
         fail("the error bursts did not break lock in the model");
       $display("bit errors injected: %0d on port 0, %0d on port 1", xc.injected[0], xc.injected[1]);
