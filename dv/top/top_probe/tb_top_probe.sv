@@ -1028,7 +1028,7 @@ module tb_top_probe (
         event_checks++;
         if (r.value[PROBE_EVENT] != model[0])
           fail($sformatf(
-               "%s: PROBE_EVENT %0d at %0.1f ns, model %0d (%0d gains, %0d losses since the last clear)",
+               "%s: PROBE_EVENT %0d at %0.1f ns, model %0d (%0d gains, %0d losses since the clear)",
                r.label,
                r.value[PROBE_EVENT],
                r.start,
