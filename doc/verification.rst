@@ -1015,5 +1015,5 @@ by testbench and run, and ``top_sys`` is left out of the names.
 One requirement has only a partial check at the ports. The generation
 boundary of each frame (Requirements 3, one instant) is measured on the
 descriptor channel, and at the ports only through the generations carried in
-records. The SymbiYosys properties of
-Acceptance 5 are run by ``make formal`` and are not top-level runs.
+records. The SymbiYosys properties of Acceptance 5 are run by ``make formal``
+and are not top-level runs.
