@@ -164,5 +164,5 @@ The known issues are listed below, each with its reason.
 | Late apply in the replicas of a change armed close to its time | A change armed with its time past or too close applies in each replica only when its announcement arrives, and samples across the two epochs get the step flag. |
 | Reset storm draws are uniform | Verilator ignores `dist` weights in `randomize()`, so reset anchors and durations are drawn uniformly. |
 | Specification silent on four error cases | Gap errors of a late-terminated oversize frame, BYTES of a frame with a code error, rounding of CAP_U and wall time below zero are not specified. |
-| Two requirements partly checked at the ports | The generation boundary of each frame is checked on the descriptor channel, and PROBE_EVENT is not read by the probe testbench. |
+| One requirement partly checked at the ports | The generation boundary of each frame is checked on the descriptor channel, and at the ports only through the generations of the records. |
 | Retirement assumes rising SOF times | The correlator judges a waited-for tick retired by comparing SOF times, so a coarse set of a port's replica that moves a later SOF time back can make an order reissue early while the ring holds entries, or be released late once it has emptied. Found by reading, with no run. |
