@@ -167,6 +167,13 @@ run in the table passes in the last ``.ci/run`` (section 4).
        (2,046 SLVERR, 12 DECERR) answered as specified to a read and a
        write, in 58,228 core cycles and 48.7 s CPU
      - ``top_sys`` run ``regmap``
+   * - Design register map against the C header, reduced size
+     - every aligned word of the mapped blocks answers OKAY exactly at a
+       header address
+     - 16,384 reads in each of the twelve mapped blocks, 5,606 OKAY (the
+       header's register count) and SLVERR at every other word, 86 to 140 s
+       CPU for each block on a loaded machine
+     - ``top_sys`` runs ``regmap_a`` to ``regmap_l``
 
 Runs outside CI
 ===============
