@@ -95,6 +95,15 @@ discarded. The runt check applies only to a frame ended by its terminate, and
 the FCS check only to such a frame with at least one byte. A frame is good
 when it carries no error flag.
 
+A frame ended before its terminate has as its length the bytes from the
+destination MAC up to the point where it ended. A frame ended by an error or
+other control character at byte n (counted from 0 at the destination MAC)
+therefore adds n to BYTES, and an oversize frame cut at the end of the word in
+which it passed MAX_LENGTH adds the bytes up to the end of that word. The
+discarded rest of such a frame, its terminate included, still belongs to the
+frame and adds no gap error, even when the terminate falls in a later XGMII
+word than the one in which the frame ended.
+
 ``RX_ENABLE`` is tested only at a start character. A frame in progress when
 it is cleared is received to its end with its own verdict and is counted as
 usual. A start character found while ``RX_ENABLE`` is clear, or before the

@@ -26,6 +26,13 @@ offset and the epoch are zero. A step writes ``OFFSET[e+1] = OFFSET[e] +
 STEP_DELTA`` when it is armed and moves the epoch to e + 1 when it is applied,
 so the four offsets read the values used for the last four epochs.
 
+W and the offsets are two's complement values, so a backward step can take W
+below zero. W then reads as a negative value in the snapshot and in CAP_W,
+and counts up through zero without any other effect. STEP_TIME and RATE_TIME
+take a wall time below zero in the same form. The whole seconds of
+``pps_out`` are the multiples of 10^9 ns of the signed W, so zero and the
+negative multiples are whole seconds as well.
+
 Rate changes and steps
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -125,11 +132,14 @@ one crossed after it is issued when the search ends.
 A rising edge on ``pps_in`` passes a two-stage synchronizer and an edge
 detector. The captured U is ``now.u`` of the detecting cycle minus two
 increments, which is the time of the last core clock edge before the input
-edge, so the true edge lies within one core cycle after the captured U.
-The captured W is that U plus the offset of the epoch in force at that U,
-and CAP_EPOCH is that epoch. An edge just before a step's apply time is
-therefore captured in the old epoch even when it is detected after the step
-has applied. The capture registers hold their values until the next edge.
+edge, so the true edge lies within one core cycle after the captured U. The
+increments are taken off U with its 40 fraction bits, before the lowest 24 are
+dropped, so the captured U equals exactly the ``now.u`` of the cycle two
+before the detecting cycle. The captured W is that U plus the offset of the
+epoch in force at that U, and CAP_EPOCH is that epoch. An edge just before a
+step's apply time is therefore captured in the old epoch even when it is
+detected after the step has applied. The capture registers hold their values
+until the next edge.
 
 Time and control messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~
