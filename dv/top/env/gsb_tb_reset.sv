@@ -21,11 +21,27 @@ typedef enum int {
 // Reset item
 // ----------------------------------------------------------------------------
 
-class gsb_reset_item;
-  // Set by the test before randomize(), so that every anchor comes round
-  reset_anchor_e      want_anchor;
+// Weights of the anchor kinds above, and of the reset lengths of one port
+// cycle, 2 to 8, 9 to 100 and 101 to 400
+localparam int BAG_ANCHOR = 0;
+localparam int BAG_DURATION = 1;
+localparam int RESET_WEIGHTS[2][6] = '{'{3, 3, 3, 1, 2, 1}, '{2, 2, 3, 1, 0, 0}};
+localparam string DURATION_NAMES[4] = '{"1 cycle", "2-8", "9-100", "101-400"};
 
-  rand reset_anchor_e anchor;
+class gsb_reset_item;
+  // Each kind is drawn in post_randomize from a bag that holds it as often as
+  // its weight, because the simulator does not follow dist weights. The bag
+  // is refilled when empty, so 13 resets take each anchor kind exactly as
+  // often as its weight, which independent draws would not give in one run.
+  // The picks range over the kinds left, so the constraint set differs from
+  // one call to the next. With an unchanged set the solver handed out a batch
+  // of nearly equal solutions, and most fields hardly changed between resets.
+  int                 left           [2][6];
+  int                 anchors_left;
+  int                 durations_left;
+
+  rand int            anchor_pick;
+  rand int            duration_pick;
   rand int            port;
   rand int            window_offset;
   rand int            past_length;
@@ -37,7 +53,6 @@ class gsb_reset_item;
   rand int            short_any;
   rand int            short_small;
   rand int            phase_ps;
-  rand int            duration_kind;
   rand int            duration_short;
   rand int            duration_mid;
   rand int            duration_long;
@@ -57,9 +72,10 @@ class gsb_reset_item;
   rand int            sweep_timer;
   rand int            pairs;
 
-  // Derived in post_randomize. Verilator did not follow the dist weights of
-  // these fields and mishandles a range tied to another field, so every
-  // weighted choice is a uniform pick mapped here.
+  // Derived in post_randomize. Verilator also mishandles a range tied to
+  // another field, so every weighted choice is a uniform pick mapped here.
+  reset_anchor_e      anchor;
+  int                 duration_kind;
   int                 offset;
   int                 victim_length;
   int                 duration;
@@ -69,8 +85,9 @@ class gsb_reset_item;
   bit                 second;
   int                 second_port;
 
-  constraint c_target {
-    anchor == want_anchor;
+  constraint c_pick {
+    anchor_pick inside {[0 : anchors_left - 1]};
+    duration_pick inside {[0 : durations_left - 1]};
     port inside {[0 : 7]};
   }
 
@@ -91,7 +108,6 @@ class gsb_reset_item;
   }
 
   constraint c_duration {
-    duration_kind inside {[0 : 7]};
     duration_short inside {[2 : 8]};
     duration_mid inside {[9 : 100]};
     duration_long inside {[101 : 400]};
@@ -112,18 +128,63 @@ class gsb_reset_item;
     pairs inside {[4 : 10]};
   }
 
+  function new();
+    refill();
+  endfunction
+
+  // Empty bags take their weights again
+  function void refill();
+    int total[2];
+    for (int bag = 0; bag < 2; bag++) begin
+      total[bag] = 0;
+      for (int k = 0; k < 6; k++) total[bag] += left[bag][k];
+      if (total[bag] == 0)
+        for (int k = 0; k < 6; k++) begin
+          left[bag][k] = RESET_WEIGHTS[bag][k];
+          total[bag] += left[bag][k];
+        end
+    end
+    anchors_left   = total[BAG_ANCHOR];
+    durations_left = total[BAG_DURATION];
+  endfunction
+
+  // Kind at a pick among the kinds left in a bag, taken out of it
+  function int draw(int bag, int pick);
+    int at = pick;
+    for (int k = 0; k < 6; k++) begin
+      if (at < left[bag][k]) begin
+        left[bag][k]--;
+        return k;
+      end
+      at -= left[bag][k];
+    end
+    return -1;
+  endfunction
+
   function void post_randomize();
-    int short_length = (short_kind < 2) ? 64 : (short_kind == 2) ? short_small : short_any;
+    int short_length;
+    int window_end;
+    anchor = reset_anchor_e'(draw(BAG_ANCHOR, anchor_pick));
+    duration_kind = draw(BAG_DURATION, duration_pick);
+    refill();
+    short_length = (short_kind < 2) ? 64 : (short_kind == 2) ? short_small : short_any;
     victim_length = (anchor == ANCHOR_PAST_WINDOW) ? past_length : short_length;
-    duration = (duration_kind < 2) ? 1 : (duration_kind < 4) ? duration_short :
-        (duration_kind < 7) ? duration_mid : duration_long;
+    case (duration_kind)
+      0:       duration = 1;
+      1:       duration = duration_short;
+      2:       duration = duration_mid;
+      default: duration = duration_long;
+    endcase
     commit = (commit_pick == 0) || (anchor == ANCHOR_COMMIT);
     commit_flip = (flip_pick == 0);
     swap = (swap_pick == 0);
     second = (second_pick == 0);
     second_port = (port + second_port_step) % 8;
+
+    // The byte aimed at lies inside the frame as well as the window
+    window_end = (victim_length < 128) ? victim_length : 128;
     case (anchor)
-      ANCHOR_IN_WINDOW:   offset = window_offset;
+      ANCHOR_IN_WINDOW:   offset = 8 + (window_offset - 8) * (window_end - 16) / 112;
       ANCHOR_PAST_WINDOW: offset = 136 + (past_length - 152) * past_percent / 100;
       ANCHOR_AT_END:      offset = end_offset;
       ANCHOR_IDLE:        offset = idle_offset;
@@ -210,7 +271,7 @@ class gsb_reset_test extends gsb_regmap_test;
   } storm_reset_t;
 
   gsb_reset_item     reset_item;
-  reset_anchor_e     anchors        [$];
+  int                drawn          [2][6];
   gsb_reset_coverage reset_cov;
   storm_reset_t      storm_resets   [$];
   int                longest_ready;
@@ -434,8 +495,9 @@ class gsb_reset_test extends gsb_regmap_test;
     int            count = 1;
     string         note;
 
-    it.want_anchor = anchors[index % anchors.size()];
     if (it.randomize() == 0) env.fail("reset item did not randomize");
+    drawn[BAG_ANCHOR][it.anchor]++;
+    drawn[BAG_DURATION][it.duration_kind]++;
     ports[0]  = it.port;
     cycles[0] = it.duration;
     if (it.second) begin
@@ -738,12 +800,32 @@ class gsb_reset_test extends gsb_regmap_test;
     if (value[3:0] != 0) env.fail($sformatf("COMMIT_STATUS 0x%08h after the last barrier", value));
   endtask
 
+  // Every kind with a weight drawn at least once
+  function automatic void check_draws();
+    string line;
+    for (int k = 0; k < 6; k++) begin
+      reset_anchor_e kind = reset_anchor_e'(k);
+      line = {line, $sformatf(" %s %0d (weight %0d)", kind.name(), drawn[BAG_ANCHOR][k],
+                              RESET_WEIGHTS[BAG_ANCHOR][k])};
+    end
+    $display("reset storm: anchors%s", line);
+    line = "";
+    for (int k = 0; k < 4; k++)
+      line = {line, $sformatf(" %s %0d (weight %0d)", DURATION_NAMES[k], drawn[BAG_DURATION][k],
+                              RESET_WEIGHTS[BAG_DURATION][k])};
+    $display("reset storm: lengths%s", line);
+    foreach (drawn[bag, k])
+      if (RESET_WEIGHTS[bag][k] != 0 && drawn[bag][k] == 0)
+        env.fail($sformatf("reset storm: %s kind %0d never drawn, weight %0d",
+                           (bag == BAG_ANCHOR) ? "anchor" : "length", k, RESET_WEIGHTS[bag][k]));
+  endfunction
+
   // --------------------------------------------------------------------------
   // Scenario
   // --------------------------------------------------------------------------
 
   task automatic scenario_reset_storm();
-    int           events = 9;
+    int           events = 13;
     int           max_age = STORM_AGE;
     realtime      last_tick = 0;
     realtime      expiry_done = 0;
@@ -751,8 +833,7 @@ class gsb_reset_test extends gsb_regmap_test;
     void'($value$plusargs("resets=%d", events));
     reset_item = new();
     reset_item.srandom($urandom());
-    for (int k = 0; k < 6; k++) anchors.push_back(reset_anchor_e'(k));
-    anchors.shuffle();
+    foreach (drawn[bag, k]) drawn[bag][k] = 0;
     env.bring_up(STORM_AGE);
     env.clear_counters();
     storm_resets.delete();
@@ -800,6 +881,7 @@ class gsb_reset_test extends gsb_regmap_test;
              fates[FATE_DROPPED], fates[FATE_FLUSHED], fates[FATE_VERDICT]);
     $display("reset storm: longest wait for SYNC %0d core cycles, for a flush token %0d",
              longest_ready, longest_flush);
+    check_draws();
     $display("reset storm: EXPIRED %0d, model %0d", c.expired, model.exp_expired_max);
     $display(
         "checked: %0d frames, %0d descriptors, %0d verdicts, %0d samples, %0d histogram requests, %0d bins",
