@@ -102,7 +102,7 @@ release_commit   a commit swept across the first core cycles after a port
                  release, and a second commit after a release while the
                  barrier of a commit issued during the reset holds the SYNC
                  back, each barrier within the ``wait_barrier`` bound
-reset_storm_a    nine constrained-random port resets under traffic, each
+reset_storm_a    13 constrained-random port resets under traffic, each
                  placed in a frame's header window, past it, at its end,
                  between frames, near a commit or on a sweep cycle, with
                  exact correlator counters, a flush token per reset and a
@@ -156,6 +156,9 @@ rate             a rate change armed in wall time, PPS captures before and
 interval_swap    interval timer swaps across traffic, the spacing of the
                  frozen intervals against INTERVAL_PERIOD, SWAPS, and every
                  sample counted in exactly one interval
+wall_negative    steps that take W below -1 s and below 0, ``pps_out`` at both
+                 whole seconds, a step armed at a STEP_TIME below zero, the
+                 snapshot, CAP_U and CAP_W in two's complement
 ===============  =============================================================
 
 The ``table_full`` run uses the key hash being linear over GF(2). The
@@ -192,6 +195,30 @@ run, and the cycle watchdog catches any other hang. Each reset is followed
 by a tick and an order through the port, which must give exactly one
 sample.
 
+The anchor kind and the reset length are drawn with the weights in the table
+below. Verilator does not follow ``dist`` weights in ``randomize()``, so the
+item draws both in ``post_randomize`` from a randomized pick into a bag that
+holds each kind as often as its weight and is refilled when empty. The 13
+resets of a run therefore take every anchor kind exactly as often as its
+weight, whereas independent draws would miss a kind of weight 1 in most runs
+of this length. The run prints the count of each kind and fails if a kind with
+a nonzero weight was never drawn.
+
+===============================  ======
+Kind                             Weight
+===============================  ======
+anchor inside a header window    3
+anchor past a header window      3
+anchor at a frame's terminate    3
+anchor between frames            1
+anchor at a commit write         2
+anchor on a sweep timer value    1
+reset of one port cycle          2
+reset of 2 to 8 port cycles      2
+reset of 9 to 100 port cycles    3
+reset of 101 to 400 port cycles  1
+===============================  ======
+
 The scoreboard sorts every frame of a reset port into three classes. A frame
 that ended more than 1.5 us before the reset began is checked as if there
 had been no reset. A frame whose start character came after the reset began
@@ -212,8 +239,8 @@ reset is counted. INGRESS_OVERRUNS and INGRESS_TRUNCATED must stay at zero.
 Core resets and port disables are not part of the storm, and neither are
 probe frames or records, because ``top_sys`` has no cross-connect and no
 enabled ring. In the runs with seeds 51 and 52 (``make test``) the longest
-wait from a release to SYNCED was 463 core cycles, and the longest from a
-reset to its flush token 499.
+wait from a release to SYNCED was 398 core cycles, and the longest from a
+reset to its flush token 482.
 
 The ``unaligned`` run holds every block to the rule of the interface
 specification (Top-level ports) that an access with address bit 0 or 1 set is
@@ -271,16 +298,19 @@ The ``port_counters`` run draws for every port a MAX_LENGTH from 256 to 2,000
 bytes and 30 to 50 frames, each good or with one error (bad FCS, a runt of 20
 to 63 bytes with a good FCS, an error character, a bad preamble byte, or a
 length up to 600 bytes past MAX_LENGTH), with up to 20 gap error words ahead
-of it. The PCS model places each gap error word as an error character in lane
-0 of an otherwise idle word, and every port ends with a good frame, because a
-gap count is reported with the next frame. The expected counts come from the
-stimulus and the port rules of the interface specification (Port registers,
-Frame rules). A frame past MAX_LENGTH counts its length up to the end of the
-eight-byte word in which it passes MAX_LENGTH, and a frame with an error
-character counts the bytes before it. TICK_COUNT, ORDER_COUNT, IGNORE_COUNT,
-MISS_COUNT and DEMOTE_COUNT come from the classification function of the
-testbench under the committed rules. The run checks no correlator outcome,
-because the reference model has no oversize frame or gap error.
+of it. Half of the oversize frames end 0 to 15 bytes past the end of the word
+in which they pass MAX_LENGTH, so that the terminate of many of them falls in
+the XGMII word after the one in which the frame is ended, and the run fails if
+no frame does so. The PCS model places each gap error word as an error
+character in lane 0 of an otherwise idle word, and every port ends with a good
+frame, because a gap count is reported with the next frame. The expected
+counts come from the stimulus and the port rules of the interface
+specification (Port registers, Frame rules), so the rest of an oversize frame
+adds no gap error, and a frame with an error character adds the bytes before
+it to BYTES. TICK_COUNT, ORDER_COUNT, IGNORE_COUNT, MISS_COUNT and
+DEMOTE_COUNT come from the classification function of the testbench under the
+committed rules. The run checks no correlator outcome, because the reference
+model has no oversize frame or gap error.
 
 The ``irq_sources`` run clears IRQ_STATUS after bring-up and then raises each
 source twice in random order: a commit (COMMIT_DONE), a command swap and its
@@ -294,16 +324,39 @@ unchanged, and a write of 1 to the bits must clear them and drop ``irq``
 within 12 core cycles. PROBE_EVENT and DMA_RING cannot be raised in
 ``top_sys``, and TABLE_FULL is read in IRQ_STATUS by the ``table_full`` run.
 
-The ``rate`` run draws a rate of 20 to 150 ppm either way and arms it 3 to
-12 us ahead in wall time. A capture 0.3 to 1.5 us before U_apply must equal
-the bring-up capture plus the nominal increment for every core cycle between
-the two edges, and a capture 100 to 2,000 cycles after it must follow the time
-register rule that cycle k and the seven cycles after it advance by the old
-increment and later cycles by the new one, both to within the 24 fraction bits
-that the bring-up capture does not show. INCR, STATUS.RATE_ARMED and
-EVENT.RATE_APPLIED are checked on either side. The time anchor is then moved to
-the second capture at the new rate, and 40 tick groups of ``basic`` traffic
-must pass every check of the scoreboard with every replica still locked.
+The ``rate`` run draws a rate of 20 to 150 ppm either way and arms it 3 to 12
+us ahead in wall time. U counts from zero at the core reset, so the U of core
+cycle c is c x INCR truncated to 16 fraction bits, and the testbench finds c
+for each capture from its estimate of U, which is off by far less than one
+cycle. The bring-up capture must equal the U of its cycle, which also gives
+the 24 fraction bits that the capture does not show. A capture 0.3 to 1.5 us
+before U_apply must then equal exactly the U of c plus the nominal increment
+for every core cycle between the two edges, and a capture 100 to 2,000 cycles
+after it must follow the time register rule that cycle k and the seven cycles
+after it advance by the old increment and later cycles by the new one. INCR,
+STATUS.RATE_ARMED and EVENT.RATE_APPLIED are checked on either side. The time
+anchor is then moved to the second capture at the new rate, and 40 tick groups
+of ``basic`` traffic must pass every check of the scoreboard with every
+replica still locked. The design truncates U before it takes the two
+increments off, so the bring-up capture and the capture before the change read
+one fraction bit high and the run is a known failure. The capture after the
+change matches.
+
+The ``wall_negative`` run steps W after bring-up to 8 us before -1 s, and once
+that second has passed, with a step armed at a STEP_TIME below zero, to 6 us
+before 0. ``pps_out`` must rise exactly twice, 5 core cycles after the first
+cycle at or past -1 s and 0 s, and the time STATUS must show the second step
+armed 40 cycles before its U_apply and applied 40 cycles after it. OFFSET[1]
+and every snapshot and capture are compared as 80-bit values: W must equal U
+plus the offset of the epoch modulo 2^80 and lie below zero. Each CAP_U must
+also equal the U of its core cycle as in the ``rate`` run, and ``pps_in``
+edges are placed until two captures have been taken in cycles whose CAP_U
+would be one fraction bit higher had the U of the detecting cycle been
+truncated before the two increments were taken off. The design gives the
+snapshot, CAP_W, OFFSET[1] and the step armed below zero as the specification
+does, but it issues no pulse at -1 s or 0 s and one at the end of the PPS
+search after the second step, and its CAP_U has the rounding fault of the
+``rate`` run, so the run is a known failure.
 
 The ``interval_swap`` run sets INTERVAL_PERIOD to 3,000 to 4,500 core cycles
 and sends 80 to 110 tick groups 300 to 400 ns apart. FROZEN_INTERVAL is polled
@@ -932,8 +985,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Units, time base
      - captures against the programmed rate, step offsets, CAP_U, CAP_W and
        CAP_EPOCH, ``pps_out`` timing and width, record wall time across a
-       step
-     - rate, step, pps, pps_epoch, top_dma/step
+       step, wall time below zero
+     - rate, step, pps, pps_epoch, wall_negative, top_dma/step
    * - Units, port time replica
      - probe latency at +100 and -100 ppm, LOCKED in every port's STATUS,
        timestamps after a rate change, LOCK_CHANGE

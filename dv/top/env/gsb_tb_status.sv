@@ -37,6 +37,8 @@ class gsb_error_item;
   rand int            error_at;
   rand int            gap_errors;
   rand int            space;
+  rand int            near_pick;
+  rand int            near_tail;
 
   constraint c_kind {
     kind dist {
@@ -57,6 +59,8 @@ class gsb_error_item;
     runt_length inside {[20 : 63]};
     error_at inside {[14 : 4000]};
     error_at < length;
+    near_pick inside {[0 : 1]};
+    near_tail inside {[0 : 15]};
   }
 
   constraint c_gap {
@@ -67,6 +71,13 @@ class gsb_error_item;
     };
     space inside {[0 : 200]};
   }
+
+  // Half of the oversize frames end within two words of the word in which
+  // they pass MAX_LENGTH, so that their terminate often falls in the next
+  // XGMII word
+  function void post_randomize();
+    if (kind == KIND_OVERSIZE && near_pick == 0) length = 8 * (max_length / 8 + 1) + near_tail;
+  endfunction
 endclass
 
 class gsb_irq_item;
@@ -156,6 +167,9 @@ class gsb_status_test extends gsb_reset_test;
     longint         misses = 0;
     longint         demoted = 0;
     gsb_frame       sent          [$];
+    int             same_word_terms = 0;
+    int             next_word_terms = 0;
+    int             later_word_terms = 0;
     logic    [63:0] value;
     logic    [31:0] word;
     item = new();
@@ -289,6 +303,24 @@ class gsb_status_test extends gsb_reset_test;
       env.send(p, f, 0, f.gap);
     end
     env.drain(6000);
+
+    // Oversize frames whose terminate lies in a later XGMII word than their
+    // end, counted from each frame's start lane. The rest of such a frame,
+    // terminate included, adds no gap error.
+    foreach (sent[i]) begin
+      gsb_frame f = sent[i];
+      int       cut = 8 * (port_items[f.port].max_length / 8 + 1);
+      int       end_word = (f.lane + 8 + cut - 1) / 8;
+      int       term_word = (f.lane + 8 + f.length) / 8;
+      if (f.length < cut) continue;
+      if (term_word == end_word + 1) next_word_terms++;
+      else if (term_word == end_word) same_word_terms++;
+      else later_word_terms++;
+    end
+    $display("port_counters: oversize terminates %0d in the end word, %0d in the next, %0d later",
+             same_word_terms, next_word_terms, later_word_terms);
+    if (next_word_terms == 0)
+      env.fail("no oversize frame with its terminate in the XGMII word after its end");
 
     // Port counters
     for (int p = 0; p < NUM_PORTS_TB; p++) begin
@@ -492,52 +524,53 @@ class gsb_status_test extends gsb_reset_test;
     incr = {hi[9:0], lo};
   endtask
 
-  // Presented U of cycle n after the anchor cycle, as a range over the 24
-  // fraction bits that the anchor capture does not show
-  function automatic void predict_u(longint n, logic [79:0] u0, logic [41:0] old_incr,
-                                    logic [41:0] new_incr, logic [127:0] u_apply, bit applied,
-                                    output logic [79:0] lowest, output logic [79:0] highest);
-    logic [127:0] start;
-    logic [127:0] k;
-    logic [127:0] value;
-    lowest  = '1;
-    highest = '0;
-    for (int bound = 0; bound < 2; bound++) begin
-      start = (128'(u0) << FRACTION_DROP) + ((bound == 0) ? 128'd0 : (128'd1 << FRACTION_DROP) - 1);
-      if (!applied) value = start + 128'(n) * 128'(old_incr);
-      else begin
-        // Cycle k is the first at or after U_apply, and seven more cycles
-        // still advance by the old increment
-        k = (u_apply <= start) ? 128'd0 : (u_apply - start + 128'(old_incr) - 1) / 128'(old_incr);
-        value = start + (k + 7) * 128'(old_incr) + (128'(n) - k - 7) * 128'(new_incr);
-      end
-      if (80'(value >> FRACTION_DROP) < lowest) lowest = 80'(value >> FRACTION_DROP);
-      if (80'(value >> FRACTION_DROP) > highest) highest = 80'(value >> FRACTION_DROP);
-    end
+  // U counts from zero at the core reset, so while the increment has stayed
+  // nominal the U of core cycle c is c increments, presented with 16 of its
+  // 40 fraction bits. The cycle is found from the testbench's estimate of U,
+  // which is off by far less than one cycle.
+  function automatic longint nominal_cycle(real u);
+    return longint'(u * 1099511627776.0 / real'(INCR_NOMINAL));
   endfunction
 
-  task automatic check_capture_u(string what, realtime edge_time, logic [79:0] u0,
+  function automatic logic [79:0] nominal_u(longint c);
+    return 80'((128'(c) * 128'(INCR_NOMINAL)) >> FRACTION_DROP);
+  endfunction
+
+  // The capture of cycle c would differ if the two increments were taken off
+  // after the detecting cycle's U had been truncated
+  function automatic bit rounding_shows(longint c);
+    logic [127:0] detect = 128'(c + 2) * 128'(INCR_NOMINAL);
+    logic [127:0] two = 128'(INCR_NOMINAL) << 1;
+    return detect[FRACTION_DROP-1:0] < two[FRACTION_DROP-1:0];
+  endfunction
+
+  // Presented U of cycle n after the anchor cycle, whose U with 40 fraction
+  // bits is start
+  function automatic logic [79:0] predict_u(longint n, logic [127:0] start, logic [41:0] old_incr,
+                                           logic [41:0] new_incr, logic [127:0] u_apply,
+                                           bit applied);
+    logic [127:0] k;
+    logic [127:0] value;
+    if (!applied) value = start + 128'(n) * 128'(old_incr);
+    else begin
+      // Cycle k is the first at or after U_apply, and seven more cycles
+      // still advance by the old increment
+      k = (u_apply <= start) ? 128'd0 : (u_apply - start + 128'(old_incr) - 1) / 128'(old_incr);
+      value = start + (k + 7) * 128'(old_incr) + (128'(n) - k - 7) * 128'(new_incr);
+    end
+    return 80'(value >> FRACTION_DROP);
+  endfunction
+
+  task automatic check_capture_u(string what, realtime edge_time, logic [127:0] start,
                                  logic [41:0] new_incr, logic [127:0] u_apply, bit applied,
                                  output logic [79:0] seen);
     longint      n = longint'((edge_time - env.anchor_edge) / CORE_PERIOD);
-    logic [79:0] lowest;
-    logic [79:0] highest;
+    logic [79:0] expected;
     read_capture(seen);
-    predict_u(n, u0, INCR_NOMINAL, new_incr, u_apply, applied, lowest, highest);
-
-    // Two more fraction bits either way, because the specification does not
-    // say whether the two increments are taken off before or after rounding
-    lowest  -= 80'd2;
-    highest += 80'd2;
-    if (seen < lowest || seen > highest)
-      env.fail($sformatf(
-               "%s: CAP_U 0x%020h %0d cycles after the anchor, expected 0x%020h to 0x%020h",
-               what,
-               seen,
-               n,
-               lowest,
-               highest
-               ));
+    expected = predict_u(n, start, INCR_NOMINAL, new_incr, u_apply, applied);
+    if (seen != expected)
+      env.fail($sformatf("%s: CAP_U 0x%020h %0d cycles after the anchor, expected 0x%020h", what,
+                         seen, n, expected));
     else $display("%s: CAP_U 0x%020h, %0d cycles after the anchor, as predicted", what, seen, n);
   endtask
 
@@ -546,6 +579,8 @@ class gsb_status_test extends gsb_reset_test;
     logic    [41:0] new_incr;
     logic    [41:0] incr;
     logic    [79:0] u0;
+    logic   [127:0] start;
+    longint         c0;
     logic    [79:0] seen;
     logic   [127:0] u_apply;
     logic    [31:0] value;
@@ -560,6 +595,11 @@ class gsb_status_test extends gsb_reset_test;
     env.bring_up();
     env.clear_counters();
     u0 = 80'(longint'(env.anchor_u * 65536.0));
+    c0 = nominal_cycle(env.anchor_u);
+    if (u0 != nominal_u(c0))
+      env.fail($sformatf("bring-up CAP_U 0x%020h, U of core cycle %0d 0x%020h", u0, c0,
+                         nominal_u(c0)));
+    start = 128'(c0) * 128'(INCR_NOMINAL);
     read_incr(incr);
     compare("INCR before the change", 64'(incr), 64'(INCR_NOMINAL));
 
@@ -582,7 +622,7 @@ class gsb_status_test extends gsb_reset_test;
     // A capture before the change follows the old increment
     while ($realtime < apply_time - real'(rate_item.before_ns)) @(posedge env.ctl.clk_core);
     env.pps_pulse(edge_time);
-    check_capture_u("capture before the change", edge_time, u0, new_incr, u_apply, 1'b0, seen);
+    check_capture_u("capture before the change", edge_time, start, new_incr, u_apply, 1'b0, seen);
     env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_EVENT), value);
     if ((value & GSB_TIME_EVENT_RATE_APPLIED) != 0) env.fail("EVENT.RATE_APPLIED before U_apply");
 
@@ -590,7 +630,7 @@ class gsb_status_test extends gsb_reset_test;
     while ($realtime < apply_time + real'(rate_item.after_cycles) * CORE_PERIOD)
       @(posedge env.ctl.clk_core);
     env.pps_pulse(edge_time);
-    check_capture_u("capture after the change", edge_time, u0, new_incr, u_apply, 1'b1, seen);
+    check_capture_u("capture after the change", edge_time, start, new_incr, u_apply, 1'b1, seen);
     read_incr(incr);
     compare("INCR after the change", 64'(incr), 64'(new_incr));
     env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_STATUS), value);
@@ -619,6 +659,176 @@ class gsb_status_test extends gsb_reset_test;
         env.fail($sformatf("port %0d replica unlocked after the traffic", p));
     end
     sb.check_all();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Wall time below zero
+  // --------------------------------------------------------------------------
+
+  task automatic read_words80(logic [31:0] lo_offset, logic [31:0] frac_offset,
+                              output logic [79:0] value);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [31:0] frac;
+    env.bus.rd(reg_addr(GSB_BLK_TIME, lo_offset), lo);
+    env.bus.rd(reg_addr(GSB_BLK_TIME, lo_offset + 4), hi);
+    env.bus.rd(reg_addr(GSB_BLK_TIME, frac_offset), frac);
+    value = {hi, lo, frac[15:0]};
+  endtask
+
+  function automatic real signed80(logic [79:0] value);
+    return real'(longint'(value[79:16])) + real'(value[15:0]) / 65536.0;
+  endfunction
+
+  // A snapshot while W is below zero: W = U + OFFSET of the epoch, as
+  // 80-bit two's complement values, and inside the expected interval
+  task automatic check_negative_snapshot(string what, int epoch, logic [79:0] offset,
+                                         real w_low, real w_high);
+    logic [79:0] u;
+    logic [79:0] w;
+    logic [31:0] value;
+    read_words80(GSB_TIME_U_NS_LO, GSB_TIME_U_FRAC, u);
+    read_words80(GSB_TIME_W_NS_LO, GSB_TIME_W_FRAC, w);
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_SNAP_EPOCH), value);
+    if (int'(value[1:0]) != epoch) env.fail($sformatf("%s: SNAP_EPOCH %0d, expected %0d", what, value[1:0], epoch));
+    if (w != u + offset)
+      env.fail($sformatf("%s: W 0x%020h, U 0x%020h plus OFFSET 0x%020h", what, w, u, offset));
+    if (signed80(w) < w_low || signed80(w) > w_high)
+      env.fail($sformatf("%s: W %.4f ns, expected %.1f to %.1f", what, signed80(w), w_low, w_high));
+    else $display("%s: W %.4f ns (0x%020h)", what, signed80(w), w);
+  endtask
+
+  // A pps_in capture while W is below zero. CAP_U must be the U of the
+  // core edge before the input edge, exactly as that cycle presented it.
+  task automatic negative_capture(string what, int epoch, logic [79:0] offset, ref int shows);
+    realtime     edge_time;
+    real         cap_u;
+    real         cap_w;
+    int          cap_epoch;
+    logic [79:0] u;
+    logic [79:0] w;
+    longint      c;
+    env.pps_pulse(edge_time);
+    env.check_capture(cap_u, cap_w, cap_epoch);
+    read_words80(GSB_TIME_CAP_U_NS_LO, GSB_TIME_CAP_U_FRAC, u);
+    read_words80(GSB_TIME_CAP_W_NS_LO, GSB_TIME_CAP_W_FRAC, w);
+    c = nominal_cycle(env.u_at(edge_time));
+    if (cap_epoch != epoch) env.fail($sformatf("%s: CAP_EPOCH %0d, expected %0d", what, cap_epoch, epoch));
+    if (w != u + offset)
+      env.fail($sformatf("%s: CAP_W 0x%020h, CAP_U 0x%020h plus OFFSET 0x%020h", what, w, u, offset));
+    if (!w[79]) env.fail($sformatf("%s: CAP_W 0x%020h not below zero", what, w));
+    if (cap_u - env.u_at(edge_time) > 0.01 || env.u_at(edge_time) - cap_u > 0.01)
+      env.fail($sformatf("%s: CAP_U %.4f, U of the core edge before pps_in %.4f", what, cap_u,
+                         env.u_at(edge_time)));
+    if (u != nominal_u(c))
+      env.fail($sformatf("%s: CAP_U 0x%020h, U of core cycle %0d 0x%020h", what, u, c,
+                         nominal_u(c)));
+    if (rounding_shows(c)) shows++;
+    $display("%s: CAP_U 0x%020h (cycle %0d), CAP_W %.4f ns", what, u, c, signed80(w));
+  endtask
+
+  // Steps take W below zero. pps_out must rise at -1 s and at 0 s, a step
+  // must apply at a STEP_TIME below zero, and the snapshot and the captures
+  // must read W in two's complement.
+  task automatic scenario_wall_negative();
+    real            u_now;
+    real            w_now;
+    real            w_step;
+    real            offset;
+    real            first_offset;
+    real            seconds          [2];
+    realtime        t_apply;
+    realtime        t_second         [2];
+    longint         delta;
+    longint         total;
+    logic    [79:0] offset_bits;
+    logic    [79:0] offset_read;
+    logic    [31:0] value;
+    int             width = 50;
+    int             shows = 0;
+    int             captures = 0;
+    env.bring_up();
+    fork
+      watch_pps();
+    join_none
+    env.bus.wr(reg_addr(GSB_BLK_TIME, GSB_TIME_PPS_WIDTH), 32'(width));
+
+    // Step W to 8 us before -1 s
+    env.snapshot_time(u_now, w_now);
+    w_step = $floor(w_now) + 2000.0;
+    delta  = longint'(-1.0e9 - 8000.0 - w_step);
+    total  = delta;
+    arm_step(w_step, delta);
+    offset       = real'(delta);
+    first_offset = offset;
+    offset_bits  = {delta, 16'h0};
+    seconds[0]   = -1.0e9;
+    t_apply      = next_core_edge(env.time_of_u(w_step));
+    t_second[0]  = next_core_edge(env.time_of_u(seconds[0] - offset));
+    while ($realtime < t_apply + 1500.0) @(posedge env.ctl.clk_core);
+    read_words80(GSB_TIME_OFFSET_LO(1), GSB_TIME_OFFSET_FRAC(1), offset_read);
+    if (offset_read != offset_bits)
+      env.fail($sformatf("OFFSET[1] 0x%020h, expected 0x%020h", offset_read, offset_bits));
+    check_negative_snapshot("first step", 1, offset_bits, -1.0e9 - 8000.0, -1.0e9);
+    negative_capture("capture below -1 s", 1, offset_bits, shows);
+    captures++;
+
+    // Step from below -1 s to 6 us before 0, armed at a STEP_TIME below zero
+    while ($realtime < t_second[0] + 2000.0) @(posedge env.ctl.clk_core);
+    env.snapshot_time(u_now, w_now);
+    w_step = $floor(w_now) + 3000.0;
+    delta  = longint'(-6000.0 - w_step);
+    total += delta;
+    arm_step(w_step, delta);
+    t_apply = next_core_edge(env.time_of_u(w_step - offset));
+    $display("second step armed at W %.0f ns, U_apply %.1f ns", w_step, w_step - offset);
+    while ($realtime < t_apply - 40.0 * CORE_PERIOD) @(posedge env.ctl.clk_core);
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_STATUS), value);
+    if (GSB_TIME_STATUS_EPOCH(value) != 1 || (value & GSB_TIME_STATUS_STEP_ARMED) == 0)
+      env.fail($sformatf("time STATUS 0x%08h 40 cycles before a step armed below zero", value));
+    while ($realtime < t_apply + 40.0 * CORE_PERIOD) @(posedge env.ctl.clk_core);
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_STATUS), value);
+    if (GSB_TIME_STATUS_EPOCH(value) != 2 || (value & GSB_TIME_STATUS_STEP_ARMED) != 0)
+      env.fail($sformatf("time STATUS 0x%08h 40 cycles after a step armed below zero", value));
+    offset      = real'(total);
+    offset_bits = {total, 16'h0};
+    seconds[1]  = 0.0;
+    t_second[1] = next_core_edge(env.time_of_u(seconds[1] - offset));
+    check_negative_snapshot("second step", 2, offset_bits, -6000.0, 0.0);
+
+    // Captures until the order of rounding has shown at least twice
+    while ((shows < 2 || captures < 3) && captures < 10 && $realtime < t_second[1] - 1000.0) begin
+      repeat ($urandom_range(1, 40)) @(posedge env.ctl.clk_core);
+      negative_capture($sformatf("capture %0d below 0", captures), 2, offset_bits, shows);
+      captures++;
+    end
+    $display("wall_negative: %0d captures, %0d of them would differ with U truncated first",
+             captures, shows);
+    if (shows < 2) env.fail($sformatf("only %0d captures tell the order of rounding", shows));
+
+    // One pulse at each whole second, 5 cycles after the first cycle at or past it
+    while ($realtime < t_second[1] + 2000.0) @(posedge env.ctl.clk_core);
+    foreach (pps_rises[k]) begin
+      real u_rise = env.u_at(pps_rises[k]);
+      $display("pps_out rise %0d at %.1f ns, W %.1f ns", k, pps_rises[k],
+               u_rise + ((pps_rises[k] >= t_apply) ? offset : first_offset));
+    end
+    foreach (t_second[k]) begin
+      bit found = 0;
+      foreach (pps_rises[r])
+        if (pps_rises[r] > t_second[k] + 4.5 * CORE_PERIOD &&
+            pps_rises[r] < t_second[k] + 5.5 * CORE_PERIOD)
+          found = 1;
+      if (!found) env.fail($sformatf("no pps_out rise 5 core cycles after W %.0f ns", seconds[k]));
+      else $display("pps_out rose 5 core cycles after W %.0f ns", seconds[k]);
+    end
+    if (pps_rises.size() != 2 || pps_falls.size() != 2)
+      env.fail($sformatf("pps_out: %0d rises and %0d falls around two whole seconds",
+                         pps_rises.size(), pps_falls.size()));
+    env.bus.rd(reg_addr(GSB_BLK_TIME, GSB_TIME_EVENT), value);
+    if ((value & GSB_TIME_EVENT_PPS_OUT) == 0) env.fail("EVENT.PPS_OUT not set by a pulse");
+    env.snapshot_time(u_now, w_now);
+    $display("wall_negative: W %.1f ns at the end", w_now);
   endtask
 
   // --------------------------------------------------------------------------
@@ -738,6 +948,7 @@ class gsb_status_test extends gsb_reset_test;
       "port_counters": scenario_port_counters();
       "irq_sources":   scenario_irq_sources();
       "rate":          scenario_rate();
+      "wall_negative": scenario_wall_negative();
       default:         super.run(name);
     endcase
   endtask
