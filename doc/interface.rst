@@ -226,7 +226,8 @@ Flag              Condition
 bad_fcs           the CRC-32 of bytes 0 to L-1 does not leave the residue
 runt              L < 64
 oversize          L > the port's programmed maximum length. The frame is
-                  ended at that length.
+                  ended at the end of the XGMII word in which it passed
+                  that length (port registers, frame rules).
 code_error        an error character (0xFE) or another control character
                   inside the frame
 start_in_frame    a start character before the terminate. It begins no
