@@ -102,6 +102,22 @@ export PLACE_DENSITY     = $(or $(PNR_DENSITY_$(UNIT)),0.60)
 export MACRO_PLACE_HALO  = 2 2
 
 # ----------------------------------------------------------------------------
+# Clock tree
+# ----------------------------------------------------------------------------
+# The RAMs get a clock tree of their own. With the default clusters of four
+# pins and buffers kept off the macros, its long leaf nets clocked the
+# statistics RAMs about 190 ps after the flops that write them, past what hold
+# repair can buffer. One cluster per RAM, buffers over the RAM rows and a
+# buffer every 40 um bring that skew within reach of the hold repair.
+PNR_CTS_ARGS_gsb_hist = -sink_clustering_enable -repair_clock_nets \
+                        -macro_clustering_size 2 -macro_clustering_max_diameter 10 \
+                        -no_obstruction_aware -num_static_layers 1 \
+                        -distance_between_buffers 40 -branching_point_buffers_distance 20
+ifneq ($(strip $(PNR_CTS_ARGS_$(UNIT))),)
+  export CTS_ARGS = $(PNR_CTS_ARGS_$(UNIT))
+endif
+
+# ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
 # Hold is repaired after global routing against estimated parasitics, and the
