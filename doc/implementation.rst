@@ -956,6 +956,33 @@ without fill, and the area is that of the core.
      - 36
      - fail: stopped in clock-tree synthesis at the flow's limit of hold
        buffers (5,889 inserted)
+   * - gsb_cls_parse
+     - layout (classifier sub-module)
+     - 3
+     - own flop, 15 ps margin
+     - 17,591
+     - 14,062
+     - 19%
+     - +724.5 (WC)
+     - 0
+     - +7.5 (BC)
+     - 0
+     - 117
+     - pass
+   * - gsb_hist
+     - layout (4 histograms, 42 macros), first attempt
+     - 4
+     - own flop, 15 ps margin
+     - 41,083 (placed)
+     - 17,163
+     - 46%
+     - not reached
+     - not reached
+     - -38.6 (worst of both corners, in clock-tree synthesis after repair)
+     - not reached
+     - 45
+     - fail: stopped in clock-tree synthesis at the flow's limit of hold
+       buffers (8,737 inserted)
 
 The ``gsb_dma`` layout took about 3 h 45 min of wall time and reached
 11.8 GB in detailed routing. After the flow's hold repair one hold path
@@ -963,6 +990,21 @@ misses by 2.2 ps at BC, and a second attempt has not been run. The
 ``gsb_cls_key`` layout stopped in clock-tree synthesis because, with port
 delays counted from the clock source, the clock insertion delay appeared as
 hold violation on every registered input.
+
+The ``gsb_cls_parse`` layout ran on commit 7bb706d of the classifier RTL,
+which is unchanged since, with three cores beside another layout and test
+builds, and reached 9.5 GB in detailed routing (1 h 59 min of wall time).
+
+The first ``gsb_hist`` layout stopped in clock-tree synthesis. Its 42 RAMs
+(84 clock pins) got a clock tree of their own whose long leaf nets clocked
+the statistics RAMs about 190 ps after the flops that write them, so hold
+at their write-data pins missed by up to 215 ps before repair. The flow
+configuration now gives ``gsb_hist`` its own clock-tree arguments (one
+cluster per RAM, buffers allowed over the RAM rows, a buffer every 40 um).
+The clock-tree step alone with these arguments on the same placement, with
+hold repair to the 15 ps margin, inserted 1,667 hold buffers and left +19.0
+ps at WC and +10.1 ps at BC, with setup met (+454 ps). The layout has not
+been repeated with them, so routing and the final slack are not measured.
 
 The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
 wall-clock time. Its layout is of the RTL before unaligned register accesses
@@ -1259,7 +1301,8 @@ results were collected, and are not counted as attempts.
    * - gsb_hist
      - layout (4 histograms, 42 macros)
      - 36,287
-     - Not run for lack of machine time.
+     - The first attempt stopped in clock-tree synthesis (layout table). The
+       second, with the clock-tree arguments above, has not been run.
    * - gsb_port
      - layout, as 8 sub-modules
      - 66,170
@@ -1277,10 +1320,10 @@ results were collected, and are not counted as attempts.
    * - gsb_classifier
      - layout, as 5 sub-modules
      - 132,691
-     - The first layout of ``gsb_cls_key`` stopped in clock-tree synthesis
-       (layout table). The layout of ``gsb_cls_exit`` had not finished, and
-       the other three sub-modules have not been laid out, for lack of
-       machine time.
+     - ``gsb_cls_parse`` passes. The first layout of ``gsb_cls_key``
+       stopped in clock-tree synthesis (layout table). The layout of
+       ``gsb_cls_exit`` had not finished, and the match stage and rule
+       registers have not been laid out, for lack of machine time.
 
 The own logic of the port, correlator and classifier between their
 sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout.
