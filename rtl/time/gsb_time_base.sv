@@ -264,7 +264,6 @@ module gsb_time_base
       .now_u        (now_q.u),
       .now_epoch    (now_q.epoch),
       .wall_ns      (wall[TIME_W-1:TIME_FRAC_W]),
-      .incr         (incr_q),
       .offsets      (offsets_q),
       .step_applied (step_hit),
       .out_enable   (pps_out_en_q),

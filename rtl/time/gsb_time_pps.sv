@@ -12,12 +12,11 @@ module gsb_time_pps
     input logic rst_n,
 
     // Time
-    input gsb_time_t                   now_u,
-    input logic      [    EPOCH_W-1:0] now_epoch,
-    input logic      [  TIME_NS_W-1:0] wall_ns,
-    input logic      [INCR_FRAC_W+1:0] incr,
-    input gsb_time_t                   offsets     [NUM_EPOCHS],
-    input logic                        step_applied,
+    input gsb_time_t                 now_u,
+    input logic      [  EPOCH_W-1:0] now_epoch,
+    input logic      [TIME_NS_W-1:0] wall_ns,
+    input gsb_time_t                 offsets     [NUM_EPOCHS],
+    input logic                      step_applied,
 
     // Settings
     input logic        out_enable,
@@ -44,6 +43,7 @@ module gsb_time_pps
   localparam int unsigned ADD_LAT = 3;
   localparam int unsigned SYNC_CYCLES = 2;
   localparam int unsigned EPOCH_DEPTH = 2 * ADD_LAT + SYNC_CYCLES + 1;
+  localparam int unsigned BACK_DEPTH = SYNC_CYCLES + 1 + ADD_LAT;
 
   typedef logic [HALF_W-1:0] half_t;
 
@@ -199,14 +199,14 @@ module gsb_time_pps
   // Input capture
   // --------------------------------------------------------------------------
   // The edge is seen SYNC_CYCLES cycles after the core edge that first
-  // sampled it, so that many increments are taken off the captured U, and
-  // the epoch is taken from that many cycles back as well. A step applied
-  // between the edge and its detection then does not move the captured W.
+  // sampled it, so the captured U and epoch are those of that many cycles
+  // back. U comes from a delay line because subtracting increments from the
+  // truncated U would round it up by one fraction bit. A step applied between
+  // the edge and its detection then does not move the captured W.
   logic                    pps_sync;
   logic                    pps_prev_q;
   logic                    edge_seen;
-  gsb_time_t               edge_u_q;
-  gsb_time_t               edge_back_q;
+  gsb_time_t               u_delay_q    [ BACK_DEPTH];
   logic      [EPOCH_W-1:0] epoch_pipe_q [EPOCH_DEPTH];
   logic      [2*ADD_LAT:0] valid_pipe_q;
   gsb_time_t               back_u;
@@ -240,23 +240,13 @@ module gsb_time_pps
   end
 
   always_ff @(posedge clk) begin
-    edge_u_q    <= now_u;
-    edge_back_q <= ~TIME_W'(incr >> (INCR_FRAC_W - TIME_FRAC_W - $clog2(SYNC_CYCLES)));
+    u_delay_q[0] <= now_u;
+    for (int i = 1; i < BACK_DEPTH; i++) u_delay_q[i] <= u_delay_q[i-1];
     back_u_q[0] <= back_u;
     for (int i = 1; i < ADD_LAT; i++) back_u_q[i] <= back_u_q[i-1];
   end
 
-  gsb_time_add #(
-      .WIDTH   (TIME_W),
-      .SEGMENTS(ADD_LAT)
-  ) u_back_add (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .a       (edge_u_q),
-      .b       (edge_back_q),
-      .carry_in(1'b1),
-      .sum     (back_u)
-  );
+  assign back_u = u_delay_q[BACK_DEPTH-1];
 
   gsb_time_add #(
       .WIDTH   (TIME_W),

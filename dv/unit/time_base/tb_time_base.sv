@@ -105,6 +105,8 @@ module tb_time_base;
   gsb_time_t               model_offset            [         4];
   bit                      model_running = 1'b0;
   gsb_ts_t                 now_hist                [MAX_CYCLES];
+  gsb_time_t               model_u_hist            [MAX_CYCLES];
+  logic      [EPOCH_W-1:0] model_epoch_hist        [MAX_CYCLES];
   int                      rate_hits = 0;
   int                      step_hits = 0;
 
@@ -160,6 +162,8 @@ module tb_time_base;
           errors++;
         end
       end
+      model_u_hist[cycle]     = model_running ? model_u() : '0;
+      model_epoch_hist[cycle] = model_epoch;
     end
   end
 
@@ -320,20 +324,27 @@ module tb_time_base;
   // PPS monitors
   // --------------------------------------------------------------------------
   // Expected rising edges are PPS_LATENCY cycles after the first cycle whose
-  // W = U + OFFSET[epoch] is at or past a whole period.
-  int          pps_expect          [$];
-  int          pps_rises = 0;
-  int          pps_high_cycles = 0;
-  logic [63:0] last_wall_ns = '0;
-  bit          prev_pps = 1'b0;
-  logic [ 1:0] prev_epoch = '0;
-  bit          pps_check = 1'b1;
+  // W = U + OFFSET[epoch] is at or past a whole period. W is signed, and the
+  // whole periods are the multiples of PPS_PERIOD, zero and negative ones
+  // included, so the period index is a floor division.
+  int           pps_expect          [$];
+  int           pps_rises = 0;
+  int           pps_high_cycles = 0;
+  longint       last_wall_ns = 0;
+  bit           prev_pps = 1'b0;
+  logic   [1:0] prev_epoch = '0;
+  bit           pps_check = 1'b1;
+
+  function automatic longint period_index(input longint wall_ns);
+    if (wall_ns >= 0) return wall_ns / PPS_PERIOD;
+    return -((-wall_ns + PPS_PERIOD - 1) / PPS_PERIOD);
+  endfunction
 
   always @(negedge clk) begin
-    logic [63:0] wall_ns;
+    longint wall_ns;
     if (rst_n && model_running && pps_check) begin
-      wall_ns = 64'((now.u + model_offset[now.epoch]) >> TIME_FRAC_W);
-      if (wall_ns / PPS_PERIOD != last_wall_ns / PPS_PERIOD && wall_ns > last_wall_ns
+      wall_ns = longint'(64'((now.u + model_offset[now.epoch]) >> TIME_FRAC_W));
+      if (period_index(wall_ns) != period_index(last_wall_ns) && wall_ns > last_wall_ns
           && now.epoch == prev_epoch) begin
         pps_expect.push_back(cycle + PPS_LATENCY);
       end
@@ -516,13 +527,17 @@ module tb_time_base;
     end
   endtask
 
-  // PPS input edge in the middle of a cycle, checked against the recorded U
+  // PPS input edge in the middle of a cycle. The capture must hold the model
+  // U of the core edge before the input edge, the epoch in force there and
+  // that U plus the offset of that epoch.
   task automatic pps_pulse();
     int               edge_cycle;
     logic      [31:0] word;
     gsb_time_t        cap_u;
     gsb_time_t        cap_w;
     gsb_time_t        expected_u;
+    gsb_time_t        expected_w;
+    logic      [ 1:0] expected_epoch;
     @(negedge clk);
     #(1ps * $urandom_range(1, 900));
     pps_in     = 1'b1;
@@ -541,14 +556,13 @@ module tb_time_base;
     cap_w[79:48] = word;
     reg_read(16'h0E8, word);
     cap_w[15:0] = word[15:0];
-    expected_u  = now_hist[edge_cycle+2].u - TIME_W'(model_incr >> 23);
-    if (cap_u != expected_u || cap_w != cap_u + model_offset[now_hist[edge_cycle].epoch]) begin
-      $display("ERROR: PPS capture U 0x%0h W 0x%0h, expected U 0x%0h", cap_u, cap_w, expected_u);
-      errors++;
-    end
-    if (cap_u > now_hist[edge_cycle].u + 1 || cap_u + 1 < now_hist[edge_cycle].u) begin
-      $display("ERROR: PPS capture U 0x%0h not at the edge before the input 0x%0h", cap_u,
-               now_hist[edge_cycle].u);
+    reg_read(16'h0DC, word);
+    expected_u     = model_u_hist[edge_cycle];
+    expected_epoch = model_epoch_hist[edge_cycle];
+    expected_w     = expected_u + model_offset[expected_epoch];
+    if (cap_u != expected_u || cap_w != expected_w || word[1:0] != expected_epoch) begin
+      $display("ERROR: PPS capture U 0x%0h W 0x%0h epoch %0d, expected U 0x%0h W 0x%0h epoch %0d",
+               cap_u, cap_w, word[1:0], expected_u, expected_w, expected_epoch);
       errors++;
     end
   endtask
@@ -730,6 +744,41 @@ module tb_time_base;
   endtask
 
   // --------------------------------------------------------------------------
+  // Capture precision
+  // --------------------------------------------------------------------------
+  // The fraction of the nominal increment repeats every three cycles, so
+  // edges a cycle apart in phase cover every rounding of U. A rate change and
+  // a step below zero then move the increment, the epoch and the sign of W.
+  task automatic cap_exact_case();
+    logic [63:0] wall_ns;
+    logic [31:0] word;
+    pps_check = 1'b0;
+    for (int i = 0; i < 12; i++) begin
+      pps_pulse();
+      wait_cycles(30 + i % 3);
+    end
+
+    read_wall(wall_ns);
+    arm_rate(INCR_NOMINAL + 42'd2_000_001, wall_ns + 1000);
+    arm_step(-{64'd50_000, 16'h1234}, wall_ns + 2000);
+    wait_cycles(1500);
+    if (rate_hits != 1 || step_hits != 1) begin
+      $display("ERROR: %0d rate changes and %0d steps applied", rate_hits, step_hits);
+      errors++;
+    end
+    for (int i = 0; i < 12; i++) begin
+      pps_pulse();
+      wait_cycles(30 + i % 3);
+    end
+
+    reg_read(16'h0EC, word);
+    if (word != 32'd24) begin
+      $display("ERROR: CAP_COUNT %0d after 24 edges", word);
+      errors++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   string test_name;
@@ -774,6 +823,7 @@ module tb_time_base;
       if (test_name == "reset_count") reset_count_case();
       else if (test_name == "short_reset") short_reset_case();
       else if (test_name == "cap_clear") cap_clear_case();
+      else if (test_name == "cap_exact") cap_exact_case();
       else begin
         $display("ERROR: unknown test %s", test_name);
         errors++;
