@@ -63,6 +63,10 @@ module gsb_time_pps
   // After a step the next second is found from a snapshot of W with a
   // restoring divide by PERIOD_NS, one bit a cycle. Normal seconds and the
   // final steps of the search use the same split 64-bit add.
+  //
+  // W is signed, so its sign bit weighs -2^63. The remainder of a negative W
+  // starts at PERIOD_NS - 1, which the first step turns into -1 mod PERIOD_NS,
+  // and the divide then ends with the floor remainder in 0 to PERIOD_NS - 1.
   pps_state_e                 state_q;
   logic       [          3:0] wait_q;
   logic       [    BIT_W-1:0] bit_q;
@@ -100,7 +104,7 @@ module gsb_time_pps
       cmp_hi_eq_q <= 1'b0;
       cmp_lo_ge_q <= 1'b0;
     end else begin
-      cmp_hi_gt_q <= wall_ns[TIME_NS_W-1:HALF_W] > next_q[TIME_NS_W-1:HALF_W];
+      cmp_hi_gt_q <= $signed(wall_ns[TIME_NS_W-1:HALF_W]) > $signed(next_q[TIME_NS_W-1:HALF_W]);
       cmp_hi_eq_q <= wall_ns[TIME_NS_W-1:HALF_W] == next_q[TIME_NS_W-1:HALF_W];
       cmp_lo_ge_q <= wall_ns[HALF_W-1:0] >= next_q[HALF_W-1:0];
     end
@@ -136,7 +140,7 @@ module gsb_time_pps
           wait_q <= wait_q - 1'b1;
           if (wait_q == '0) begin
             snap_q  <= wall_ns;
-            rem_q   <= '0;
+            rem_q   <= wall_ns[TIME_NS_W-1] ? REM_W'(PERIOD_NS - 1) : '0;
             bit_q   <= BIT_W'(TIME_NS_W - 1);
             state_q <= PPS_DIVIDE;
           end

@@ -779,6 +779,41 @@ module tb_time_base;
   endtask
 
   // --------------------------------------------------------------------------
+  // Whole seconds below zero
+  // --------------------------------------------------------------------------
+  // A step takes W to 8,000 ns before -PPS_PERIOD, and a second one, armed
+  // past that second, to -6,000 ns. Pulses are due at -PPS_PERIOD, zero and
+  // PPS_PERIOD, each far from the search that follows a step.
+  function automatic longint model_wall_ns();
+    return longint'(64'((now.u + model_offset[model_epoch]) >> TIME_FRAC_W));
+  endfunction
+
+  task automatic pps_negative_case();
+    logic [63:0] wall_ns;
+    logic [63:0] target;
+    int          rises;
+    reg_write(16'h0C0, PPS_WIDTH);
+    rises = pps_rises;
+
+    read_wall(wall_ns);
+    target = wall_ns + 1000;
+    arm_step({64'(-PPS_PERIOD - 8000) - target, 16'h0}, target);
+    do @(negedge clk); while (step_hits != 1 || model_wall_ns() < -PPS_PERIOD + 3000);
+
+    read_wall(wall_ns);
+    target = wall_ns + 1000;
+    arm_step({64'(-6000) - target, 16'h0}, target);
+    do @(negedge clk); while (step_hits != 2 || model_wall_ns() < PPS_PERIOD + 2000);
+
+    if (pps_rises - rises != 3 || pps_expect.size() != 0) begin
+      $display("ERROR: %0d PPS pulses from -%0d ns to %0d ns, expected 3", pps_rises - rises,
+               PPS_PERIOD, PPS_PERIOD);
+      errors++;
+    end
+    $display("%0d PPS pulses from -%0d ns to %0d ns", pps_rises - rises, PPS_PERIOD, PPS_PERIOD);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   string test_name;
@@ -824,6 +859,7 @@ module tb_time_base;
       else if (test_name == "short_reset") short_reset_case();
       else if (test_name == "cap_clear") cap_clear_case();
       else if (test_name == "cap_exact") cap_exact_case();
+      else if (test_name == "pps_negative") pps_negative_case();
       else begin
         $display("ERROR: unknown test %s", test_name);
         errors++;
