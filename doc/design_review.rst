@@ -224,9 +224,10 @@ C22 from a unit run of the port and time base with a commit right after a
 port release, C23 from a check of the house rule of assertions at the
 end of each module, C24 from a reading of ring retirement after a tag
 restart, C25 to C27 from a review of the time base under short core
-resets and of its capture count, and C28 from a reading of the counts that
-a port reset finds still waiting.
-Each fix of C1 to C6, of C17 to C22 and of C24 to C28 has a test that failed
+resets and of its capture count, C28 from a reading of the counts that
+a port reset finds still waiting, and C29 and C30 from top-level runs
+written from the time format and PPS rules of the time base registers.
+Each fix of C1 to C6, of C17 to C22 and of C24 to C30 has a test that failed
 on the earlier
 design. For the later rows the test or
 run named covers the case in the present design.
@@ -583,6 +584,32 @@ run named covers the case in the present design.
      - Unit test ``port_reset`` (run ``reset_carry``), which failed on the
        earlier design with GAP_ERRORS moved by 8 for the 2 gap error words
        sent after the reset.
+   * - C29
+     - CAP_U was formed by taking two increments off the ``now.u`` of the
+       detecting cycle after that U had been truncated to 16 fraction bits.
+       In two of three cycles it read one fraction bit (2^-16 ns) above the
+       ``now.u`` of the core edge before the input edge.
+     - minor
+     - The capture takes the ``now.u`` of the cycle two before the detecting
+       cycle from a delay line, in place of the subtracting adder. The delay
+       matches the adder's, so the capture timing and CAP_W are unchanged,
+       and no logic is added to a core path.
+     - Unit test ``time_base`` (run ``cap_exact``), which failed on the
+       earlier design with 19 of 24 captures one fraction bit high, and
+       top-level ``top_sys`` runs ``rate`` and ``wall_negative``.
+   * - C30
+     - The search for the next whole second after a step and the per-cycle
+       compare took W as unsigned. After a step below zero ``pps_out`` gave
+       no pulse at -1 s or 0 s and a spurious one at the end of the search.
+     - serious
+     - The restoring divide starts with a remainder of PERIOD_NS - 1 when W
+       is negative, so its sign bit counts as -2^63 and the remainder is
+       taken toward minus infinity, with no added step. The upper half of
+       the compare is signed.
+     - Unit test ``time_base`` (run ``pps_negative``), which failed on the
+       earlier design with no pulse at -20,000 ns, 0 or 20,000 ns of its
+       shortened second and ``pps_out`` high for 2,900 cycles from the end
+       of the second search, and top-level ``top_sys`` run ``wall_negative``.
 
 Specification review
 ====================

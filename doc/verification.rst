@@ -946,6 +946,17 @@ time_base/cap_clear       CTRL.CLEAR written at sixteen cycle offsets around the
                           capture of a ``pps_in`` edge, with CAP_COUNT 0 for a
                           capture before the write's cycle and 1 for one in it
                           or after it, and PPS_CAPTURED set every time
+time_base/cap_exact       24 ``pps_in`` edges at varied cycle phases, before and
+                          after a rate change and a step below zero, with
+                          CAP_U, CAP_W and CAP_EPOCH equal to the model U of
+                          the core edge before the input edge (40 fraction bits
+                          truncated to 16), its epoch and that U plus the
+                          offset, and CAP_COUNT 24
+time_base/pps_negative    with the second shortened to 20,000 ns, steps that take
+                          W to 8,000 ns before -20,000 ns and, past that second,
+                          to -6,000 ns. ``pps_out`` must rise 5 cycles after W
+                          reaches -20,000 ns, zero and 20,000 ns, and at no
+                          other time
 time_base/reset_count     U advancing by the increment in each of the first twelve
                           cycles after a core reset
 time_base/short_reset     a core reset that spans two clock edges, the shortest

@@ -130,16 +130,13 @@ issued during the search. A second crossed before the snapshot is skipped, and
 one crossed after it is issued when the search ends.
 
 A rising edge on ``pps_in`` passes a two-stage synchronizer and an edge
-detector. The captured U is ``now.u`` of the detecting cycle minus two
-increments, which is the time of the last core clock edge before the input
-edge, so the true edge lies within one core cycle after the captured U. The
-increments are taken off U with its 40 fraction bits, before the lowest 24 are
-dropped, so the captured U equals exactly the ``now.u`` of the cycle two
-before the detecting cycle. The captured W is that U plus the offset of the
-epoch in force at that U, and CAP_EPOCH is that epoch. An edge just before a
-step's apply time is therefore captured in the old epoch even when it is
-detected after the step has applied. The capture registers hold their values
-until the next edge.
+detector. The captured U is exactly the ``now.u`` of the cycle two before the
+detecting cycle, which is the time of the last core clock edge before the
+input edge, so the true edge lies within one core cycle after the captured U.
+The captured W is that U plus the offset of the epoch in force at that U, and
+CAP_EPOCH is that epoch. An edge just before a step's apply time is therefore
+captured in the old epoch even when it is detected after the step has
+applied. The capture registers hold their values until the next edge.
 
 ``CAP_COUNT`` counts captured edges and saturates at its maximum. An edge is
 counted, and ``EVENT.PPS_CAPTURED`` is set, in the cycle in which the
