@@ -358,10 +358,7 @@ after it advance by the old increment and later cycles by the new one. INCR,
 STATUS.RATE_ARMED and EVENT.RATE_APPLIED are checked on either side. The time
 anchor is then moved to the second capture at the new rate, and 40 tick groups
 of ``basic`` traffic must pass every check of the scoreboard with every
-replica still locked. The design truncates U before it takes the two
-increments off, so the bring-up capture and the capture before the change read
-one fraction bit high and the run is a known failure. The capture after the
-change matches.
+replica still locked.
 
 The ``wall_negative`` run steps W after bring-up to 8 us before -1 s, and once
 that second has passed, with a step armed at a STEP_TIME below zero, to 6 us
@@ -373,11 +370,7 @@ plus the offset of the epoch modulo 2^80 and lie below zero. Each CAP_U must
 also equal the U of its core cycle as in the ``rate`` run, and ``pps_in``
 edges are placed until two captures have been taken in cycles whose CAP_U
 would be one fraction bit higher had the U of the detecting cycle been
-truncated before the two increments were taken off. The design gives the
-snapshot, CAP_W, OFFSET[1] and the step armed below zero as the specification
-does, but it issues no pulse at -1 s or 0 s and one at the end of the PPS
-search after the second step, and its CAP_U has the rounding fault of the
-``rate`` run, so the run is a known failure.
+truncated before the two increments were taken off.
 
 The ``interval_swap`` run sets INTERVAL_PERIOD to 3,000 to 4,500 core cycles
 and sends 80 to 110 tick groups 300 to 400 ns apart. FROZEN_INTERVAL is polled
