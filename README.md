@@ -162,8 +162,6 @@ The known issues are listed below, each with its reason.
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response, so the interconnect must be reset with the core. |
 | Port-domain overruns at a port reset not exercised | A port reset discards every count not yet added to the port's counters, and `port_reset` run `reset_carry` checks it for gap errors. An ingress overrun waiting in the port domain needs a clock-crossing FIFO short of room, which only a fault causes, so that case rests on the design argument. |
 | Late apply in the replicas of a change armed close to its time | A change armed with its time past or too close applies in each replica only when its announcement arrives, and samples across the two epochs get the step flag. |
-| CAP_U rounded before the increments are taken off | The time base truncates U to 16 fraction bits before it takes the two increments off, so in two of three cycles CAP_U is one fraction bit above the rule of the time base registers. `top_sys` runs `rate` and `wall_negative` fail on it (listed known failures). |
-| PPS with a wall time below zero | The search for the next whole second treats a W below zero as unsigned, so `pps_out` gives no pulse at -1 s or 0 s and a spurious one after a step below zero. `top_sys` run `wall_negative` fails on it (listed known failure). |
 | Error kinds of `port_counters` drawn uniformly | Its error item uses `dist` weights, which Verilator ignores, so the mix of error kinds is not the intended one. |
 | One requirement partly checked at the ports | The generation boundary of each frame is checked on the descriptor channel, and at the ports only through the generations of the records. |
 | Retirement assumes rising SOF times | The correlator judges a waited-for tick retired by comparing SOF times, so a coarse set of a port's replica that moves a later SOF time back can make an order reissue early while the ring holds entries, or be released late once it has emptied. Found by reading, with no run. |
