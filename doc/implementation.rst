@@ -969,6 +969,19 @@ without fill, and the area is that of the core.
      - 0
      - 117
      - pass
+   * - gsb_port_regs
+     - layout (port sub-module)
+     - 3
+     - own flop, 15 ps margin
+     - 4,389
+     - 1,150
+     - 51%
+     - +734.4 (WC)
+     - 0
+     - +11.2 (BC)
+     - 0
+     - 16
+     - pass
    * - gsb_hist
      - layout (4 histograms, 42 macros), first attempt
      - 4
@@ -991,9 +1004,10 @@ misses by 2.2 ps at BC, and a second attempt has not been run. The
 delays counted from the clock source, the clock insertion delay appeared as
 hold violation on every registered input.
 
-The ``gsb_cls_parse`` layout ran on commit 7bb706d of the classifier RTL,
-which is unchanged since, with three cores beside another layout and test
-builds, and reached 9.5 GB in detailed routing (1 h 59 min of wall time).
+The ``gsb_cls_parse`` and ``gsb_port_regs`` layouts ran on commit 7bb706d,
+whose classifier and port register RTL is unchanged since, with three cores
+beside another layout and test builds. They reached 9.5 GB and 3.9 GB in
+detailed routing, in 1 h 59 min and 18 min of wall time.
 
 The first ``gsb_hist`` layout stopped in clock-tree synthesis. Its 42 RAMs
 (84 clock pins) got a clock tree of their own whose long leaf nets clocked
