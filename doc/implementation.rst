@@ -182,13 +182,14 @@ Model checks
 ------------
 
 ``make model`` runs the two Murphi models of the correlator with one verifier
-thread per core. The results are given below.
+thread per core. The results of its last run, beside two layouts and a CI
+run, are given below.
 
 ==================  ==============  =========  ============  ===============
 Model               States          Time (s)   Limit (s)     Result
 ==================  ==============  =========  ============  ===============
-``corr_protocol``   445,505         10         300           no error found
-``corr_pipeline``   2,080,362       22         300           no error found
+``corr_protocol``   445,505         8          300           no error found
+``corr_pipeline``   2,080,362       24         300           no error found
 ==================  ==============  =========  ============  ===============
 
 Further seeds and the full-size run
