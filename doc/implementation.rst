@@ -822,8 +822,7 @@ and name the corner that sets it. ``report.py`` also prints the worst
 crossing slack, taken from the path group of the crossing exception (``path
 delay``) in the flow's final report, and prints none for a unit with one
 clock. Only ``gsb_port`` and the layouts of its two crossing FIFOs have two
-clocks, and none of them has been laid out, so no crossing slack after layout
-has been measured.
+clocks, and the probe transmit FIFO is the first of them laid out.
 
 Layouts
 -------
@@ -983,6 +982,19 @@ without fill, and the area is that of the core.
      - 0
      - 16
      - pass
+   * - gsb_pnr_port_ptx_fifo
+     - layout (port probe transmit crossing FIFO, 16 entries, both clocks)
+     - 3
+     - own flop, 15 ps margin
+     - 6,665
+     - 1,920
+     - 47%
+     - +782.5 (WC)
+     - 0
+     - +15.9 (BC)
+     - 0
+     - 21
+     - pass, crossing slack +962.2 (WC)
    * - gsb_hist
      - layout (4 histograms, 42 macros), first attempt
      - 4
@@ -1005,10 +1017,12 @@ misses by 2.2 ps at BC, and a second attempt has not been run. The
 delays counted from the clock source, the clock insertion delay appeared as
 hold violation on every registered input.
 
-The ``gsb_cls_parse`` and ``gsb_port_regs`` layouts ran on commit 7bb706d,
-whose classifier and port register RTL is unchanged since, with three cores
-beside another layout and test builds. They reached 9.5 GB and 3.9 GB in
-detailed routing, in 1 h 59 min and 18 min of wall time.
+The ``gsb_cls_parse``, ``gsb_port_regs`` and ``gsb_pnr_port_ptx_fifo``
+layouts ran on commit 7bb706d, whose classifier, port register and FIFO RTL
+is unchanged since, with three cores beside another layout and test builds.
+They reached 9.5 GB, 3.9 GB and 2.9 GB, in 1 h 59 min, 18 min and 24 min of
+wall time. The crossing slack of the FIFO is that of the path group of its
+crossing exception, the first measured after layout.
 
 The first ``gsb_hist`` layout stopped in clock-tree synthesis. Its 42 RAMs
 (84 clock pins) got a clock tree of their own whose long leaf nets clocked
