@@ -1225,7 +1225,7 @@ class gsb_top_test;
   endfunction
 
   // Orders that reach the table in the cycle the sweeper frees their tick.
-  // Each tick is placed so that it becomes reclaimable 1 to 4 ns before the
+  // Each tick is placed so that it becomes reclaimable 1 to 6.5 ns before the
   // sweeper stands on its bucket pair, and four orders are aimed at that
   // cycle, 2 ns apart or, with spread set, at offsets of -4 to +3 core
   // cycles. Every order starts after the deadline, so each trial must give
@@ -1242,7 +1242,9 @@ class gsb_top_test;
     env.clear_counters();
     measure_order_latency("order_v4", label, latency);
 
-    // Ticks whose bucket pair is swept just after a 64 ns boundary
+    // Ticks whose bucket pair is swept just after a 64 ns boundary. Visits
+    // 64 cycles apart move U by 5.33 ns modulo 64 ns, so the window must be
+    // wider than that to hold a visit whatever the sweeper's phase against U.
     @(posedge env.ctl.clk_core);
     #0.1ns;
     snapshot = $realtime - 0.1;
@@ -1250,7 +1252,7 @@ class gsb_top_test;
       int    number = first_number + n;
       race_t r = sweep_visit(env.make_frame("tick_v4", number), number, snapshot);
       real   fraction = env.u_at(r.visit) - 64.0 * $floor(env.u_at(r.visit) / 64.0);
-      if (fraction < 1.0 || fraction > 4.0 || sweep_clash(r, races)) continue;
+      if (fraction < 1.0 || fraction > 6.5 || sweep_clash(r, races)) continue;
       races.push_back(r);
     end
     if (races.size() < trials)
