@@ -1326,7 +1326,13 @@ results were collected, and are not counted as attempts.
    * - gsb_time_base
      - full
      - 42,142
-     - Not run for lack of machine time.
+     - A layout of the time base RTL before the CAP_U and negative wall time
+       fixes was stopped in its second detailed-routing pass at 14.2 GB, to
+       keep the machine's memory for the test runs beside it, and is not
+       counted as an attempt. It had 48,441 placed cells on 7,139 um2 (49%),
+       met hold after clock-tree synthesis with 14 hold buffers, and had
+       +449.8 ps setup slack at WC after global routing. The layout of the
+       present RTL has not been run.
    * - gsb_hist
      - layout (4 histograms, 42 macros)
      - 36,287
