@@ -165,3 +165,6 @@ The known issues are listed below, each with its reason.
 | Error kinds of `port_counters` drawn uniformly | Its error item uses `dist` weights, which Verilator ignores, so the mix of error kinds is not the intended one. |
 | One requirement partly checked at the ports | The generation boundary of each frame is checked on the descriptor channel, and at the ports only through the generations of the records. |
 | Retirement assumes rising SOF times | The correlator judges a waited-for tick retired by comparing SOF times, so a coarse set of a port's replica that moves a later SOF time back can make an order reissue early while the ring holds entries, or be released late once it has emptied. Found by reading, with no run. |
+| Snapshot cycle of U_NS_LO not specified | The snapshot holds U of the third cycle before the read, which the time base registers do not state, so for three cycles after a core reset it reads zero. |
+| DMA register edge rules checked at the unit only | The CLEAR and ENABLE edge rules of the DMA registers are checked by the `dma` unit runs at the unit's own register port. The AXI4-Lite path adds latency, and no top-level run checks them. |
+| Lock change timing of the PRBS lanes bounded loosely at the ports | `top_probe` run `bit_errors` places each lock change within 1 us of its frame's end, and checks the 12-cycle rule of LOCKED and PROBE_EVENT tightly only around one burst. |
