@@ -822,7 +822,7 @@ and name the corner that sets it. ``report.py`` also prints the worst
 crossing slack, taken from the path group of the crossing exception (``path
 delay``) in the flow's final report, and prints none for a unit with one
 clock. Only ``gsb_port`` and the layouts of its two crossing FIFOs have two
-clocks, and the probe transmit FIFO is the first of them laid out.
+clocks, and the two FIFOs are laid out (layout table).
 
 Layouts
 -------
@@ -995,6 +995,19 @@ without fill, and the area is that of the core.
      - 0
      - 21
      - pass, crossing slack +962.2 (WC)
+   * - gsb_pnr_port_rec_fifo
+     - layout (port record crossing FIFO, 8 entries, both clocks)
+     - 3
+     - own flop, 15 ps margin
+     - 9,125
+     - 2,676
+     - 48%
+     - +606.9 (WC)
+     - 0
+     - +8.1 (BC)
+     - 0
+     - 30
+     - pass, crossing slack +1,104.1 (WC)
    * - gsb_hist
      - layout (4 histograms, 42 macros), first attempt
      - 4
@@ -1017,12 +1030,12 @@ misses by 2.2 ps at BC, and a second attempt has not been run. The
 delays counted from the clock source, the clock insertion delay appeared as
 hold violation on every registered input.
 
-The ``gsb_cls_parse``, ``gsb_port_regs`` and ``gsb_pnr_port_ptx_fifo``
-layouts ran on commit 7bb706d, whose classifier, port register and FIFO RTL
-is unchanged since, with three cores beside another layout and test builds.
-They reached 9.5 GB, 3.9 GB and 2.9 GB, in 1 h 59 min, 18 min and 24 min of
-wall time. The crossing slack of the FIFO is that of the path group of its
-crossing exception, the first measured after layout.
+The ``gsb_cls_parse``, ``gsb_port_regs``, ``gsb_pnr_port_ptx_fifo`` and
+``gsb_pnr_port_rec_fifo`` layouts ran on commit 7bb706d, whose classifier,
+port register and FIFO RTL is unchanged since, with three cores beside other
+layouts and test builds. They reached 9.5, 3.9, 2.9 and 3.6 GB, in 1 h 59
+min, 18 min, 24 min and 32 min of wall time. The crossing slack of each FIFO
+is that of the path group of its crossing exception.
 
 The first ``gsb_hist`` layout stopped in clock-tree synthesis. Its 42 RAMs
 (84 clock pins) got a clock tree of their own whose long leaf nets clocked
