@@ -282,43 +282,46 @@ the mutant.
 Last run
 --------
 
-The last ``.ci/run`` ran on a clean clone with an empty HOME on six cores
-(``taskset -c 0-5``). Its phases are listed below. Lint, elaboration and the
-proofs run beside the tests.
+The last ``.ci/run`` ran on a clean clone with an empty HOME on five cores
+(``taskset -c 3-7``) beside two layouts. Its phases are listed below. Lint,
+elaboration and the proofs run beside the tests.
 
 ==========  ==========  ========  =============================================
 Phase       Wall (s)    CPU (s)   Result
 ==========  ==========  ========  =============================================
-lint        137
-elab        420
-formal      433         973
-test        2,181       8,331     215 of 216 runs passed, builds 5,015 s and
-                                  runs 2,908 s of CPU
-coverage                          failed for the missing data of the failed
-                                  run
-mutants     966         3,484     47 of 47 killed
-total       3,153       13,278    failed
+lint        398         70        clean
+elab        450         193       clean
+formal      515         603       every proof passes
+test        3,284       6,319     237 of 239 runs passed, builds 3,519 s and
+                                  runs 2,523 s of CPU
+coverage                          failed for the missing data of the two
+                                  failed runs
+mutants     866         2,483     47 of 47 killed
+total       4,155       9,671     failed
 ==========  ==========  ========  =============================================
 
-The failed run was ``port_reset`` run ``reset_counters``. The frame
-accounting check of the port testbench found no checked interval in it,
-because every interval of that run held a port reset. The testbench now
-checks the intervals between the resets of that run, all 22 runs of the port
-testbench pass with it, and ``make coverage`` over the 216 runs, with the new
-data of that run, meets every target. The whole ``.ci/run`` has not been
+The failed runs were ``top_sys`` runs ``sweep_race`` and ``sweep_wide``,
+which placed no trial. Sweeper visits 64 cycles apart move U by 5.33 ns
+modulo 64 ns, and the runs looked for visits 1 to 4 ns after a 64 ns
+boundary of U, so whether any visit qualified depended on the sweeper's phase
+against U. The reset change of the time base, which starts U in the first
+cycle after a core reset, moved that phase out of the window. The window is
+now 1 to 6.5 ns. Both runs pass with it, with every trial placed and each
+trial's reclaim unit checked, and ``make coverage`` over the 239 runs with
+their new data meets every target. The whole ``.ci/run`` has not been
 repeated after that fix.
 
 Coverage
 --------
 
-The coverage over the 216 runs of the last ``.ci/run``, with
-``reset_counters`` taken from its rerun, is given below.
+The coverage over the 239 runs of the last ``.ci/run``, with ``sweep_race``
+and ``sweep_wide`` taken from their rerun, is given below.
 
 =========================  ==========  ====================================
 Quantity                   Target      Measured
 =========================  ==========  ====================================
-RTL lines                  90%         99.1%, every unit at least 98.2%
-RTL branches               90%         98.3%, every unit at least 93.6%
+RTL lines                  90%         99.2%, every unit at least 98.6%
+RTL branches               90%         98.2%, every unit at least 93.6%
 test-plan cover points     every bin   143 of 143 bins
 =========================  ==========  ====================================
 
