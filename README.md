@@ -139,7 +139,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
 | Further seeds of the random run | every seed passes | 20 of 20 (RTL before the last fixes, to be rerun) | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +523 ps, ports +1,250 ps, crossings +1,066 ps (estimate, RTL before the last fixes) | `make synth UNIT=gsb_top` |
-| Layouts routed with 0 DRC and no negative slack | every unit | 11 pass (4 of them with the present SDC), `gsb_dma` misses hold by 2.2 ps, `gsb_cls_key` and `gsb_hist` stopped in clock-tree synthesis, the rest not run or not finished | `make pnr` |
+| Layouts routed with 0 DRC and no negative slack | every unit | 10 pass (4 of them with the present SDC), `gsb_dma` misses hold by 2.2 ps, `gsb_cls_key` and `gsb_hist` stopped in clock-tree synthesis, the rest not run or not finished | `make pnr` |
 | Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass, all known (RTL before the last fixes) | `make netlist_test` |
 
 ## 5. Known issues
