@@ -1011,6 +1011,19 @@ without fill, and the area is that of the core.
      - 0
      - 30
      - pass, crossing slack +1,104.1 (WC)
+   * - gsb_port_rx_admit
+     - layout (port sub-module, with its RAM FIFO and macro)
+     - 2
+     - own flop, 15 ps margin
+     - 3,877
+     - 2,212
+     - 48%
+     - +710.6 (WC)
+     - 0
+     - +14.8 (BC)
+     - 0
+     - 15
+     - pass
    * - gsb_hist
      - layout (4 histograms, 42 macros), first attempt
      - 4
@@ -1038,7 +1051,8 @@ The ``gsb_cls_parse``, ``gsb_port_regs``, ``gsb_pnr_port_ptx_fifo`` and
 port register and FIFO RTL is unchanged since, with three cores beside other
 layouts and test builds. They reached 9.5, 3.9, 2.9 and 3.6 GB, in 1 h 59
 min, 18 min, 24 min and 32 min of wall time. The crossing slack of each FIFO
-is that of the path group of its crossing exception.
+is that of the path group of its crossing exception. The ``gsb_port_rx_admit``
+layout ran on commit f92fe1a, with two cores, in 17 min and 2.0 GB.
 
 The first ``gsb_hist`` layout stopped in clock-tree synthesis. Its 42 RAMs
 (84 clock pins) got a clock tree of their own whose long leaf nets clocked
@@ -1357,8 +1371,9 @@ results were collected, and are not counted as attempts.
    * - gsb_port
      - layout, as 8 sub-modules
      - 66,170
-     - ``gsb_port_rx``, ``gsb_port_tx`` and ``gsb_time_replica`` pass. The
-       other five sub-modules have not been laid out, for lack of machine
+     - ``gsb_port_rx``, ``gsb_port_tx``, ``gsb_time_replica``,
+       ``gsb_port_regs``, ``gsb_port_rx_admit`` and the two crossing FIFOs
+       pass. ``gsb_port_asm`` has not been laid out, for lack of machine
        time. At full size the unit is 90,474 cells, 43,217 of them in its
        three clock-crossing FIFOs.
    * - gsb_correlator
