@@ -1024,6 +1024,19 @@ without fill, and the area is that of the core.
      - 0
      - 15
      - pass
+   * - gsb_corr_ring
+     - layout (correlator sub-module, port 0, with its macros)
+     - 3
+     - own flop, 15 ps margin
+     - 11,648
+     - 6,030
+     - 48%
+     - +501.0 (WC)
+     - 0
+     - +12.5 (BC)
+     - 0
+     - 32
+     - pass
    * - gsb_hist
      - layout (4 histograms, 42 macros), first attempt
      - 4
@@ -1052,7 +1065,9 @@ port register and FIFO RTL is unchanged since, with three cores beside other
 layouts and test builds. They reached 9.5, 3.9, 2.9 and 3.6 GB, in 1 h 59
 min, 18 min, 24 min and 32 min of wall time. The crossing slack of each FIFO
 is that of the path group of its crossing exception. The ``gsb_port_rx_admit``
-layout ran on commit f92fe1a, with two cores, in 17 min and 2.0 GB.
+layout ran on commit f92fe1a, with two cores, in 17 min and 2.0 GB, and the
+``gsb_corr_ring`` layout on commit c9c72b4, the ring RTL with retirement by
+SOF time, with three cores, in 33 min and 4.7 GB.
 
 The first ``gsb_hist`` layout stopped in clock-tree synthesis. Its 42 RAMs
 (84 clock pins) got a clock tree of their own whose long leaf nets clocked
@@ -1379,8 +1394,9 @@ results were collected, and are not counted as attempts.
    * - gsb_correlator
      - layout, as 3 sub-modules
      - 244,390
-     - The layout of ``gsb_corr_regs`` had not finished, and the bank and
-       ring have not been laid out, for lack of machine time. The flow's
+     - ``gsb_corr_ring`` passes. The layout of ``gsb_corr_regs`` had not
+       finished, and the bank has not been laid out, for lack of machine
+       time. The flow's
        synthesis passes, with 1,936 bits in each bank's result queue as the
        largest inferred memory.
    * - gsb_classifier
