@@ -113,7 +113,7 @@ review           restart generation, an order waiting on a retracted copy, and
 map_commit       a commit that changes histogram maps in mid-interval
 pps              ``pps_out`` at a whole second reached by a step, its width,
                  and a ``pps_in`` edge detected in the apply cycle of a step
-sweep_race       twelve ticks that become reclaimable 1 to 4 ns before the
+sweep_race       twelve ticks that become reclaimable 1 to 6.5 ns before the
                  sweeper reaches their bucket pair, each with four orders
                  aimed at that cycle, exact EXPIRED and UNMATCHED and no sample
 random_a to c    constrained-random settings, scenario and frames, with a
@@ -480,7 +480,7 @@ IPv6. They are not counted in the target.
 The sweep race places each tick from the sweeper rule alone. The sweeper
 stands on one bucket pair per bank for 64 core cycles, so the testbench reads
 the sweep position of the tick's bank once, predicts the cycle at which the
-pair is swept, and chooses a tick key whose cycle falls 1 to 4 ns after a
+pair is swept, and chooses a tick key whose cycle falls 1 to 6.5 ns after a
 64 ns boundary of U. The tick's SOF is then set so that its deadline plus the
 guard is that boundary. The orders start long after the deadline, so the
 expected outcome does not depend on which of the order and the sweeper frees
