@@ -48,9 +48,9 @@ of its previous frame. Two enabled lanes must not use the same stream number,
 because the checker would see their frames as one stream.
 
 ``ETHERTYPE`` is a static register common to all lanes. It must equal the
-EtherType of the classifier's probe rules, the ``PROBE_ETHERTYPE`` of every
-port and the probe checker's setting. It may be changed only while every lane
-is disabled and no frame is being written.
+EtherType of the classifier's probe rules and the ``PROBE_ETHERTYPE`` of every
+port, which selects the frames that reach the probe checker's lanes. It may be
+changed only while every lane is disabled and no frame is being written.
 
 Counters and resets
 ~~~~~~~~~~~~~~~~~~~
