@@ -374,8 +374,8 @@ in one cycle, and ``U_NS_HI``, ``U_FRAC``, ``W_NS_LO``, ``W_NS_HI``,
      - RATE_ARM
      - WO
      - 0
-     - [0] ARM, write 1 to arm the rate change. SLVERR while an armed rate
-       change is due within G.
+     - [0] ARM, write 1 to arm the rate change. SLVERR within the re-arm
+       guard G of an armed or applied rate change.
    * - 0x060
      - STEP_DELTA_FRAC
      - RW
@@ -406,8 +406,8 @@ in one cycle, and ``U_NS_HI``, ``U_FRAC``, ``W_NS_LO``, ``W_NS_HI``,
      - STEP_ARM
      - WO
      - 0
-     - [0] ARM, write 1 to arm the step. SLVERR while an armed step is due
-       within G.
+     - [0] ARM, write 1 to arm the step. SLVERR within the re-arm guard G of
+       an armed or applied step.
    * - 0x080 + 0x10 e
      - OFFSET_FRAC[e]
      - RO
