@@ -51,7 +51,7 @@ The findings of the first review are listed below.
      - The port counts as arrived while in reset and until it has its SYNC,
        and after reset accepts no SOF until it has the core's generation,
        epoch and time and no barrier is pending. The first design counted
-       the port only while in reset (row C21).
+       the port only while in reset (row C22).
      - Unit tests ``port_reset`` (run ``reset_around_commit``), ``cls_barrier``
        and ``time_base`` (SYNC held while a barrier is pending). Top-level
        ``top_sys`` runs ``commit_reset`` and ``release_commit``.
@@ -227,10 +227,10 @@ restart, C25 to C27 from a review of the time base under short core
 resets and of its capture count, C28 from a reading of the counts that
 a port reset finds still waiting, and C29 and C30 from top-level runs
 written from the time format and PPS rules of the time base registers.
-Each fix of C1 to C6, of C17 to C22 and of C24 to C30 has a test that failed
-on the earlier
-design. For the later rows the test or
-run named covers the case in the present design.
+Each fix of C1 to C3, C5, C6, C17 to C22 and C24 to C30 has a test that
+failed on the earlier design. C4 needed no fix, and for C7 to C16 and C23 the
+test or run named covers the case in the present design. The cases are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -618,8 +618,8 @@ A review of the time base, histogram engine and record DMA chapters of the
 interface specification against the RTL found the passages below wrong or
 unclear. The RTL was kept in each case except R9, where a register write
 could misfile samples and the RTL was changed, and the specification now
-states its behaviour. Each row except R8 names the test that shows the corrected
-statement.
+states its behaviour. Each row except R8 names the test that shows the
+corrected statement. The passages are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -721,8 +721,8 @@ statement.
        rate changes, before the apply and after it) and ``time_replica``
        (re-arms just outside and inside the guard on both sides of the
        apply, in the apply cycles, and with port 0 held about 180 ns behind
-       the core; no replica applies a change the core replaced, and every
-       replica applies every change the core applied). The tests before
+       the core, where no replica may apply a change that the core replaced
+       or miss one that it applied). The tests before
        the apply failed on the design without the guard.
    * - R10
      - A CONTROL.CLEAR write taken at the edge at which a drop, an error
