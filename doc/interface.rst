@@ -449,8 +449,8 @@ rides on that cycle's data entry (section 3.3). A marker therefore leaves at
 most one header window later than it would from an idle port, plus the cycle
 in which the classifier takes that window (a window is taken at the earliest
 in the cycle after its first offer, and the marker is offered only after it),
-whatever the lengths and EtherTypes of the frames. A fifth announcement waits in the
-time/control FIFO until the oldest pending T_c has been reached.
+whatever the lengths and EtherTypes of the frames. A fifth announcement waits
+in the time/control FIFO until the oldest pending T_c has been reached.
 
 The classifier classifies windows of older generations with its active rule
 set until every port's marker has arrived, then copies its shadow rules and
@@ -460,12 +460,12 @@ until the core has sent it a SYNC. The core does not announce a commit to such
 a port, so the port sends no marker for it. The SYNC is sent only in a cycle
 with no barrier pending, so it carries the generation of the last commit, and
 every commit accepted after it is announced to the port and waits for its
-marker. At
-most three barriers are pending at a time, because a commit to G+1 is accepted
-only after the barrier of G-2 has completed, and they complete in generation
-order. AXI4-Lite writes to any shadow register are held, without a response,
-from the COMMIT write until the classifier has copied its rule set for every
-accepted commit, so every unit takes exactly the settings that were committed.
+marker. At most three barriers are pending at a time, because a commit to G+1
+is accepted only after the barrier of G-2 has completed, and they complete in
+generation order. AXI4-Lite writes to any shadow register are held, without a
+response, from the COMMIT write until the classifier has copied its rule set
+for every accepted commit, so every unit takes exactly the settings that were
+committed.
 
 Every frame, descriptor, table entry, sample and record carries the
 generation of the frame it came from. Every unit selects the settings of an
