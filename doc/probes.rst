@@ -190,9 +190,9 @@ waits is on a frame that left the pipeline earlier, so a chain of waits
 always moves to earlier frames and ends. A flush token waits for every
 descriptor of its port. After a port reset only the port's last frame can
 lack a verdict, so the verdicts of its other frames lie ahead of the token
-and make room for the last descriptor. A verdict waits behind a descriptor of another port only
-while its own descriptor is queued behind that one, and the checker then
-holds no newer frame of its port.
+and make room for the last descriptor. A verdict waits behind a descriptor
+of another port only while its own descriptor is queued behind that one, and
+the checker then holds no newer frame of its port.
 
 The port's assembler asserts that at most five of its frames have a window
 taken and no verdict sent. The classifier asserts that every probe verdict
