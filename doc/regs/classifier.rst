@@ -229,8 +229,8 @@ Each line uses the value of x from the line before. Both rounds are
 invertible, so two different k never give the same key. For example, v0 = 1
 with the other fields 0 gives the key 0xECC9B65CF5DAEB5D, and v0 =
 0x0123456789ABCDEF, v1 = 0xFEDCBA9876543210, v2 = 0xDEADBEEF, v3 = 0x55AA give
-0x0EFD078700E73049. Key bits [1:0] select
-the correlator bank, and bits [11:2] and [21:12] its two candidate buckets.
+0x0EFD078700E73049. Key bits [1:0] select the correlator bank, and bits [11:2]
+and [21:12] its two candidate buckets.
 
 Descriptors
 ~~~~~~~~~~~
@@ -245,8 +245,8 @@ descriptor is in the RAM or being read from it, and while the output stage has
 room, goes straight to the output stage and is offered in the next cycle, so
 the RAM adds no latency while the consumer keeps up. A queue that has backed up
 into the RAM offers one descriptor per core cycle until it is empty. The
-descriptor carries port, tag, role,
-group, rule index, key, SOF timestamp and the window's generation. A probe
+descriptor carries port, tag, role, group, rule index, key, SOF timestamp and
+the window's generation. A probe
 descriptor also carries the probe header at fixed bytes of the window: the
 stream is b[14] bits [2:0], the sequence number b[16..19], the transmit time
 b[20..27] as nanoseconds [47:0] followed by 16 fraction bits, the epoch b[15]
@@ -290,8 +290,8 @@ control unit holds shadow writes until every pending barrier has completed,
 so all of them copy the same shadow set.
 
 A marker, like every window, is taken at the earliest in the cycle after the
-one in which it is first offered. A marker whose
-generation is newer than the active set and that arrives with no barrier
+one in which it is first offered. A marker whose generation is newer than the
+active set and that arrives with no barrier
 pending, or for a barrier behind the oldest, waits at its port until its
 barrier is the oldest. A marker whose generation is not newer than the active
 set is dropped and counted in STALE_MARKER_COUNT, which also raises the error
