@@ -164,8 +164,8 @@ port FIFO accepts them, and are discarded only while the port is in reset.
        the port has been sent its TC_SYNC, when a control message is waiting,
        or when a control message was written in the previous 16 cycles (48
        cycles after a TC_COMMIT, which a port may hold at the FIFO head until
-       the previous T_c), so the FIFO is empty when a sample enters. A sample is presented only in
-       a cycle in which the FIFO accepts it.
+       the previous T_c), so the FIFO is empty when a sample enters. A sample
+       is presented only in a cycle in which the FIFO accepts it.
    * - TC_SYNC
      - ``gen`` = generation, ``epoch``, ``u``, ``incr`` of the current time and
        ``barrier_pending`` = 0. Sent to every port at core reset release, and
@@ -227,8 +227,9 @@ replica time by subtracting the error (coarse set). The error is held as a
 25-bit two's-complement count of 2^-16 ns, so an error of exactly -256 ns is
 taken by the loop like any other sample past the unlock threshold, while an
 error of +256 ns sets the time. A TC_SYNC also sets the time this way from its
-own U, and sets the epoch and the feed-forward increment from its fields. Other samples drive
-a proportional-integral loop that steers the increment with shift-only gains.
+own U, and sets the epoch and the feed-forward increment from its fields.
+Other samples drive a proportional-integral loop that steers the increment
+with shift-only gains.
 The loop starts in gear 0 after a coarse set and moves to the next gear after
 a run of samples within the lock threshold. Each gear halves the
 proportional gain and quarters the integral gain, which keeps the damping
