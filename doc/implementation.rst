@@ -39,9 +39,10 @@ addresses of the full design. The configurations are listed below.
        FIFOs of 8 record, 4 time/control and 16 probe transmit entries
    * - ``GSB_CFG_GATE``
      - gate-level runs
-     - 2 ports, 2 stash entries per bank, shallower bank, sample, time and
-       probe queues, and the table, rule and histogram sizes of the reduced
-       configuration
+     - 2 ports, probe lanes and probe streams, 2 stash entries per bank,
+       shallower bank, sample, time/control and probe transmit queues, 8
+       outstanding DMA bursts and 8 staged records per ring, and the table,
+       rule and histogram sizes of the reduced configuration
 
 The layout configuration keeps every datapath, counter and pipeline at its
 full width and every RAM macro at its full size, so the paths inside a lane, a
@@ -648,8 +649,7 @@ The platform models build each flop from a UDP table, and Verilator updated
 such a flop before the RTL flops on the same clock edge had sampled it. With
 them the control netlist answered an AXI4-Lite read one cycle early as seen
 by the RTL top level, and assertion ``a_lite_read_answered`` stopped the
-run. The
-reset check from X in Icarus keeps all five platform model files.
+run. The reset check from X in Icarus keeps all five platform model files.
 
 Results
 -------
