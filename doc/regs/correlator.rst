@@ -129,8 +129,9 @@ The registers are listed in the table below. In offsets, b is the bank (0 to
      - GROUP_ACTIVE
      - RO
      - 0
-     - Settings of group g in slot n, fields as GROUP, with [31:24] FVG, the
-       first-valid generation of the group in that slot
+     - Settings of group g in slot n. AGE_LIMIT and ALL_MATCH as in GROUP,
+       RESTART reads 0, and [31:24] FVG, the first-valid generation of the
+       group in that slot.
    * - 0x8000 + g * 4
      - GROUP
      - RW
