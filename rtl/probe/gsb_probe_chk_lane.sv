@@ -343,6 +343,7 @@ module gsb_probe_chk_lane
   logic        [RUN_W-1:0] match_run_q;
   logic        [RUN_W-1:0] match_run_next;
   logic                    s2_match;
+  logic                    s2_reload;
   prbs_state_t             reference_q;
   logic        [     63:0] reference_bits;
   prbs_state_t             reference_advanced;
@@ -365,14 +366,18 @@ module gsb_probe_chk_lane
 
   // The reference is reloaded after every word that completes a match run,
   // whether or not the lane is locked. This keeps the lock decision out of
-  // the reference loop, and the back end can lock only where a reload happens.
+  // the reference loop. The run target taken here travels with the word, so
+  // a LOCK_RUN write between this stage and the lock stage cannot lock the
+  // lane at a word that did not reload the reference.
+  assign s2_reload = s2_match && match_run_next >= run_target;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       match_run_q <= '0;
       reference_q <= '0;
     end else if (s2_valid_q) begin
       match_run_q <= match_run_next;
-      reference_q <= (s2_match && match_run_next >= run_target) ? s2_chain_q : reference_advanced;
+      reference_q <= s2_reload ? s2_chain_q : reference_advanced;
     end
   end
 
@@ -384,18 +389,24 @@ module gsb_probe_chk_lane
   logic                              s3_match_q;
   logic                              s3_break_q;
   logic [BYTE_CNT_W-1:0]             s3_bytes_q;
+  logic [     RUN_W-1:0]             s3_target_q;
+  logic                              s3_reload_q;
 
   logic                              s4_valid_q;
   logic [ PART_SUMS-1:0][PART_W-1:0] s4_part_q;
   logic                              s4_match_q;
   logic                              s4_break_q;
   logic [BYTE_CNT_W-1:0]             s4_bytes_q;
+  logic [     RUN_W-1:0]             s4_target_q;
+  logic                              s4_reload_q;
 
   logic                              s5_valid_q;
   logic [ BIT_CNT_W-1:0]             s5_errors_q;
   logic                              s5_match_q;
   logic                              s5_break_q;
   logic [BYTE_CNT_W-1:0]             s5_bytes_q;
+  logic [     RUN_W-1:0]             s5_target_q;
+  logic                              s5_reload_q;
   logic [ BIT_CNT_W-1:0]             part_total;
 
   always_comb begin
@@ -423,20 +434,26 @@ module gsb_probe_chk_lane
       s3_match_q  <= s2_match;
       s3_break_q  <= s2_break_q;
       s3_bytes_q  <= s2_bytes_q;
+      s3_target_q <= run_target;
+      s3_reload_q <= s2_reload;
     end
     if (s3_valid_q) begin
       for (int b = 0; b < PART_SUMS; b++) begin
         s4_part_q[b] <= byte_popcount(s3_errors_q[8*b+:8]);
       end
-      s4_match_q <= s3_match_q;
-      s4_break_q <= s3_break_q;
-      s4_bytes_q <= s3_bytes_q;
+      s4_match_q  <= s3_match_q;
+      s4_break_q  <= s3_break_q;
+      s4_bytes_q  <= s3_bytes_q;
+      s4_target_q <= s3_target_q;
+      s4_reload_q <= s3_reload_q;
     end
     if (s4_valid_q) begin
       s5_errors_q <= part_total;
       s5_match_q  <= s4_match_q;
       s5_break_q  <= s4_break_q;
       s5_bytes_q  <= s4_bytes_q;
+      s5_target_q <= s4_target_q;
+      s5_reload_q <= s4_reload_q;
     end
   end
 
@@ -498,7 +515,7 @@ module gsb_probe_chk_lane
       end else begin
         unlocked_bits = word_bits;
         lock_run_next = !s5_match_q ? '0 : (lock_run_q == '1) ? lock_run_q : lock_run_q + 1'b1;
-        if (lock_run_next >= run_target) begin
+        if (lock_run_next >= s5_target_q) begin
           locked_next        = 1'b1;
           gain               = 1'b1;
           window_count_next  = '0;
@@ -574,6 +591,9 @@ module gsb_probe_chk_lane
 
   a_gain_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) gain |-> !locked_q);
+
+  a_gain_at_reload :
+  assert property (@(posedge clk) disable iff (!rst_n) gain |-> s5_reload_q);
 
   a_errors_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) s5_valid_q |-> s5_errors_q <= word_bits);
