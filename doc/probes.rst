@@ -112,7 +112,10 @@ bit k - 1 clear
 LOST counts skipped numbers and is never decremented. A reordered frame
 fills one of them, so the frames of a stream that never arrived are LOST
 minus REORDERED. A stream starts at reset, and again after a write of 1 to
-its ``CONTROL.RESTART`` bit.
+its ``CONTROL.RESTART`` bit. The restart applies to every frame whose verdict
+is taken in the cycle in which the checker takes the write or in one of the
+three cycles before it, and to every later frame. A frame whose verdict was
+taken earlier is tracked as before the restart.
 
 Every good frame of a tracked stream emits one latency sample, whatever its
 sequence outcome. A frame with a bad verdict emits no sample, leaves E and the
@@ -273,4 +276,6 @@ or more, the reference is reloaded from that word's continuation. The match
 run counts consecutive matching words like the lock run, but is not reset
 when lock is lost. At a lock the reference is therefore the received
 sequence, and while the received words stay error-free a reload does not
-change it.
+change it. Each payload word uses one value of LOCK_RUN for its match run
+and its lock run, so a write of LOCK_RUN never locks the lane at a word that
+did not reload the reference.

@@ -31,7 +31,11 @@ upper half of the same counter, and a read of any HI word returns the value
 latched by the most recent LO read in the block. LO must therefore be read
 first, and no other LO read may come between the two. Counters wrap and are
 cleared by a write of 1 to ``CONTROL.CLEAR``. None of them wraps within a day
-at line rate on every port.
+at line rate on every port. Every count is either cleared or counted after the
+clear. A frame whose verdict is taken in the cycle in which the checker takes
+the write, in one of the three cycles before it or later is counted in the
+stream counters after the clear, so a clear divides the frames of a stream at
+the same point as a restart in the same write.
 
 The registers are listed in the table below. In offsets, s is the stream (0 to
 N - 1, with N the configured stream count), p the receive port (0 to 7), n
@@ -92,7 +96,8 @@ STARTED bits of such streams are ignored on write and read as 0.
      - EXPECTED
      - RO
      - 0
-     - [31:0] next expected sequence number of stream s
+     - [31:0] next expected sequence number of stream s, meaningful while
+       its STARTED bit is set
    * - 0x0400 + p * 0x40 + k * 8
      - lane counter k, LO
      - RO

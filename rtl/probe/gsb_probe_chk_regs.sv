@@ -321,10 +321,23 @@ module gsb_probe_chk_regs
   // Live registers
   // --------------------------------------------------------------------------
   logic control_write;
+  logic clear_q;
 
   assign control_write = access && write && !error && offset == PCHK_CONTROL;
-  assign clear = control_write && reg_req.wdata[PCHK_CLEAR_BIT];
   assign restart = control_write ? reg_req.wdata[PCHK_RESTART_LSB+:NS] : '0;
+
+  // The clear acts one edge after the write, so that it and a restart in the
+  // same write divide the frames of a stream at one point, and its fan-out
+  // to every counter starts at a flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= control_write && reg_req.wdata[PCHK_CLEAR_BIT];
+    end
+  end
+
+  assign clear = clear_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -267,11 +267,14 @@ module gsb_probe_chk_seq
   assign s2_stream  = s2_q.frame.stream[STREAM_SEL_W-1:0];
 
   // Both differences are formed against the stored and the forwarded number,
-  // and the choice is made after the subtracts.
+  // and the choice is made after the subtracts. A restart also clears the
+  // flag of the frame in this stage, which was read before the clear or
+  // forwarded from stage 2, so the restart applies from this frame on.
   always_comb begin
     s1_ahead   = forward ? s1_q.frame.seq - s2_next_q : s1_q.frame.seq - expected_q[s1_stream];
     s1_behind  = forward ? s2_next_q - s1_q.frame.seq : expected_q[s1_stream] - s1_q.frame.seq;
-    s1_started = started_q[s1_stream] || (s2_good && s2_q.frame.stream == s1_q.frame.stream);
+    s1_started = (started_q[s1_stream] || (s2_good && s2_q.frame.stream == s1_q.frame.stream)) &&
+        !restart[s1_stream];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
