@@ -225,9 +225,11 @@ port release, C23 from a check of the house rule of assertions at the
 end of each module, C24 from a reading of ring retirement after a tag
 restart, C25 to C27 from a review of the time base under short core
 resets and of its capture count, C28 from a reading of the counts that
-a port reset finds still waiting, and C29 and C30 from top-level runs
-written from the time format and PPS rules of the time base registers.
-Each fix of C1 to C6, of C17 to C22 and of C24 to C30 has a test that failed
+a port reset finds still waiting, C29 and C30 from top-level runs
+written from the time format and PPS rules of the time base registers, and
+C31 to C33 from a review of the probe checker against the probe chapter
+and its registers.
+Each fix of C1 to C6, of C17 to C22 and of C24 to C33 has a test that failed
 on the earlier
 design. For the later rows the test or
 run named covers the case in the present design.
@@ -610,6 +612,55 @@ run named covers the case in the present design.
        earlier design with no pulse at -20,000 ns, 0 or 20,000 ns of its
        shortened second and ``pps_out`` high for 2,900 cycles from the end
        of the second search, and top-level ``top_sys`` run ``wall_negative``.
+
+   * - C31
+     - LOCK_RUN is lowered while a lane acquires lock on a new chain. The
+       match stage judges a word's match run against the old value and lets
+       the reference run on, while the lock stage, three cycles later, judges
+       the same word's lock run against the new value and locks the lane.
+       The following words are checked against a reference off the received
+       sequence, so error bits are counted on an error-free chain and the
+       lane loses lock again at once.
+     - minor
+     - The match stage passes its run target and its reload down to the lock
+       stage with the word, so both runs of a word use one LOCK_RUN value,
+       and an assertion requires every lock gain to fall on a reload. The
+       PRBS lock section states the rule.
+     - Unit tests ``probe_chk`` and ``probe_chk_full`` (run
+       ``lock_run_write``), which failed on the earlier design from the
+       eighth frame on, with 29 error bits and one extra lock gain and
+       loss in that frame.
+   * - C32
+     - A CONTROL.RESTART write is taken while good verdicts of the stream
+       arrive one per cycle. The frame in stage 1 of the sequence part has
+       read STARTED before it was cleared, and every later frame takes the
+       flag forwarded from the frame ahead of it, so the restart is ignored
+       until the run of verdicts breaks. Those frames count LOST against the
+       old expected number, and STARTED reads 0 while the stream is tracked.
+     - minor
+     - The restart also clears the flag of the frame in stage 1. It then
+       applies to every frame whose verdict is taken from the third cycle
+       before the write is taken, which the sequence tracking section now
+       states.
+     - Unit tests ``probe_chk`` and ``probe_chk_full`` (run
+       ``restart_edge``), which failed on the earlier design at 12 of
+       its 18 write offsets, with STARTED reading 0 and LOST two too high.
+   * - C33
+     - A write with CLEAR and RESTART set is taken while verdicts of the
+       stream arrive one per cycle. The clear acted at the edge that took
+       the write, so the frame whose verdict was taken four cycles before
+       it, which the restart leaves on the old expected number, counted its
+       sequence outcome after the clear. The register chapter gave no
+       timing for the clear.
+     - minor
+     - The clear is registered and acts one edge later, so a clear and a
+       restart in one write divide the frames of a stream at the same
+       verdict, and the fan-out of the clear to every counter starts at a
+       flop. The probe checker register section states the rule.
+     - Unit tests ``probe_chk`` and ``probe_chk_full`` (run
+       ``restart_clear``), which failed on the design with only the
+       C32 fix at 12 of its 18 write offsets, with RECEIVED one and LOST
+       two too high.
 
 Specification review
 ====================

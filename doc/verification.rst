@@ -935,6 +935,21 @@ port_reset/reset_carry    a port reset while the assembler carries the gap
                           Every counter must then move by the model's counts of
                           the frames after the reset alone, so GAP_ERRORS moves
                           by the two gap error words sent after the SYNC
+probe_chk/lock_run_write  40 frames, each starting a new error-free PRBS31 chain,
+                          with LOCK_RUN lowered from 24 to 4 one cycle later in
+                          each frame. No bit error may be counted, and each
+                          chain must lock once and lose lock only at the next
+                          chain (also in ``probe_chk_full``)
+probe_chk/restart_edge    a CONTROL.RESTART write at 18 cycle offsets across 12
+                          good verdicts of one stream, taken one per cycle, each
+                          frame two numbers ahead of the last. Every counter,
+                          EXPECTED, STARTED and sample must match the model,
+                          which restarts the stream at the first frame whose
+                          verdict is taken at most three cycles before the
+                          write (also in ``probe_chk_full``)
+probe_chk/restart_clear   the ``restart_edge`` writes with CLEAR set as well, so
+                          the stream counters must hold the counts of the
+                          restarted frames alone (also in ``probe_chk_full``)
 time_base/cap_clear       CTRL.CLEAR written at sixteen cycle offsets around the
                           capture of a ``pps_in`` edge, with CAP_COUNT 0 for a
                           capture before the write's cycle and 1 for one in it

@@ -694,6 +694,35 @@ module tb_probe_chk
     return item;
   endfunction
 
+  function automatic gsb_desc_t desc_of(seq_item_t item);
+    gsb_desc_t desc;
+    desc                    = '0;
+    desc.port               = PORT_W'(item.port);
+    desc.tag                = TAG_W'(item.tag);
+    desc.role               = ROLE_PROBE;
+    desc.gen                = GEN_W'(item.gen);
+    desc.ts.u               = 80'(item.rx_t16) << 12;
+    desc.ts.epoch           = EPOCH_W'(item.rx_epoch);
+    desc.ts.locked          = item.rx_locked;
+    desc.probe.stream       = STREAM_W'(item.stream);
+    desc.probe.seq          = item.seq;
+    desc.probe.tx_ts.u      = (80'(item.tx_t16) << 12) | 80'($urandom_range(0, 4095));
+    desc.probe.tx_ts.epoch  = EPOCH_W'(item.tx_epoch);
+    desc.probe.tx_ts.locked = item.tx_locked;
+    return desc;
+  endfunction
+
+  function automatic gsb_verdict_t verdict_of(seq_item_t item);
+    gsb_verdict_t verdict;
+    verdict                = '0;
+    verdict.kind           = item.flush ? VERDICT_FLUSH : VERDICT_END;
+    verdict.port           = PORT_W'(item.port);
+    verdict.tag            = TAG_W'(item.tag);
+    verdict.good           = item.good;
+    verdict.errors.bad_fcs = !item.good;
+    return verdict;
+  endfunction
+
   // Descriptors in list order; each verdict waits for its descriptor
   task automatic drive_descriptors();
     seq_item_t item;
@@ -704,21 +733,9 @@ module tb_probe_chk
       if (desc_list.size() == 0) continue;
       if (flushes_sent < desc_list[0].flushes_before) continue;
       if ($urandom_range(0, 3) == 0) continue;
-      item                     = desc_list.pop_front();
-      pdesc                    = '0;
-      pdesc.port               = PORT_W'(item.port);
-      pdesc.tag                = TAG_W'(item.tag);
-      pdesc.role               = ROLE_PROBE;
-      pdesc.gen                = GEN_W'(item.gen);
-      pdesc.ts.u               = 80'(item.rx_t16) << 12;
-      pdesc.ts.epoch           = EPOCH_W'(item.rx_epoch);
-      pdesc.ts.locked          = item.rx_locked;
-      pdesc.probe.stream       = STREAM_W'(item.stream);
-      pdesc.probe.seq          = item.seq;
-      pdesc.probe.tx_ts.u      = (80'(item.tx_t16) << 12) | 80'($urandom_range(0, 4095));
-      pdesc.probe.tx_ts.epoch  = EPOCH_W'(item.tx_epoch);
-      pdesc.probe.tx_ts.locked = item.tx_locked;
-      pdesc_valid              = 1'b1;
+      item        = desc_list.pop_front();
+      pdesc       = desc_of(item);
+      pdesc_valid = 1'b1;
       #0.5;
       while (!pdesc_ready) begin
         @(negedge clk);
@@ -753,13 +770,8 @@ module tb_probe_chk
         if ($urandom_range(0, 2) == 0) continue;
         item = vrd_list.pop_front();
       end
-      pvrd                = '0;
-      pvrd.kind           = item.flush ? VERDICT_FLUSH : VERDICT_END;
-      pvrd.port           = PORT_W'(item.port);
-      pvrd.tag            = TAG_W'(item.tag);
-      pvrd.good           = item.good;
-      pvrd.errors.bad_fcs = !item.good;
-      pvrd_valid          = 1'b1;
+      pvrd       = verdict_of(item);
+      pvrd_valid = 1'b1;
       #0.5;
       while (!pvrd_ready) begin
         @(negedge clk);
@@ -905,11 +917,36 @@ module tb_probe_chk
     end
   end
 
-  // Sample monitor with optional stalls
-  int stall_mode;
+  // Sample monitor with optional stalls. With collect_samples set, samples
+  // are kept for a model that is run after them.
+  int          stall_mode;
+  bit          collect_samples = 0;
+  gsb_sample_t collected_samples[$];
+
+  function automatic bit sample_matches(gsb_sample_t sample, gsb_sample_t expect_sample);
+    return sample.end_ts.u[TIME_W-1:12] == expect_sample.end_ts.u[TIME_W-1:12] &&
+        sample.source == expect_sample.source && sample.latency == expect_sample.latency &&
+        sample.gen == expect_sample.gen && sample.start_gen == expect_sample.start_gen &&
+        sample.step == expect_sample.step && sample.start_locked == expect_sample.start_locked &&
+        sample.end_locked == expect_sample.end_locked && sample.end_port == expect_sample.end_port &&
+        sample.end_tag == expect_sample.end_tag && sample.seq == expect_sample.seq &&
+        sample.start_port == '0 && sample.start_tag == '0;
+  endfunction
+
+  task automatic compare_sample(gsb_sample_t sample);
+    gsb_sample_t expect_sample;
+    if (expected_samples.size() == 0) begin
+      check(0, "sample without a good tracked frame");
+      return;
+    end
+    expect_sample = expected_samples.pop_front();
+    check(sample_matches(sample, expect_sample), $sformatf(
+          "sample seq %0d source %0d latency %0d, expected seq %0d source %0d latency %0d",
+          sample.seq, sample.source, sample.latency, expect_sample.seq, expect_sample.source,
+          expect_sample.latency));
+  endtask
 
   initial begin
-    gsb_sample_t expect_sample;
     wait (rst_n);
     forever begin
       @(negedge clk);
@@ -919,28 +956,8 @@ module tb_probe_chk
       #0.5;
       if (psmp_valid && psmp_ready) begin
         samples_seen++;
-        if (expected_samples.size() == 0) begin
-          check(0, "sample without a good tracked frame");
-        end else begin
-          expect_sample = expected_samples.pop_front();
-          check(
-              psmp.end_ts.u[TIME_W-1:12] == expect_sample.end_ts.u[TIME_W-1:12] &&
-                psmp.source == expect_sample.source && psmp.latency == expect_sample.latency &&
-                psmp.gen == expect_sample.gen && psmp.start_gen == expect_sample.start_gen &&
-                psmp.step == expect_sample.step && psmp.start_locked == expect_sample.start_locked &&
-                psmp.end_locked == expect_sample.end_locked && psmp.end_port == expect_sample.end_port &&
-                psmp.end_tag == expect_sample.end_tag && psmp.seq == expect_sample.seq &&
-                psmp.start_port == '0 && psmp.start_tag == '0,
-              $sformatf(
-              "sample seq %0d source %0d latency %0d, expected seq %0d source %0d latency %0d",
-              psmp.seq,
-              psmp.source,
-              psmp.latency,
-              expect_sample.seq,
-              expect_sample.source,
-              expect_sample.latency
-              ));
-        end
+        if (collect_samples) collected_samples.push_back(psmp);
+        else compare_sample(psmp);
       end
     end
   end
@@ -1551,6 +1568,152 @@ module tb_probe_chk
     check(error, "EXPECTED of a stream past the configured streams must fail");
   endtask
 
+  // LOCK_RUN lowered from 24 to 4 at a later cycle of each frame, while the
+  // lane acquires lock on a new error-free chain. Every lock must find the
+  // reference on the received sequence, so no bit error is counted and each
+  // chain locks once.
+  task automatic run_lock_run_write(int rounds);
+    int orders[NP] = '{3, 0, 0, 0, 0, 0, 0, 0};
+    int ports[STREAMS] = '{0, -1, -1, -1, -1, -1, -1, -1};
+    longint unsigned bits = 0;
+    longint unsigned count[L_NUM];
+    logic [31:0] status;
+    probe_frame frame;
+    start_streams(orders, ports);
+    for (int r = 0; r < rounds; r++) begin
+      reg_write(R_LOCK_RUN, 32'd24);
+      // A sequence gap and a payload that does not continue, so the lane's
+      // reference is off the new chain until a match run reloads it
+      if (r != 0) tx_seq[0]++;
+      tx_word[0] = {$urandom, $urandom} | 64'h1;
+      frame = make_frame(0, 0, 400);
+      bits += 8 * payload_bytes(frame.length);
+      port_queue[0].push_back(frame);
+      repeat (6 + r) @(negedge clk);
+      reg_write(R_LOCK_RUN, 32'd4);
+      wait_ports_idle();
+      for (int k = 0; k < L_NUM; k++) read_counter(R_LANE_CNT + 16'(k * 8), count[k]);
+      check(count[L_ERRORS] == 0, $sformatf(
+            "round %0d: %0d error bits on an error-free chain", r, count[L_ERRORS]));
+      check(count[L_GAINS] == longint'(r) + 1, $sformatf(
+            "round %0d: %0d lock gains, expected %0d", r, count[L_GAINS], r + 1));
+      check(count[L_LOSSES] == longint'(r), $sformatf(
+            "round %0d: %0d lock losses, expected %0d", r, count[L_LOSSES], r));
+      check(count[L_RESEEDS] == longint'(r) + 1 && count[L_FRAMES] == longint'(r) + 1,
+            $sformatf("round %0d: %0d reseeds, %0d frames", r, count[L_RESEEDS], count[L_FRAMES]));
+      check(count[L_CHECKED] + count[L_UNLOCKED] == bits, $sformatf(
+            "round %0d: %0d checked and %0d unlocked bits, %0d sent", r, count[L_CHECKED],
+            count[L_UNLOCKED], bits));
+      reg_read(R_STATUS, status);
+      check(status[0], $sformatf("round %0d: lane 0 not locked", r));
+    end
+  endtask
+
+  // Edges of the verdicts and of the CONTROL write, each taken as the value
+  // of cycle at the edge
+  int          verdict_edges[$];
+  int          control_edge;
+  bit          control_seen = 0;
+
+  always @(posedge clk) begin
+    if (pvrd_valid && pvrd_ready && manual_drive) verdict_edges.push_back(cycle);
+    if (reg_req.valid && reg_req.write && reg_req.addr[15:0] == R_CONTROL) begin
+      if (!control_seen) control_edge = cycle;
+      control_seen = 1;
+    end else if (!reg_req.valid) begin
+      control_seen = 0;
+    end
+  end
+
+  // Model of a restart, with or without a clear in the same write
+  function automatic void restart_model(bit clear);
+    stream_model[0].started = 0;
+    if (clear) for (int k = 0; k < S_NUM; k++) stream_model[0].count[k] = 0;
+  endfunction
+
+  // A RESTART write at every offset across a run of verdicts of one stream,
+  // one per cycle. Each frame skips two numbers, so only the first frame
+  // of the restarted stream counts no loss. The restart applies to the
+  // frames whose verdicts are taken from the third cycle before the write's
+  // acceptance on. With clear set the write also sets CLEAR, and the
+  // counters must hold the counts of the restarted frames alone.
+  task automatic run_restart_edge(int frames, bit clear);
+    int orders[NP] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int ports[STREAMS] = '{0, -1, -1, -1, -1, -1, -1, -1};
+    int unsigned seq;
+    seq_item_t items[$];
+    logic [31:0] status;
+    bit write_done;
+    start_streams(orders, ports);
+    seq = $urandom;
+    queue_frame(0, 0, seq, 1);
+    release_verdicts(0);
+    wait_sequence_idle();
+    for (int offset = 0; offset < frames + 6; offset++) begin
+      int next_desc = 0;
+      int next_verdict = 0;
+      bit desc_take;
+      bit verdict_take;
+      bit restarted = 0;
+      items.delete();
+      for (int n = 0; n < frames; n++) begin
+        seq += 3;
+        items.push_back(make_item(0, 0, seq, 1));
+        live_slot[items[n].gen%NUM_SLOTS]++;
+      end
+      verdict_edges.delete();
+      collect_samples = 1;
+      manual_drive = 1;
+      write_done = 0;
+      fork
+        begin
+          repeat (offset) @(negedge clk);
+          reg_write(R_CONTROL, clear ? 32'h101 : 32'h100);
+          write_done = 1;
+        end
+      join_none
+      while (next_verdict < frames) begin
+        @(negedge clk);
+        pdesc_valid = next_desc < frames;
+        if (pdesc_valid) pdesc = desc_of(items[next_desc]);
+        pvrd_valid = next_verdict < next_desc;
+        if (pvrd_valid) pvrd = verdict_of(items[next_verdict]);
+        #0.5;
+        desc_take    = pdesc_valid && pdesc_ready;
+        verdict_take = pvrd_valid && pvrd_ready;
+        @(posedge clk);
+        if (desc_take) next_desc++;
+        if (verdict_take) next_verdict++;
+      end
+      @(negedge clk);
+      pdesc_valid = 1'b0;
+      pvrd_valid  = 1'b0;
+      manual_drive = 0;
+      wait (write_done);
+      repeat (30) @(negedge clk);
+      collect_samples = 0;
+
+      // Model in verdict order, the restart placed by the edges
+      for (int n = 0; n < frames; n++) begin
+        if (!restarted && verdict_edges[n] >= control_edge - 3) begin
+          restart_model(clear);
+          restarted = 1;
+        end
+        model_sequence(items[n], 0);
+      end
+      if (!restarted) restart_model(clear);
+      check(collected_samples.size() == frames, $sformatf(
+            "offset %0d: %0d samples for %0d frames", offset, collected_samples.size(), frames));
+      while (collected_samples.size() != 0) compare_sample(collected_samples.pop_front());
+      check(verdict_edges[frames-1] - verdict_edges[0] == frames - 1, $sformatf(
+            "offset %0d: verdicts not taken one per cycle", offset));
+      reg_read(R_STATUS, status);
+      check(status[8] == stream_model[0].started, $sformatf(
+            "offset %0d: STARTED %0d, model %0d", offset, status[8], stream_model[0].started));
+      check_streams($sformatf("restart offset %0d", offset));
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -1558,10 +1721,12 @@ module tb_probe_chk
     string mode;
     int seed;
     int rounds;
+    int clear_too;
     if (!$value$plusargs("mode=%s", mode)) mode = "orders";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
     if (!$value$plusargs("stall=%d", stall_mode)) stall_mode = 0;
+    if (!$value$plusargs("clear=%d", clear_too)) clear_too = 0;
     void'($urandom(seed));
     model_reset_lanes();
     model_run       = 8;
@@ -1601,6 +1766,8 @@ module tb_probe_chk
       "atomic":    run_atomic();
       "registers": run_registers();
       "reset":     run_reset();
+      "lock_run":  run_lock_run_write(rounds);
+      "restart":   run_restart_edge(rounds, clear_too != 0);
       default:     check(0, {"unknown mode ", mode});
     endcase
 
