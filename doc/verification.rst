@@ -199,12 +199,11 @@ by a tick and an order through the port, which must give exactly one
 sample.
 
 The anchor kind and the reset length are drawn with the weights in the table
-below. Verilator does not follow ``dist`` weights in ``randomize()``, so the
-item draws both in ``post_randomize`` from a randomized pick into a bag that
-holds each kind as often as its weight and is refilled when empty. The 13
-resets of a run therefore take every anchor kind exactly as often as its
-weight, whereas independent draws would miss a kind of weight 1 in most runs
-of this length. The run prints the count of each kind and fails if a kind with
+below. The item draws both in ``post_randomize`` from a randomized pick into
+a bag that holds each kind as often as its weight and is refilled when empty,
+instead of with ``dist`` constraints. The 13 resets of a run therefore take
+every anchor kind exactly as often as its weight, whereas independent draws
+would miss a kind of weight 1 in most runs of this length. The run prints the count of each kind and fails if a kind with
 a nonzero weight was never drawn.
 
 ===============================  ======
@@ -332,6 +331,48 @@ it to BYTES. TICK_COUNT, ORDER_COUNT, IGNORE_COUNT, MISS_COUNT and
 DEMOTE_COUNT come from the classification function of the testbench under the
 committed rules. The run checks no correlator outcome, because the reference
 model has no oversize frame or gap error.
+
+The ``port_counters`` and ``random_a`` to ``c`` runs draw their weighted
+fields from bags in the same way, one bag per field, with the weights in the
+table below. Every item is created once per run, and its bags are refilled
+whenever they run empty. The draws of a run outnumber the total weight of
+every bag, so each kind with a weight is drawn at least once. Each run prints
+the count of every kind and fails if a kind with a weight was never drawn. The
+``port_counters`` run takes the frame length and error from its own error
+item, so the frame item's length and error bags are checked in the random
+runs alone. A kind that is a range takes a uniform value within it.
+
+======================  ====================  ======
+Field                   Kind                  Weight
+======================  ====================  ======
+frame kind (counters)   good                  40
+frame kind (counters)   bad FCS               12
+frame kind (counters)   runt                  10
+frame kind (counters)   error character       12
+frame kind (counters)   bad preamble          10
+frame kind (counters)   past MAX_LENGTH       16
+gap errors (counters)   none                  6
+gap errors (counters)   1 to 4 words          3
+gap errors (counters)   5 to 20 words         1
+frame length (random)   64 to 127 bytes       55
+frame length (random)   128 to 1,518 bytes    40
+frame length (random)   1,519 to 9,216 bytes  5
+frame error (random)    none                  88
+frame error (random)    bad FCS               4
+frame error (random)    bad preamble          3
+frame error (random)    error character       3
+frame error (random)    truncated             2
+VLAN tags               none                  6
+VLAN tags               one                   3
+VLAN tags               two                   1
+L3 header               IPv4                  5
+L3 header               IPv4 with options     2
+L3 header               IPv6                  3
+idle bytes ahead        12                    8
+idle bytes ahead        13 to 64              2
+key field mask          all ones              3
+key field mask          random, bit 0 set     1
+======================  ====================  ======
 
 The ``irq_sources`` run clears IRQ_STATUS after bring-up and then raises each
 source twice in random order: a commit (COMMIT_DONE), a command swap and its

@@ -13,32 +13,114 @@ localparam int TICK_PORT_BASE = 31000;
 localparam int ORDER_PORT_BASE = 9100;
 
 // ----------------------------------------------------------------------------
+// Weighted bag
+// ----------------------------------------------------------------------------
+
+// A weighted field is drawn in post_randomize from a bag that holds each kind
+// as often as its weight and is refilled when empty, rather than with dist.
+// A run of a few hundred draws then takes every kind close to its weight, and
+// a kind that is never drawn points at a fault in the draw.
+class gsb_bag;
+  string name;
+  string labels [$];
+  int    weights[$];
+  int    left   [$];
+  int    drawn  [$];
+
+  function new(string name);
+    this.name = name;
+  endfunction
+
+  function void add(string label, int weight);
+    labels.push_back(label);
+    weights.push_back(weight);
+    left.push_back(0);
+    drawn.push_back(0);
+  endfunction
+
+  // Kind at a roll among the kinds left, taken out of the bag
+  function int draw(bit [31:0] roll);
+    int total = 0;
+    int at = 0;
+    foreach (left[k]) total += left[k];
+    if (total == 0)
+      foreach (left[k]) begin
+        left[k] = weights[k];
+        total += left[k];
+      end
+    at = int'(roll % 32'(total));
+    foreach (left[k]) begin
+      if (at < left[k]) begin
+        left[k]--;
+        drawn[k]++;
+        return k;
+      end
+      at -= left[k];
+    end
+    return 0;
+  endfunction
+
+  function string counts();
+    string line = name;
+    foreach (drawn[k]) begin
+      line = {line, $sformatf(" %s %0d (weight %0d)", labels[k], drawn[k], weights[k])};
+    end
+    return line;
+  endfunction
+
+  // Kinds with a weight that were never drawn
+  function string missing();
+    string line = "";
+    foreach (drawn[k]) if (weights[k] != 0 && drawn[k] == 0) line = {line, " ", labels[k]};
+    return line;
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
 // Frame item
 // ----------------------------------------------------------------------------
 
 class gsb_frame_item;
   // Set by the scenario before randomize()
-  int                   want_role;
-  int                   want_group;
-  int                   want_port;
-  int                   number;
+  int              want_role;
+  int              want_group;
+  int              want_port;
+  int              number;
 
-  rand int              role;
-  rand int              group;
-  rand int              port;
-  rand int              length;
-  rand int              vlan_depth;
-  rand bit       [ 1:0] vlan_ad;
-  rand bit       [11:0] vlan_id          [2];
-  rand l3_kind_e        l3;
-  rand bit              tcp;
-  rand int              ip_option_words;
-  rand int              tcp_option_words;
-  rand int              gap;
-  rand int              start_lane;
-  rand err_e            err;
-  rand int              error_at;
-  rand int              other_port;
+  rand int         role;
+  rand int         group;
+  rand int         port;
+  rand bit  [31:0] length_roll;
+  rand int         length_short;
+  rand int         length_mid;
+  rand int         length_long;
+  rand bit  [31:0] vlan_roll;
+  rand bit  [ 1:0] vlan_ad;
+  rand bit  [11:0] vlan_id          [2];
+  rand bit  [31:0] l3_roll;
+  rand bit         tcp;
+  rand int         ip_option_words;
+  rand int         tcp_option_words;
+  rand bit  [31:0] gap_roll;
+  rand int         gap_long;
+  rand int         start_lane;
+  rand bit  [31:0] err_roll;
+  rand bit  [31:0] error_roll;
+  rand int         other_port;
+
+  // Drawn in post_randomize
+  int              length;
+  int              vlan_depth;
+  l3_kind_e        l3;
+  int              gap;
+  err_e            err;
+  int              error_at;
+
+  gsb_bag          length_bag;
+  gsb_bag          vlan_bag;
+  gsb_bag          l3_bag;
+  gsb_bag          gap_bag;
+  gsb_bag          err_bag;
 
   constraint c_fixed {
     role == want_role;
@@ -47,27 +129,12 @@ class gsb_frame_item;
   }
 
   constraint c_length {
-    length dist {
-      [  64 :  127] :/ 55,
-      [ 128 : 1518] :/ 40,
-      [1519 : 9216] :/ 5
-    };
-  }
-
-  constraint c_vlan {
-    vlan_depth dist {
-      0 := 6,
-      1 := 3,
-      2 := 1
-    };
+    length_short inside {[64 : 127]};
+    length_mid inside {[128 : 1518]};
+    length_long inside {[1519 : 9216]};
   }
 
   constraint c_l3 {
-    l3 dist {
-      L3_IPV4         := 5,
-      L3_IPV4_OPTIONS := 2,
-      L3_IPV6         := 3
-    };
     ip_option_words inside {[1 : 3]};
     tcp_option_words inside {[0 : 3]};
   }
@@ -80,24 +147,56 @@ class gsb_frame_item;
   }
 
   constraint c_gap {
-    gap dist {
-      12        := 8,
-      [13 : 64] := 2
-    };
+    gap_long inside {[13 : 64]};
     start_lane inside {[0 : 7]};
   }
 
-  constraint c_err {
-    err dist {
-      ERR_NONE     := 88,
-      ERR_FCS      := 4,
-      ERR_PREAMBLE := 3,
-      ERR_CODE     := 3,
-      ERR_TRUNC    := 2
-    };
-    error_at inside {[20 : 9215]};
-    error_at < length;
-  }
+  function new();
+    length_bag = new("frame lengths");
+    length_bag.add("64-127", 55);
+    length_bag.add("128-1518", 40);
+    length_bag.add("1519-9216", 5);
+    vlan_bag = new("VLAN tags");
+    vlan_bag.add("0", 6);
+    vlan_bag.add("1", 3);
+    vlan_bag.add("2", 1);
+    l3_bag = new("L3 headers");
+    l3_bag.add("IPv4", 5);
+    l3_bag.add("IPv4-options", 2);
+    l3_bag.add("IPv6", 3);
+    gap_bag = new("gaps");
+    gap_bag.add("12", 8);
+    gap_bag.add("13-64", 2);
+    err_bag = new("frame errors");
+    err_bag.add("none", 88);
+    err_bag.add("FCS", 4);
+    err_bag.add("preamble", 3);
+    err_bag.add("code", 3);
+    err_bag.add("truncated", 2);
+  endfunction
+
+  function void post_randomize();
+    case (length_bag.draw(
+        length_roll
+    ))
+      0:       length = length_short;
+      1:       length = length_mid;
+      default: length = length_long;
+    endcase
+    vlan_depth = vlan_bag.draw(vlan_roll);
+    l3 = l3_kind_e'(l3_bag.draw(l3_roll));
+    gap = (gap_bag.draw(gap_roll) == 0) ? 12 : gap_long;
+    case (err_bag.draw(
+        err_roll
+    ))
+      0:       err = ERR_NONE;
+      1:       err = ERR_FCS;
+      2:       err = ERR_PREAMBLE;
+      3:       err = ERR_CODE;
+      default: err = ERR_TRUNC;
+    endcase
+    error_at = 20 + int'(error_roll % 32'(length - 20));
+  endfunction
 endclass
 
 // ----------------------------------------------------------------------------
@@ -221,11 +320,14 @@ class gsb_group_item;
   rand int          offset      [4];
   rand int          size        [4];
   rand logic [63:0] mask        [4];
-  rand bit          full_mask   [4];
+  rand bit   [31:0] mask_roll   [4];
   rand int          hist;
   rand bit          linear;
   rand int          shift;
   rand int          hist_offset;
+
+  // Set by the settings item
+  bit               full_mask   [4];
 
   constraint c_policy {
     age inside {[80 : 400]};
@@ -240,23 +342,13 @@ class gsb_group_item;
   constraint c_fields {
     foreach (offset[i]) offset[i] inside {[0 : 16]};
     foreach (size[i]) size[i] inside {[1 : 8]};
-    foreach (full_mask[i])
-    full_mask[i] dist {
-      1 := 3,
-      0 := 1
-    };
   }
-
-  function void post_randomize();
-    foreach (mask[i]) begin
-      if (full_mask[i]) mask[i] = '1;
-      else mask[i] = mask[i] | 64'h1;
-    end
-  endfunction
 endclass
 
+// One bag of field masks serves every group, so a run draws both kinds
 class gsb_config_item;
   gsb_group_item groups        [RANDOM_GROUPS];
+  gsb_bag        mask_bag;
   rand bit       overlap_vlan;
   rand bit       overlap_v6;
   rand int       overlap_group;
@@ -265,10 +357,20 @@ class gsb_config_item;
 
   function new();
     foreach (groups[g]) groups[g] = new();
+    mask_bag = new("field masks");
+    mask_bag.add("full", 3);
+    mask_bag.add("partial", 1);
   endfunction
 
   function void post_randomize();
-    foreach (groups[g]) if (groups[g].randomize() == 0) $error("group item did not randomize");
+    foreach (groups[g]) begin
+      if (groups[g].randomize() == 0) $error("group item did not randomize");
+      foreach (groups[g].mask[i]) begin
+        groups[g].full_mask[i] = (mask_bag.draw(groups[g].mask_roll[i]) == 0);
+        if (groups[g].full_mask[i]) groups[g].mask[i] = '1;
+        else groups[g].mask[i] = groups[g].mask[i] | 64'h1;
+      end
+    end
   endfunction
 endclass
 

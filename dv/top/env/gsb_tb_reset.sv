@@ -30,9 +30,9 @@ localparam string DURATION_NAMES[4] = '{"1 cycle", "2-8", "9-100", "101-400"};
 
 class gsb_reset_item;
   // Each kind is drawn in post_randomize from a bag that holds it as often as
-  // its weight, because the simulator does not follow dist weights. The bag
-  // is refilled when empty, so 13 resets take each anchor kind exactly as
-  // often as its weight, which independent draws would not give in one run.
+  // its weight. The bag is refilled when empty, so 13 resets take each anchor
+  // kind exactly as often as its weight, which independent draws would not
+  // give in one run.
   // The picks range over the kinds left, so the constraint set differs from
   // one call to the next. With an unchanged set the solver handed out a batch
   // of nearly equal solutions, and most fields hardly changed between resets.

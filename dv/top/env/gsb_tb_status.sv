@@ -29,54 +29,77 @@ endclass
 class gsb_error_item;
   int                 max_length;
 
-  rand frame_kind_e   kind;
+  rand bit     [31:0] kind_roll;
   rand int            role_pick;
   rand int            group;
-  rand int            length;
+  rand int            length_in;
+  rand int            length_over;
   rand int            runt_length;
   rand int            error_at;
-  rand int            gap_errors;
+  rand bit     [31:0] gap_roll;
+  rand int            gap_few;
+  rand int            gap_many;
   rand int            space;
   rand int            near_pick;
   rand int            near_tail;
 
+  // Drawn in post_randomize
+  frame_kind_e        kind;
+  int                 length;
+  int                 gap_errors;
+
+  gsb_bag             kind_bag;
+  gsb_bag             gap_bag;
+
   constraint c_kind {
-    kind dist {
-      KIND_GOOD     := 40,
-      KIND_FCS      := 12,
-      KIND_RUNT     := 10,
-      KIND_CODE     := 12,
-      KIND_PREAMBLE := 10,
-      KIND_OVERSIZE := 16
-    };
     role_pick inside {[0 : 2]};
     group inside {[1 : RANDOM_GROUPS]};
   }
 
+  // Only a code error uses error_at, and such a frame is never oversize
   constraint c_length {
-    (kind == KIND_OVERSIZE) -> length inside {[max_length + 1 : max_length + 600]};
-    (kind != KIND_OVERSIZE) -> length inside {[64 : max_length]};
+    length_in inside {[64 : max_length]};
+    length_over inside {[1 : 600]};
     runt_length inside {[20 : 63]};
     error_at inside {[14 : 4000]};
-    error_at < length;
+    error_at < length_in;
     near_pick inside {[0 : 1]};
     near_tail inside {[0 : 15]};
   }
 
   constraint c_gap {
-    gap_errors dist {
-      0        := 6,
-      [1 : 4]  := 3,
-      [5 : 20] := 1
-    };
+    gap_few inside {[1 : 4]};
+    gap_many inside {[5 : 20]};
     space inside {[0 : 200]};
   }
+
+  // Bags in the order of frame_kind_e
+  function new();
+    kind_bag = new("frame kinds");
+    kind_bag.add("GOOD", 40);
+    kind_bag.add("FCS", 12);
+    kind_bag.add("RUNT", 10);
+    kind_bag.add("CODE", 12);
+    kind_bag.add("PREAMBLE", 10);
+    kind_bag.add("OVERSIZE", 16);
+    gap_bag = new("gap errors");
+    gap_bag.add("0", 6);
+    gap_bag.add("1-4", 3);
+    gap_bag.add("5-20", 1);
+  endfunction
 
   // Half of the oversize frames end within two words of the word in which
   // they pass MAX_LENGTH, so that their terminate often falls in the next
   // XGMII word
   function void post_randomize();
+    kind   = frame_kind_e'(kind_bag.draw(kind_roll));
+    length = (kind == KIND_OVERSIZE) ? max_length + length_over : length_in;
     if (kind == KIND_OVERSIZE && near_pick == 0) length = 8 * (max_length / 8 + 1) + near_tail;
+    case (gap_bag.draw(gap_roll))
+      0:       gap_errors = 0;
+      1:       gap_errors = gap_few;
+      default: gap_errors = gap_many;
+    endcase
   endfunction
 endclass
 
@@ -362,6 +385,14 @@ class gsb_status_test extends gsb_reset_test;
     compare("classifier MISS_COUNT", 64'(word), misses);
     env.bus.rd(reg_addr(GSB_BLK_CLASSIFY, GSB_CLS_DEMOTE_COUNT), word);
     compare("classifier DEMOTE_COUNT", 64'(word), demoted);
+
+    // The frame item's own length and error are replaced above
+    check_bag("port_counters", error_item.kind_bag);
+    check_bag("port_counters", error_item.gap_bag);
+    check_bag("port_counters", item.vlan_bag);
+    check_bag("port_counters", item.l3_bag);
+    check_bag("port_counters", item.gap_bag);
+    check_bag("port_counters", cfg.mask_bag);
     $display("port_counters: %0d frames", sent.size() + NUM_PORTS_TB);
   endtask
 

@@ -871,6 +871,13 @@ class gsb_top_test;
     return build_frame(item);
   endfunction
 
+  // Counts of a weighted bag, and a kind with a weight that was never drawn
+  function automatic void check_bag(string run, gsb_bag bag);
+    string missing = bag.missing();
+    $display("%s: %s", run, bag.counts());
+    if (missing != "") env.fail($sformatf("%s: %s never drawn:%s", run, bag.name, missing));
+  endfunction
+
   // Arrival with the item's start lane on the port's nominal lane grid
   function automatic realtime lane_arrival(realtime t, int port);
     return t + real'(item.start_lane) * env.port_period[port] / 8.0;
@@ -976,6 +983,12 @@ class gsb_top_test;
     env.drain(6000);
     frames_sent = env.frames.size();
     sb.check_all();
+    check_bag("random", item.length_bag);
+    check_bag("random", item.vlan_bag);
+    check_bag("random", item.l3_bag);
+    check_bag("random", item.gap_bag);
+    check_bag("random", item.err_bag);
+    check_bag("random", cfg.mask_bag);
     $display("random: %0d frames", frames_sent);
   endtask
 
