@@ -272,9 +272,15 @@ Register map
 ~~~~~~~~~~~~
 
 The registers are listed in the table below. Values wider than 32 bits are
-split into words. A read of ``U_NS_LO`` takes a snapshot of U, W and the epoch
-in one cycle, and ``U_NS_HI``, ``U_FRAC``, ``W_NS_LO``, ``W_NS_HI``,
-``W_FRAC`` and ``SNAP_EPOCH`` return that snapshot.
+split into words. A read of ``U_NS_LO`` takes a snapshot of ``now.u``, W and
+``now.epoch`` of the cycle in which the read is accepted at the time base's
+register port, which for a read is the first cycle of its request.
+``U_NS_HI``, ``U_FRAC``, ``W_NS_LO``, ``W_NS_HI``, ``W_FRAC`` and
+``SNAP_EPOCH`` return that snapshot until the next read of ``U_NS_LO``. U is
+zero in the cycle in which the time base leaves a core reset and advances by
+the increment at every later clock edge. A read accepted in that cycle
+therefore returns zero, and one accepted n cycles later returns n times the
+reset value of INCR, cut to 16 fraction bits.
 
 .. list-table::
    :header-rows: 1

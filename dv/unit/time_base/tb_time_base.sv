@@ -656,6 +656,93 @@ module tb_time_base;
     end
   endtask
 
+  // --------------------------------------------------------------------------
+  // Snapshot cycle
+  // --------------------------------------------------------------------------
+  // U of a cycle counted from the one in which rst_n rises, with the reset
+  // increment and the fraction cut to 16 bits
+  function automatic gsb_time_t counted_u(input int cycles);
+    logic [127:0] acc = 128'(cycles) * 128'(INCR_NOMINAL);
+    return acc[TIME_W+24-1:24];
+  endfunction
+
+  int release_cycle = 0;
+  int snapshots = 0;
+
+  task automatic core_reset();
+    @(posedge clk);
+    #1ps;
+    rst_n = 1'b0;
+    wait_cycles(3);
+    #1ps;
+    rst_n         = 1'b1;
+    release_cycle = cycle;
+    for (int p = 0; p < NP; p++) samples[p] = 0;
+  endtask
+
+  // U_NS_LO read accepted a given number of cycles after the release cycle,
+  // the rest of the snapshot read later, all against the counted U
+  task automatic snapshot_read(input int after_release, input int hold);
+    logic      [31:0] lo;
+    logic      [31:0] hi;
+    logic      [31:0] frac;
+    logic      [31:0] wlo;
+    logic      [31:0] whi;
+    logic      [31:0] wfrac;
+    logic      [31:0] epoch;
+    int               accepted;
+    gsb_time_t        expected;
+    gsb_time_t        u;
+    gsb_time_t        w;
+
+    while (cycle < release_cycle + after_release) begin
+      @(posedge clk);
+      #1ps;
+    end
+    reg_req  = '{valid: 1'b1, write: 1'b0, addr: {BLK_TIME, 16'h010}, wdata: '0};
+    accepted = cycle;
+    do @(negedge clk); while (!reg_rsp.ready);
+    lo = reg_rsp.rdata;
+    @(posedge clk);
+    #1ps;
+    reg_req = '0;
+
+    wait_cycles(hold);
+    reg_read(16'h014, hi);
+    reg_read(16'h018, frac);
+    reg_read(16'h020, wlo);
+    reg_read(16'h024, whi);
+    reg_read(16'h028, wfrac);
+    reg_read(16'h02C, epoch);
+    u        = {hi, lo, frac[15:0]};
+    w        = {whi, wlo, wfrac[15:0]};
+    expected = counted_u(accepted - release_cycle);
+    snapshots++;
+    if (u != expected || w != expected || epoch != 32'h0) begin
+      int lag = -1;
+      for (int k = accepted - release_cycle; k >= 0 && lag < 0; k--) begin
+        if (counted_u(k) == u) lag = accepted - release_cycle - k;
+      end
+      $display("ERROR: U_NS_LO read %0d cycles after the reset: U 0x%0h W 0x%0h epoch %0d, expected U 0x%0h",
+               accepted - release_cycle, u, w, epoch, expected);
+      if (lag >= 0) $display("ERROR: the snapshot U is that of %0d cycles before the read", lag);
+      errors++;
+    end
+  endtask
+
+  // Reads in the first cycles after a reset, then at random cycles
+  task automatic snapshot_cycle_case();
+    for (int n = 0; n < 6; n++) begin
+      core_reset();
+      snapshot_read(n, $urandom_range(0, 40));
+    end
+    core_reset();
+    for (int i = 0; i < 12; i++) begin
+      snapshot_read(cycle - release_cycle + $urandom_range(1, 3000), $urandom_range(0, 300));
+    end
+    $display("snapshot_cycle: %0d snapshots checked", snapshots);
+  endtask
+
   // CTRL.CLEAR written at cycle offsets around the cycle in which a pps_in
   // edge is captured, that is the cycle of its time_event pulse. The clear
   // comes first, so CAP_COUNT reads 1 when the capture falls in the accept
@@ -860,6 +947,7 @@ module tb_time_base;
       else if (test_name == "cap_clear") cap_clear_case();
       else if (test_name == "cap_exact") cap_exact_case();
       else if (test_name == "pps_negative") pps_negative_case();
+      else if (test_name == "snapshot_cycle") snapshot_cycle_case();
       else begin
         $display("ERROR: unknown test %s", test_name);
         errors++;
