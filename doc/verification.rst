@@ -1000,9 +1000,10 @@ time_base/short_reset     a core reset that spans two clock edges, the shortest
                           cycles
 time_base/snapshot_cycle  U_NS_LO reads accepted 0 to 5 cycles after six core
                           resets and twelve more at random cycles, with U, W and
-                          SNAP_EPOCH against U counted from the reset with the
-                          reset increment, the rest of each snapshot read up to
-                          300 cycles later
+                          SNAP_EPOCH against U of the third cycle before each
+                          read, counted from the reset with the reset
+                          increment, the rest of each snapshot read up to 300
+                          cycles later
 time_base/time_base       whole seconds with PPS_OUT_EN clear, rate changes
                           armed at ten cycle offsets around the apply cycle of a
                           3,000 ns step, and steps and rate changes re-armed at

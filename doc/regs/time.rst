@@ -273,14 +273,16 @@ Register map
 
 The registers are listed in the table below. Values wider than 32 bits are
 split into words. A read of ``U_NS_LO`` takes a snapshot of ``now.u``, W and
-``now.epoch`` of the cycle in which the read is accepted at the time base's
-register port, which for a read is the first cycle of its request.
+``now.epoch`` of the third cycle before the one in which the read is accepted
+at the time base's register port, which for a read is the first cycle of its
+request. The three cycles are those of the time base's own output pipeline.
 ``U_NS_HI``, ``U_FRAC``, ``W_NS_LO``, ``W_NS_HI``, ``W_FRAC`` and
 ``SNAP_EPOCH`` return that snapshot until the next read of ``U_NS_LO``. U is
 zero in the cycle in which the time base leaves a core reset and advances by
-the increment at every later clock edge. A read accepted in that cycle
-therefore returns zero, and one accepted n cycles later returns n times the
-reset value of INCR, cut to 16 fraction bits.
+the increment at every later clock edge. A read accepted in that cycle or in
+one of the three after it therefore returns zero, and one accepted n cycles
+later (n at least 3) returns n - 3 times the reset value of INCR, cut to 16
+fraction bits.
 
 .. list-table::
    :header-rows: 1

@@ -666,6 +666,9 @@ module tb_time_base;
     return acc[TIME_W+24-1:24];
   endfunction
 
+  // U of the snapshot is that of the third cycle before the read
+  localparam int SNAPSHOT_LAG = 3;
+
   int release_cycle = 0;
   int snapshots = 0;
 
@@ -716,7 +719,7 @@ module tb_time_base;
     reg_read(16'h02C, epoch);
     u        = {hi, lo, frac[15:0]};
     w        = {whi, wlo, wfrac[15:0]};
-    expected = counted_u(accepted - release_cycle);
+    expected = counted_u((accepted - release_cycle >= SNAPSHOT_LAG) ? accepted - release_cycle - SNAPSHOT_LAG : 0);
     snapshots++;
     if (u != expected || w != expected || epoch != 32'h0) begin
       int lag = -1;
@@ -725,7 +728,7 @@ module tb_time_base;
       end
       $display("ERROR: U_NS_LO read %0d cycles after the reset: U 0x%0h W 0x%0h epoch %0d, expected U 0x%0h",
                accepted - release_cycle, u, w, epoch, expected);
-      if (lag >= 0) $display("ERROR: the snapshot U is that of %0d cycles before the read", lag);
+      if (lag >= 0) $display("ERROR: the snapshot U is that of %0d cycles before the read, not %0d", lag, SNAPSHOT_LAG);
       errors++;
     end
   endtask
