@@ -225,12 +225,12 @@ port release, C23 from a check of the house rule of assertions at the
 end of each module, C24 from a reading of ring retirement after a tag
 restart, C25 to C27 from a review of the time base under short core
 resets and of its capture count, C28 from a reading of the counts that
-a port reset finds still waiting, and C29 and C30 from top-level runs
-written from the time format and PPS rules of the time base registers.
-Each fix of C1 to C6, of C17 to C22 and of C24 to C30 has a test that failed
-on the earlier
-design. For the later rows the test or
-run named covers the case in the present design.
+a port reset finds still waiting, C29 and C30 from top-level runs
+written from the time format and PPS rules of the time base registers, and
+C31 from a reading of ring retirement after a coarse set of a port replica.
+Each fix of C1 to C6, of C17 to C22 and of C24 to C31 has a test that failed
+on the earlier design. For the later rows the test or run named covers the
+case in the present design.
 
 .. list-table::
    :header-rows: 1
@@ -610,6 +610,35 @@ run named covers the case in the present design.
        earlier design with no pulse at -20,000 ns, 0 or 20,000 ns of its
        shortened second and ``pps_out`` high for 2,900 cycles from the end
        of the second search, and top-level ``top_sys`` run ``wall_negative``.
+   * - C31
+     - An order of port 0 holds its ring head on a long tick of port 1, and
+       a coarse set moves the replica of port 0 back by 2 us, so the next
+       tick of port 0 waits behind the order with an earlier SOF. An order
+       of port 6 finds that tick PENDING. The ring of port 0 had taken the
+       order's SOF as its last retired time, so the tick read as retired,
+       and the order of port 6 issued its commit at once and reissued it
+       from a retry slot until the tick's verdict. In a second case the tick
+       retired and its ring emptied before a 4 us step, and a long frame
+       with an earlier SOF then kept the tick reading as not retired. The
+       order waited until that frame ended, by which time the tick had been
+       reclaimed, so the sample was lost.
+     - serious
+     - Each ring numbers the frames it takes with a 12-bit sequence number
+       and keeps, under the seven low tag bits, a mark with the tag, tick
+       time and sequence number of the last tick it took. A waiting result
+       reads the mark of its tick, and while the mark still holds the tick,
+       the wait names the tick by its sequence number and ends when the
+       tick's ring retires past it. The read and the compare are registered,
+       so the rings take results two core cycles later. The marks are 44-bit
+       words in one RAM tile per ring, and the wait record grows from 35 to
+       36 bits within its tile. A tick whose mark a later tick of its port
+       has taken keeps the time rule, which stays a known issue across a
+       coarse set.
+     - Unit test ``corr_table`` (run ``step_back``), which failed on the
+       earlier design with WAITS at 119 instead of 2 and 117 order commits
+       more than the model in the tick's bank, and in the second case with
+       no sample, the order counted unmatched and the tick expired. Run
+       ``mark_taken`` covers a tick whose mark was taken.
 
 Specification review
 ====================

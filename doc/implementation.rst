@@ -1067,7 +1067,10 @@ min, 18 min, 24 min and 32 min of wall time. The crossing slack of each FIFO
 is that of the path group of its crossing exception. The ``gsb_port_rx_admit``
 layout ran on commit f92fe1a, with two cores, in 17 min and 2.0 GB, and the
 ``gsb_corr_ring`` layout on commit c9c72b4, the ring RTL with retirement by
-SOF time, with three cores, in 33 min and 4.7 GB.
+SOF time, with three cores, in 33 min and 4.7 GB. The ring RTL has changed
+since then: retirement by sequence number adds a 128-word RAM for the tick
+marks and registered sequence compares, and that layout has not been run
+again.
 
 The first ``gsb_hist`` layout stopped in clock-tree synthesis. Its 42 RAMs
 (84 clock pins) got a clock tree of their own whose long leaf nets clocked

@@ -638,10 +638,10 @@ insert         tick descriptor arrives      Allocates a PENDING entry, or
                                             notes for the commit that the
                                             table was full.
 lookup         order descriptor arrives     Finds the earliest candidate. If
-                                            it is PENDING, that tick (port
-                                            and tick time) is recorded for
-                                            the order to wait for. Nothing is
-                                            written.
+                                            it is PENDING, that tick (port,
+                                            tag and tick time) is recorded
+                                            for the order to wait for.
+                                            Nothing is written.
 tick commit    good tick verdict            Marks the entry VALID and resolves
                                             a duplicate partner. Counts table
                                             full if the insert failed.
@@ -724,7 +724,8 @@ the SOF timestamp, the ring index and retry slot, the wait and sample flags,
 and the stored tick as the selection tree saw it. It does not carry the key,
 the deadline or the group settings, which no consumer of a result reads. The
 operation's t16 time is taken from the SOF timestamp, and a waited-for tick
-is the port and tick time of the stored tick, so neither is carried twice.
+is named by the port, tag and tick time of the stored tick, so neither is
+carried twice.
 
 Rings, waiting and flush tokens
 -------------------------------
@@ -737,20 +738,44 @@ a PENDING tick holds its ring until that tick's port has retired the tick. An
 order whose order commit finds a PENDING earliest candidate is set aside in
 one of four retry slots of its port, and later frames of the port go on
 retiring. When the tick's port has retired the tick, the order commit is
-issued again. A waited-for tick is named by its port and stored tick time,
-because a later tick of the port can take the same tag after a port reset
-while the earlier one is still in the ring. A port's frames reach its ring in
-SOF order, so a tick has retired when its port's ring is empty or its tick
-time is not after that of the last frame the ring retired. When several retry
-slots of a port are ready, they are issued again in the order in which they
-were taken, and ahead of the ring head. When all four retry slots are taken,
-the ring waits. This cannot deadlock, because a waited-for tick has a SOF not
-after the order's, and each port retires in SOF order, so a cycle of waits
-would need a SOF earlier than itself. A flush token retracts the port's frames
-that have a descriptor but no verdict, in order. An order of the reset port
-that already has a good verdict and waits for a PENDING tick of another port
-is not retracted and keeps waiting. An order of any port waiting on a
-retracted tick then searches again.
+issued again. When several retry slots of a port are ready, they are issued
+again in the order in which they were taken, and ahead of the ring head. When
+all four retry slots are taken, the ring waits. This cannot deadlock while the
+ports' SOF times rise, because a waited-for tick has a SOF not after the
+order's, and each port retires in SOF order, so a cycle of waits would need a
+SOF earlier than itself. A flush token retracts the port's frames that have a
+descriptor but no verdict, in order. An order of the reset port that already
+has a good verdict and waits for a PENDING tick of another port is not
+retracted and keeps waiting. An order of any port waiting on a retracted tick
+then searches again.
+
+A result names a waited-for tick by its port, tag and stored tick time. The
+tag alone does not name it, because a later tick of the port can take the same
+tag after a port reset while the earlier one is still in the ring. Each ring
+numbers the frames it takes with a 12-bit sequence number. For each value of
+the seven low tag bits it keeps a mark that holds the tag, tick time and
+sequence number of the last tick it took with those bits. The mark of a
+waited-for tick is read when the result leaves the merge, and the waiting ring
+takes the result two core cycles later. The tick has then retired as follows.
+
+* When the mark holds the tick's tag and tick time, the tick has retired once
+  its port's ring has retired the frame with its sequence number. Sequence
+  numbers are compared serially, which is exact while fewer than 2,048 frames
+  of the port have been taken since the tick (55 us at line rate, against the
+  8.2 us after which a PENDING tick is stale).
+* Otherwise a later tick of the port has taken the mark (after a port reset,
+  or 128 frames of the port later while the tick is still in its ring), and
+  the tick has retired when its port's ring is empty or its tick time is not
+  after that of the last frame the ring retired.
+
+The second rule is exact only while the port's SOF times rise. A coarse set of
+a replica that moves its time back (time register section, port replica) makes
+later frames of the port carry earlier SOF times. An order whose tick has lost
+its mark can then be issued again while the tick is still in the ring, where
+it finds the tick PENDING and waits again. It can also wait after the tick has
+retired, until the tick's ring is next empty or retires a frame whose SOF is
+not before the tick's, and it counts as unmatched if the tick is reclaimed
+first.
 
 Verdicts and flush tokens are taken from the verdict lane into a queue of
 eight per port and applied to the ring in order. A verdict waits there until

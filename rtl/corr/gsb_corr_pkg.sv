@@ -19,6 +19,8 @@ package gsb_corr_pkg;
   localparam int unsigned STASH_IDX_W = 5;
   localparam int unsigned EVENT_W = 6;
   localparam int unsigned NUM_SUB = 1 << SUBARRAY_W;
+  localparam int unsigned RING_SEQ_W = 12;  // ring sequence number of a frame
+  localparam int unsigned MARK_TAG_W = 7;  // tag bits that index the tick marks
 
   // --------------------------------------------------------------------------
   // Types
@@ -76,13 +78,36 @@ package gsb_corr_pkg;
     logic [RETRY_W-1:0]    retry_slot;
   } corr_rsp_req_t;
 
-  // A waited-for tick is tick.port and tick.tick_time
+  // A waited-for tick is tick.port, tick.tag and tick.tick_time
   typedef struct packed {
     corr_rsp_req_t req;
     logic          wait_valid;
     logic          sample_valid;
     corr_tick_t    tick;
   } corr_rsp_t;
+
+  // Last tick pushed into a ring under one value of the low tag bits
+  typedef struct packed {
+    logic [TAG_W-1:MARK_TAG_W] tag_high;
+    logic [ENTRY_TIME_W-1:0]   tick_time;
+    logic [RING_SEQ_W-1:0]     seq;
+  } corr_tick_mark_t;
+
+  // A waited-for tick as a ring records it: by its sequence number in the
+  // ring of its port when named is set, else by its tick time
+  typedef struct packed {
+    logic [PORT_W-1:0]       port;
+    logic                    named;
+    logic [ENTRY_TIME_W-1:0] mark;
+  } corr_wait_t;
+
+  // Lookup or order commit result as the rings take it
+  typedef struct packed {
+    logic [RING_IDX_W-1:0] ring_index;
+    logic [RETRY_W-1:0]    retry_slot;
+    logic                  wait_valid;
+    corr_wait_t            tick;
+  } corr_ring_rsp_t;
 
   // Conditional write of one stash entry, applied only if the entry still
   // holds the tick (port, tag, state) the operation saw

@@ -27,15 +27,24 @@ module gsb_corr_ring
     input  logic         [1:0] flush_ahead,
 
     // Lookup results and order commit results
-    input logic      lookup_valid,
-    input corr_rsp_t lookup_rsp,
-    input logic      commit_valid,
-    input corr_rsp_t commit_rsp,
+    input logic           lookup_valid,
+    input corr_ring_rsp_t lookup_rsp,
+    input logic           commit_valid,
+    input corr_ring_rsp_t commit_rsp,
+
+    // Mark of a waited-for tick of this port, two cycles after the read
+    input  logic                    mark_ren,
+    input  logic [       TAG_W-1:0] mark_tag,
+    input  logic [ENTRY_TIME_W-1:0] mark_time,
+    output logic                    own_mark_named,
+    output logic [  RING_SEQ_W-1:0] own_mark_seq,
 
     // Retirement of every port
     input  logic [ENTRY_TIME_W-1:0] retired_time    [NP],
+    input  logic [  RING_SEQ_W-1:0] retired_seq     [NP],
     input  logic [          NP-1:0] ring_empty,
     output logic [ENTRY_TIME_W-1:0] own_retired_time,
+    output logic [  RING_SEQ_W-1:0] own_retired_seq,
     output logic                    own_empty,
 
     // Table operations
@@ -50,7 +59,7 @@ module gsb_corr_ring
 
   localparam int unsigned RD = CFG.ring_depth;
   localparam int unsigned RIW = $clog2(RD);
-  localparam int unsigned WAIT_W = 1 + PORT_W + ENTRY_TIME_W;
+  localparam int unsigned WAIT_W = 1 + $bits(corr_wait_t);
   localparam int unsigned VRD_DEPTH = 8;
 
   typedef logic [RIW:0] pointer_t;
@@ -73,17 +82,24 @@ module gsb_corr_ring
     SLOT_WAITING
   } slot_state_e;
 
-  // A tick has retired once it has left the ring of its port. A ring holds
-  // its port's frames in SOF order, so that is when the ring is empty or the
-  // tick's SOF is not after the last one retired. Tags cannot tell, because
-  // they restart at 0 after a port reset while frames from before the reset
-  // can still be in the ring.
-  function automatic logic retired(logic [ENTRY_TIME_W-1:0] last_time, logic empty,
-                                   logic [ENTRY_TIME_W-1:0] tick_time);
+  // A tick has retired once it has left the ring of its port. A named tick
+  // has left when the ring has retired past its sequence number. Otherwise
+  // the SOF times stand in for the order in the ring, which holds only while
+  // the port's SOF times rise: the tick has left when the ring is empty or its
+  // SOF is not after the last one retired. A sequence number fills only the
+  // low bits of the mark.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic retired(logic named, logic [ENTRY_TIME_W-1:0] mark,
+                                   logic [RING_SEQ_W-1:0] head_seq,
+                                   logic [ENTRY_TIME_W-1:0] last_time, logic empty);
+    logic [  RING_SEQ_W-1:0] ahead;
     logic [ENTRY_TIME_W-1:0] behind;
-    behind = last_time - tick_time;
+    ahead  = head_seq - mark[RING_SEQ_W-1:0] - 1'b1;
+    behind = last_time - mark;
+    if (named) return !ahead[RING_SEQ_W-1];
     return empty || !behind[ENTRY_TIME_W-1];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Pointers and per-entry flags
@@ -177,7 +193,7 @@ module gsb_corr_ring
         is_order_q[tail_index]  <= push_entry.is_order;
         looked_up_q[tail_index] <= 1'b0;
       end
-      if (lookup_valid) looked_up_q[lookup_rsp.req.ring_index[RIW-1:0]] <= 1'b1;
+      if (lookup_valid) looked_up_q[lookup_rsp.ring_index[RIW-1:0]] <= 1'b1;
 
       // A flush token walks the entries without a verdict, one per cycle
       if (flushing_q) begin
@@ -202,7 +218,7 @@ module gsb_corr_ring
   // --------------------------------------------------------------------------
 
   corr_ring_entry_t              head_entry;
-  logic             [WAIT_W-1:0] head_wait;
+  logic             [WAIT_W-1:0] head_wait_word;
   logic                          ring_ren;
   corr_ring_entry_t              entry_q;
   logic             [WAIT_W-1:0] wait_q;
@@ -228,38 +244,85 @@ module gsb_corr_ring
       .clk  (clk),
       .ren  (ring_ren),
       .raddr(head_index),
-      .rdata(head_wait),
+      .rdata(head_wait_word),
       .wen  (lookup_valid),
-      .waddr(lookup_rsp.req.ring_index[RIW-1:0]),
-      .wdata({lookup_rsp.wait_valid, lookup_rsp.tick.port, lookup_rsp.tick.tick_time})
+      .waddr(lookup_rsp.ring_index[RIW-1:0]),
+      .wdata({lookup_rsp.wait_valid, lookup_rsp.tick})
   );
+
+  // --------------------------------------------------------------------------
+  // Tick marks and sequence numbers
+  // --------------------------------------------------------------------------
+
+  // A tick is marked under the low bits of its tag with its sequence number.
+  // A waiting order names the tick by that number only if the mark still
+  // holds the tick's whole tag and time, because a later tick of the port
+  // can take the same low tag bits, after a port reset or 128 frames later.
+  logic            [      RING_SEQ_W-1:0] tail_seq_q;
+  logic            [      RING_SEQ_W-1:0] head_seq_q;
+  corr_tick_mark_t                        push_mark;
+  corr_tick_mark_t                        read_mark;
+  logic            [TAG_W-MARK_TAG_W-1:0] mark_tag_high_q;
+  logic            [    ENTRY_TIME_W-1:0] mark_time_q;
+  logic                                   mark_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tail_seq_q <= '0;
+    else if (push) tail_seq_q <= tail_seq_q + 1'b1;
+  end
+
+  assign push_mark.tag_high  = push_entry.tag[TAG_W-1:MARK_TAG_W];
+  assign push_mark.tick_time = ENTRY_TIME_W'(time16(push_entry.ts.u));
+  assign push_mark.seq       = tail_seq_q;
+
+  gsb_sram_1r1w #(
+      .WORDS(1 << MARK_TAG_W),
+      .WIDTH($bits(corr_tick_mark_t))
+  ) u_marks (
+      .clk  (clk),
+      .ren  (mark_ren),
+      .raddr(mark_tag[MARK_TAG_W-1:0]),
+      .rdata(read_mark),
+      .wen  (push && !push_entry.is_order),
+      .waddr(push_entry.tag[MARK_TAG_W-1:0]),
+      .wdata(push_mark)
+  );
+
+  assign mark_match = (read_mark.tag_high == mark_tag_high_q) &&
+      (read_mark.tick_time == mark_time_q);
+
+  always_ff @(posedge clk) begin
+    mark_tag_high_q <= mark_tag[TAG_W-1:MARK_TAG_W];
+    mark_time_q     <= mark_time;
+    own_mark_named  <= mark_match;
+    own_mark_seq    <= read_mark.seq;
+  end
 
   // --------------------------------------------------------------------------
   // Retry slots for order commits
   // --------------------------------------------------------------------------
 
-  slot_state_e                    slot_state_q   [RETRY_SLOTS];
-  corr_req_t                      slot_req_q     [RETRY_SLOTS];
-  logic        [      PORT_W-1:0] slot_port_q    [RETRY_SLOTS];
-  logic        [ENTRY_TIME_W-1:0] slot_time_q    [RETRY_SLOTS];
-  logic                           slot_free;
-  logic        [     RETRY_W-1:0] free_slot;
-  logic                           reissue;
-  logic        [     RETRY_W-1:0] reissue_slot;
-  logic        [ RETRY_SLOTS-1:0] slot_ready;
-  logic                           slot_take;
+  slot_state_e                   slot_state_q   [RETRY_SLOTS];
+  corr_req_t                     slot_req_q     [RETRY_SLOTS];
+  corr_wait_t                    slot_wait_q    [RETRY_SLOTS];
+  logic                          slot_free;
+  logic        [    RETRY_W-1:0] free_slot;
+  logic                          reissue;
+  logic        [    RETRY_W-1:0] reissue_slot;
+  logic        [RETRY_SLOTS-1:0] slot_ready;
+  logic                          slot_take;
 
   // Allocation order of the slots: older_q[s][o] is set when slot s was
   // taken before slot o. It replaces an age compare on the retirement path.
-  logic        [ RETRY_SLOTS-1:0] older_q        [RETRY_SLOTS];
+  logic        [RETRY_SLOTS-1:0] older_q        [RETRY_SLOTS];
 
   // Retirement of a waited-for tick is compared a cycle ahead and registered,
   // because the retired times come from every other ring. A slot is ready
   // only while it is still WAITING, so a flag taken before a reissue cannot
   // repeat it.
-  logic        [ RETRY_SLOTS-1:0] slot_retired_q;
-  logic                           head_retired_q;
-  logic                           head_checked_q;
+  logic        [RETRY_SLOTS-1:0] slot_retired_q;
+  logic                          head_retired_q;
+  logic                          head_checked_q;
 
   always_comb begin
     slot_free    = 1'b0;
@@ -292,21 +355,20 @@ module gsb_corr_ring
   // Head retirement
   // --------------------------------------------------------------------------
 
-  logic                         head_wait_valid;
-  logic      [      PORT_W-1:0] head_wait_port;
-  logic      [ENTRY_TIME_W-1:0] head_wait_time;
-  logic                         head_blocked;
-  logic                         head_wants_op;
-  logic                         head_drops;
-  corr_req_t                    head_req;
-  logic                         take_head;
-  logic      [ENTRY_TIME_W-1:0] last_time_q;
-  logic      [ENTRY_TIME_W-1:0] head_time;
-  logic      [ENTRY_TIME_W-1:0] push_time;
-  logic      [ENTRY_TIME_W-1:0] head_ahead;
-  logic                         ring_drains;
+  logic                          head_wait_valid;
+  corr_wait_t                    head_wait;
+  logic                          head_blocked;
+  logic                          head_wants_op;
+  logic                          head_drops;
+  corr_req_t                     head_req;
+  logic                          take_head;
+  logic       [ENTRY_TIME_W-1:0] last_time_q;
+  logic       [ENTRY_TIME_W-1:0] head_time;
+  logic       [ENTRY_TIME_W-1:0] push_time;
+  logic       [ENTRY_TIME_W-1:0] head_ahead;
+  logic                          ring_drains;
 
-  assign {head_wait_valid, head_wait_port, head_wait_time} = wait_q;
+  assign {head_wait_valid, head_wait} = wait_q;
   assign head_time = ENTRY_TIME_W'(time16(entry_q.ts.u));
   assign push_time = ENTRY_TIME_W'(time16(push_entry.ts.u));
   assign head_ahead = head_time - last_time_q;
@@ -318,11 +380,20 @@ module gsb_corr_ring
       head_checked_q <= 1'b0;
     end else begin
       for (int s = 0; s < RETRY_SLOTS; s++) begin
-        slot_retired_q[s] <= (slot_state_q[s] == SLOT_WAITING) &&
-            retired(retired_time[slot_port_q[s]], ring_empty[slot_port_q[s]], slot_time_q[s]);
+        slot_retired_q[s] <= (slot_state_q[s] == SLOT_WAITING) && retired(
+            slot_wait_q[s].named,
+            slot_wait_q[s].mark,
+            retired_seq[slot_wait_q[s].port],
+            retired_time[slot_wait_q[s].port],
+            ring_empty[slot_wait_q[s].port]
+        );
       end
       head_retired_q <= retired(
-          retired_time[head_wait_port], ring_empty[head_wait_port], head_wait_time
+          head_wait.named,
+          head_wait.mark,
+          retired_seq[head_wait.port],
+          retired_time[head_wait.port],
+          ring_empty[head_wait.port]
       );
       head_checked_q <= head_state_q == HEAD_READY;
     end
@@ -367,6 +438,7 @@ module gsb_corr_ring
     if (!rst_n) begin
       head_state_q <= HEAD_IDLE;
       head_q       <= '0;
+      head_seq_q   <= '0;
       last_time_q  <= '0;
     end else begin
       unique case (head_state_q)
@@ -376,13 +448,14 @@ module gsb_corr_ring
         default:    head_state_q <= HEAD_IDLE;
       endcase
       if (advance) begin
-        head_q <= head_q + 1'b1;
+        head_q     <= head_q + 1'b1;
+        head_seq_q <= head_seq_q + 1'b1;
       end
 
       // A frame pushed into a ring that is left empty has no older frame of
       // the port still in the ring. Otherwise the retired time never moves
-      // back, so a tick read as retired stays so even if a replica's coarse
-      // set gave a later frame an earlier SOF.
+      // back, so a tick read as retired by time stays so even if a replica's
+      // coarse set gave a later frame an earlier SOF.
       if (push && ring_drains) begin
         last_time_q <= push_time - 1'b1;
       end else if (advance && !head_ahead[ENTRY_TIME_W-1]) begin
@@ -394,7 +467,7 @@ module gsb_corr_ring
   always_ff @(posedge clk) begin
     if (head_state_q == HEAD_READ) begin
       entry_q      <= head_entry;
-      wait_q       <= head_wait;
+      wait_q       <= head_wait_word;
       entry_good_q <= good_q[head_index];
     end
   end
@@ -404,7 +477,7 @@ module gsb_corr_ring
       for (int s = 0; s < RETRY_SLOTS; s++) slot_state_q[s] <= SLOT_FREE;
     end else begin
       for (int s = 0; s < RETRY_SLOTS; s++) begin
-        if (commit_valid && (commit_rsp.req.retry_slot == RETRY_W'(s))) begin
+        if (commit_valid && (commit_rsp.retry_slot == RETRY_W'(s))) begin
           slot_state_q[s] <= commit_rsp.wait_valid ? SLOT_WAITING : SLOT_FREE;
         end else if (op_grant && reissue && (reissue_slot == RETRY_W'(s))) begin
           slot_state_q[s] <= SLOT_IN_FLIGHT;
@@ -429,20 +502,20 @@ module gsb_corr_ring
   always_ff @(posedge clk) begin
     for (int s = 0; s < RETRY_SLOTS; s++) begin
       if (slot_take && (free_slot == RETRY_W'(s))) slot_req_q[s] <= head_req;
-      if (commit_valid && commit_rsp.wait_valid && (commit_rsp.req.retry_slot == RETRY_W'(s))) begin
-        slot_port_q[s] <= commit_rsp.tick.port;
-        slot_time_q[s] <= commit_rsp.tick.tick_time;
+      if (commit_valid && commit_rsp.wait_valid && (commit_rsp.retry_slot == RETRY_W'(s))) begin
+        slot_wait_q[s] <= commit_rsp.tick;
       end
     end
   end
 
   assign own_retired_time = last_time_q;
+  assign own_retired_seq  = head_seq_q;
   assign own_empty        = !has_entry;
   assign release_valid    = head_drops;
   assign release_gen      = entry_q.gen;
 
   logic unused;
-  assign unused = ^{vrd, lookup_rsp, commit_rsp, vrd_count};
+  assign unused = ^{vrd, lookup_rsp.retry_slot, commit_rsp.ring_index, vrd_count};
 
   always_comb begin
     idle = !has_entry && !flushing_q && vrd_empty;
@@ -471,7 +544,7 @@ module gsb_corr_ring
 
   a_commit_result_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_valid |-> slot_state_q[commit_rsp.req.retry_slot] == SLOT_IN_FLIGHT);
+    commit_valid |-> slot_state_q[commit_rsp.retry_slot] == SLOT_IN_FLIGHT);
 
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -494,6 +567,18 @@ module gsb_corr_ring
 
   a_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n) order_consistent);
+
+  // A mark that holds the waited-for tick names a frame already pushed
+  logic mark_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mark_read_q <= 1'b0;
+    else mark_read_q <= mark_ren;
+  end
+
+  a_mark_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_read_q && mark_match |-> tail_seq_q != read_mark.seq);
 `endif
 
 endmodule

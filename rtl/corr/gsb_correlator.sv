@@ -238,18 +238,25 @@ module gsb_correlator
   // Rings
   // --------------------------------------------------------------------------
 
-  logic      [ENTRY_TIME_W-1:0] retired_time  [NP];
-  logic      [          NP-1:0] ring_empty;
-  logic                         port_op_valid [NP];
-  corr_req_t                    port_op_req   [NP];
-  logic      [          NP-1:0] port_grant;
-  logic                         release_valid [NP];
-  logic      [       GEN_W-1:0] release_gen   [NP];
-  logic      [          NP-1:0] ring_idle;
-  logic                         ring_vrd_ready[NP];
-  logic                         lookup_valid  [NP];
-  logic                         commit_valid  [NP];
-  corr_rsp_t                    merged_rsp;
+  logic           [ENTRY_TIME_W-1:0] retired_time  [NP];
+  logic           [  RING_SEQ_W-1:0] retired_seq   [NP];
+  logic           [          NP-1:0] ring_empty;
+  logic                              port_op_valid [NP];
+  corr_req_t                         port_op_req   [NP];
+  logic           [          NP-1:0] port_grant;
+  logic                              release_valid [NP];
+  logic           [       GEN_W-1:0] release_gen   [NP];
+  logic           [          NP-1:0] ring_idle;
+  logic                              ring_vrd_ready[NP];
+  logic                              lookup_valid  [NP];
+  logic                              commit_valid  [NP];
+  logic           [          NP-1:0] ring_lookup;
+  logic           [          NP-1:0] ring_commit;
+  corr_ring_rsp_t                    ring_rsp;
+  logic           [          NP-1:0] mark_ren;
+  logic                              mark_named    [NP];
+  logic           [  RING_SEQ_W-1:0] mark_seq      [NP];
+  corr_rsp_t                         merged_rsp;
 
   for (genvar p = 0; p < NP; p++) begin : g_ring
     gsb_corr_ring #(
@@ -267,13 +274,20 @@ module gsb_correlator
         .vrd             (vrd),
         .vrd_ready       (ring_vrd_ready[p]),
         .flush_ahead     (flush_ahead[p]),
-        .lookup_valid    (lookup_valid[p]),
-        .lookup_rsp      (merged_rsp),
-        .commit_valid    (commit_valid[p]),
-        .commit_rsp      (merged_rsp),
+        .lookup_valid    (ring_lookup[p]),
+        .lookup_rsp      (ring_rsp),
+        .commit_valid    (ring_commit[p]),
+        .commit_rsp      (ring_rsp),
+        .mark_ren        (mark_ren[p]),
+        .mark_tag        (merged_rsp.tick.tag),
+        .mark_time       (merged_rsp.tick.tick_time),
+        .own_mark_named  (mark_named[p]),
+        .own_mark_seq    (mark_seq[p]),
         .retired_time    (retired_time),
+        .retired_seq     (retired_seq),
         .ring_empty      (ring_empty),
         .own_retired_time(retired_time[p]),
+        .own_retired_seq (retired_seq[p]),
         .own_empty       (ring_empty[p]),
         .op_valid        (port_op_valid[p]),
         .op_req          (port_op_req[p]),
@@ -448,6 +462,62 @@ module gsb_correlator
                         (PW'(merged_rsp.req.op.port) == PW'(p));
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Results to the rings
+  // --------------------------------------------------------------------------
+
+  // A result that waits reads the mark of its tick in the tick's ring, and
+  // the rings take the result two cycles later with the tick named by its
+  // sequence number when the mark still holds it.
+  corr_ring_rsp_t          result;
+  logic           [NP-1:0] lookup_pipe_q[2];
+  logic           [NP-1:0] commit_pipe_q[2];
+  corr_ring_rsp_t          result_pipe_q[2];
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      mark_ren[p] = merge_valid && merged_rsp.wait_valid && (PW'(merged_rsp.tick.port) == PW'(p));
+    end
+    result            = '0;
+    result.ring_index = merged_rsp.req.ring_index;
+    result.retry_slot = merged_rsp.req.retry_slot;
+    result.wait_valid = merged_rsp.wait_valid;
+    result.tick.port  = merged_rsp.tick.port;
+    result.tick.mark  = merged_rsp.tick.tick_time;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_pipe_q[0] <= '0;
+      lookup_pipe_q[1] <= '0;
+      commit_pipe_q[0] <= '0;
+      commit_pipe_q[1] <= '0;
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        lookup_pipe_q[0][p] <= lookup_valid[p];
+        commit_pipe_q[0][p] <= commit_valid[p];
+      end
+      lookup_pipe_q[1] <= lookup_pipe_q[0];
+      commit_pipe_q[1] <= commit_pipe_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    result_pipe_q[0] <= result;
+    result_pipe_q[1] <= result_pipe_q[0];
+  end
+
+  always_comb begin
+    ring_rsp = result_pipe_q[1];
+    if (mark_named[PW'(ring_rsp.tick.port)]) begin
+      ring_rsp.tick.named = 1'b1;
+      ring_rsp.tick.mark  = ENTRY_TIME_W'(mark_seq[PW'(ring_rsp.tick.port)]);
+    end
+  end
+
+  assign ring_lookup = lookup_pipe_q[1];
+  assign ring_commit = commit_pipe_q[1];
 
   // Latency modulo 2^31, sign-extended
   logic [ENTRY_TIME_W-1:0] latency;

@@ -948,10 +948,13 @@ module corr_env
 
   // A whole frame: descriptor after min(L,128) bytes (or at desc_at when
   // given) and verdict after L bytes. good is 0 for a bad FCS, 1 for a good
-  // one and 2 for a frame that never ends (port reset).
+  // one and 2 for a frame that never ends (port reset). A frame of a port
+  // whose replica was set back carries a SOF timestamp step_back before sof16,
+  // while its descriptor and verdict keep their place in time.
   function automatic void add_frame(
       bit is_order, int port, bit [63:0] key, int group, longint unsigned sof16, int length,
-      int good, longint unsigned desc_at = 0, bit [1:0] epoch = 0, bit locked = 1);
+      int good, longint unsigned desc_at = 0, bit [1:0] epoch = 0, bit locked = 1,
+      longint unsigned step_back = 0);
     frame_t f;
     event_t e;
     longint unsigned td, tv;
@@ -960,7 +963,7 @@ module corr_env
         port: port,
         key: key,
         group: group,
-        sof16: sof16,
+        sof16: sof16 - step_back,
         length: length,
         good: good == 1,
         epoch: epoch,
@@ -1076,7 +1079,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 31;
+  localparam int NUM_CASES = 34;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1110,7 +1113,10 @@ module corr_env
         "merge wait",
         "tag gap before a pending tick",
         "tag reuse after two port resets",
-        "wait on a tick that reuses a cut tick's tag"
+        "wait on a tick that reuses a cut tick's tag",
+        "step back ahead of a waited-for tick",
+        "step back behind a waited-for tick",
+        "wait on a tick whose mark was taken"
     };
     return names[c];
   endfunction
@@ -1385,6 +1391,55 @@ module corr_env
         add_simple(EV_TAG_GAP, t0 + 720 * NS16, 5, 1);
         add_frame(0, 5, k3, 2, t0 + 1000 * NS16, 9000, 1);
         add_frame(1, 6, k3, 2, t0 + 1200 * NS16, 64, 1);
+      end
+      // Port 0 carries ticks and orders. Its order waits at the ring head on
+      // the long tick of port 1. The replica of port 0 is then set back by
+      // 2 us, so the long tick that follows in the ring has a SOF before the
+      // order's. The order of port 6 finds that tick PENDING and must hold its
+      // ring until port 0 retires the tick, so only the lookups count waits
+      // and the bank of the tick sees one order commit from port 6.
+      31: begin
+        timed = 1;
+        back_to_back = 1;
+        ops_checked = 1;
+        add_frame(0, 1, k2, 2, t0, 9000, 1);
+        add_frame(1, 0, k2, 2, t0 + 100 * NS16, 64, 1);
+        add_frame(0, 0, k1, 2, t0 + 300 * NS16, 9000, 1, 0, 2'd0, 1'b0, 2 * US16);
+        add_frame(1, 6, k1, 2, t0 + 400 * NS16, 64, 1);
+      end
+      // The order of port 6 finds the tick of port 0 PENDING but waits behind
+      // an order that holds its ring on the long tick of port 1. The tick
+      // retires, and the ring of port 0 empties. The replica of port 0 is then
+      // set back by 4 us, and a long frame of port 0 with an earlier SOF than
+      // the tick is still in its ring when the order of port 6 reaches its
+      // head. The order must commit at once and sample the tick (1 us age
+      // limit), well before the tick is reclaimed 5.2 us after its SOF.
+      32: begin
+        timed = 1;
+        back_to_back = 1;
+        ops_checked = 1;
+        add_frame(0, 0, k1, 3, t0, 1500, 1);
+        add_frame(0, 1, k2, 2, t0 + 10 * NS16, 9000, 1);
+        add_frame(1, 6, k2, 2, t0 + 100 * NS16, 64, 1);
+        add_frame(1, 6, k1, 3, t0 + 200 * NS16, 64, 1);
+        add_frame(0, 0, k3, 2, t0 + 2500 * NS16, 9000, 1, 0, 2'd0, 1'b0, 4 * US16);
+        add_simple(EV_IDLE, t0 + 9000 * NS16, 0, 20 * US16);
+      end
+      // The order of port 0 holds its ring on the long tick of port 1, and a
+      // short tick of port 0 waits behind it. 127 frames of port 0 then take
+      // tags outside the correlator, so the next tick of port 0 takes the
+      // seven low tag bits of the waiting tick. The order of port 6 finds the
+      // waiting tick PENDING and must hold its ring until port 0 retires it.
+      33: begin
+        timed = 1;
+        back_to_back = 1;
+        ops_checked = 1;
+        add_frame(0, 1, k2, 2, t0, 9000, 1);
+        add_frame(1, 0, k2, 2, t0 + 100 * NS16, 64, 1);
+        add_frame(0, 0, k1, 2, t0 + 200 * NS16, 64, 1);
+        add_simple(EV_TAG_GAP, t0 + 300 * NS16, 0, 127);
+        add_frame(0, 0, k3, 2, t0 + 400 * NS16, 64, 1);
+        add_frame(1, 6, k1, 2, t0 + 500 * NS16, 64, 1);
       end
       13: random_traffic(frames_total);
       15: add_simple(EV_IDLE, now16 + 100 * NS16, 0, 300 * US16);
