@@ -898,11 +898,11 @@ run measures.
 ========================  ==========================================================
 Test or run               Purpose
 ========================  ==========================================================
-corr_table/tag_restart    a tick of port 5 takes the tag of a tick cut by a port
-                          reset and an order of port 6 waits on it. The order must
-                          hold its ring until the tick's verdict, 950 ns after the
-                          cut tick retires, so WAITS and each bank's BANK_OPS less
-                          its sweeps equal the model's counts
+corr_table/mark_taken     a later tick of port 0 takes the seven low tag bits of
+                          a tick that waits in its ring, and an order of port 6
+                          waits on the earlier tick. The order must hold its
+                          ring until that tick retires, with WAITS and BANK_OPS
+                          as in the model
 corr_table/step_back      the replica of port 0 is set back by 2 us while an order
                           of port 0 holds its ring ahead of a PENDING tick, and
                           by 4 us after a tick has retired and its ring emptied.
@@ -910,11 +910,11 @@ corr_table/step_back      the replica of port 0 is set back by 2 us while an ord
                           must be released when the tick retires, so WAITS,
                           each bank's BANK_OPS less its sweeps, the samples and
                           the unmatched and expired counts equal the model's
-corr_table/mark_taken     a later tick of port 0 takes the seven low tag bits of
-                          a tick that waits in its ring, and an order of port 6
-                          waits on the earlier tick. The order must hold its
-                          ring until that tick retires, with WAITS and BANK_OPS
-                          as in the model
+corr_table/tag_restart    a tick of port 5 takes the tag of a tick cut by a port
+                          reset and an order of port 6 waits on it. The order must
+                          hold its ring until the tick's verdict, 950 ns after the
+                          cut tick retires, so WAITS and each bank's BANK_OPS less
+                          its sweeps equal the model's counts
 dma/clear_edge            CONTROL.CLEAR taken from two edges before to two edges
                           after the edge at which a drop, an OKAY response, a
                           SLVERR response or a stray response is counted, with
