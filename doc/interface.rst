@@ -473,19 +473,24 @@ item by the item's generation. The time from the commit write to T_c is at
 most 64 core cycles whenever the slot is free. It is measured by the COMMIT
 latency registers.
 
-A commit that changes a router map or a histogram map also swaps histogram
-banks (section 9.2). Such a commit is held while the scanner is still reading
-the previous frozen bank. Without host reads of the frozen bins, a scan takes
-exactly CFG.num_hists x (CFG.num_bins + 19) core cycles from ``hist_swap`` to
-``quantile_ready``, and the commit waits at most that time plus 64 core
-cycles (about 17,000 cycles at full size). The host takes the bin read port
-ahead of the scanner, so every BIN_LO or BIN_HI read that reaches the port
-while the scanner walks the bins adds one cycle to the scan and to the wait.
-Statistics reads do not delay the scan, because the scanner reads statistics
-first. A bin read holds the histogram register port for six core cycles, so
-host reads take at most one cycle in six of a scan and lengthen it by at most
-a fifth. This is the one case where a commit with a free slot can wait longer
-than 64 core cycles.
+A commit also swaps histogram banks (section 9.2) when a map register has been
+written since the previous commit. The map registers are the router's MAP and
+the histogram engine's MAP_CONFIG and MAP_OFFSET, and a write to one of them
+that is answered OKAY counts even when it leaves the value unchanged
+(``MAP_DIRTY``, section 12.1). Router thresholds and quantile fractions are
+not map registers, so a commit of those alone keeps the current interval and
+is never held by the scanner. A map commit is held while the scanner is still
+reading the previous frozen bank. Without host reads of the frozen bins, a
+scan takes exactly CFG.num_hists x (CFG.num_bins + 19) core cycles from
+``hist_swap`` to ``quantile_ready``, and the commit waits at most that time
+plus 64 core cycles (about 17,000 cycles at full size). The host takes the bin
+read port ahead of the scanner, so every BIN_LO or BIN_HI read that reaches
+the port while the scanner walks the bins adds one cycle to the scan and to
+the wait. Statistics reads do not delay the scan, because the scanner reads
+statistics first. A bin read holds the histogram register port for six core
+cycles, so host reads take at most one cycle in six of a scan and lengthen it
+by at most a fifth. This is the one case where a commit with a free slot can
+wait longer than 64 core cycles.
 
 Classification
 ==============
@@ -830,20 +835,21 @@ threshold is not sent to the DMA.
 Intervals and bank swaps
 ------------------------
 
-Each histogram has two banks. One is active and counts samples, and the
-other is frozen and can be read. A swap freezes the active bank and opens
-the other with the next interval number. Swaps come from the interval timer,
-from the SWAP command, or from a commit that changes a map. A timer or
-command swap is a token in the sample stream, so every sample before it is
-counted in the old bank and every sample after it in the new one. A timer or
-command swap is held while the scanner is still busy with the previous
-frozen bank.
+Each histogram has two banks. One is active and counts samples, and the other
+is frozen and can be read. A swap freezes the active bank and opens the other
+with the next interval number. Swaps come from the interval timer, from the
+SWAP command, or from a commit with ``MAP_DIRTY`` set, which is a commit after
+a write answered OKAY to a router MAP or a histogram MAP_CONFIG or MAP_OFFSET
+register (section 5). A timer or command swap is a token in the sample stream,
+so every sample before it is counted in the old bank and every sample after it
+in the new one. A timer or command swap is held while the scanner is still
+busy with the previous frozen bank.
 
-A commit that changes a router map or a histogram map swaps at the
-generation boundary instead. Samples of the new and later generations go to
-the new bank, samples of older generations to the old bank until every older
-generation has drained, and only then is the old bank frozen and scanned. A
-bank therefore never mixes two maps, and no sample is counted twice or lost.
+A map commit swaps at the generation boundary instead. Samples of the new and
+later generations go to the new bank, samples of older generations to the old
+bank until every older generation has drained, and only then is the old bank
+frozen and scanned. A bank therefore never mixes two maps, and no sample is
+counted twice or lost.
 
 Bin maps
 --------

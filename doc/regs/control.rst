@@ -55,8 +55,50 @@ after that.
 Acceptance sends a one-cycle commit pulse with generation G + 1 and the map-swap
 flag, clears ``MAP_DIRTY`` and increments ``GENERATION``.
 
-``MAP_DIRTY`` is set by every write answered OKAY to a shadow register in block
-``BLK_ROUTER`` or ``BLK_HIST``.
+``MAP_DIRTY`` is set by a write answered OKAY to a map register, which is a
+shadow register that decides the histogram or the bin of a sample. The
+register is recognized by its address alone, so a write of the value it
+already holds also sets ``MAP_DIRTY``. A write answered SLVERR (an index past
+the build's count, or a unit that did not answer in time) sets nothing. The
+shadow registers of the router and the histogram engine are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 22 12 32
+
+   * - Register
+     - Block
+     - Offset
+     - MAP_DIRTY
+     - Effect on samples
+   * - MAP
+     - router
+     - 0x8000 + s * 4
+     - set
+     - histogram and ring of source s
+   * - THRESHOLD
+     - router
+     - 0x8080 + r * 4
+     - unchanged
+     - ring filter, no effect on histograms
+   * - MAP_CONFIG
+     - histogram
+     - 0x8000 + h * 8
+     - set
+     - map type and shift of histogram h
+   * - MAP_OFFSET
+     - histogram
+     - 0x8004 + h * 8
+     - set
+     - offset of histogram h
+   * - QUANTILE_FRACTION
+     - histogram
+     - 0x8400 + k * 4
+     - unchanged
+     - read by the scanner only
+
+A commit of thresholds and quantile fractions alone therefore keeps the
+current histogram interval and is not held by the scanner.
 
 The commit latency counts core cycles from the cycle in which the COMMIT write
 completes both its address and data handshakes to the commit time T_c, which is

@@ -82,6 +82,11 @@ module gsb_control
   localparam logic [OFFSET_W-1:0] REG_ERROR_STATUS = 16'h0034;
   localparam logic [OFFSET_W-1:0] REG_SCRATCH = 16'h0038;
 
+  // Map registers of the router (MAP) and histogram engine (MAP_CONFIG, MAP_OFFSET)
+  localparam logic [OFFSET_W-1:0] MAP_BASE = 16'h8000;
+  localparam int unsigned ROUTER_MAP_LSB = 7;
+  localparam int unsigned HIST_MAP_LSB = 8;
+
   // ERROR_STATUS bits
   localparam int unsigned ERR_DECODE = 0;
   localparam int unsigned ERR_UNIT = 1;
@@ -121,6 +126,9 @@ module gsb_control
   logic                          commit_request;
   logic                          commit_overrun;
   logic                          map_write;
+  logic                          map_register;
+  logic                          router_map;
+  logic                          hist_map;
   logic                          clear;
   logic                          queued;
   logic                          held_slot;
@@ -366,8 +374,14 @@ module gsb_control
   // Map-dirty source
   // --------------------------------------------------------------------------
 
-  assign map_write = bus_valid && bus_done && bus_write && bus_addr[SHADOW_BIT] &&
-      (bus_resp == RESP_OKAY) && (block == BLK_ROUTER || block == BLK_HIST);
+  // Thresholds and quantile fractions move no sample to another bank or bin,
+  // so only the map pages set MAP_DIRTY. The unit's own SLVERR rejects an
+  // index past the build's count.
+  assign router_map = offset[OFFSET_W-1:ROUTER_MAP_LSB] == MAP_BASE[OFFSET_W-1:ROUTER_MAP_LSB];
+  assign hist_map = offset[OFFSET_W-1:HIST_MAP_LSB] == MAP_BASE[OFFSET_W-1:HIST_MAP_LSB];
+  assign map_register = ((block == BLK_ROUTER) && router_map) || ((block == BLK_HIST) && hist_map);
+
+  assign map_write = bus_valid && bus_done && bus_write && map_register && (bus_resp == RESP_OKAY);
 
   // --------------------------------------------------------------------------
   // Error status
@@ -490,7 +504,7 @@ module gsb_control
 `ifdef GSB_CONTROL_CHECK
   // The address is decoded here again, apart from the register file
   logic             check_commit_reg;
-  logic             check_map_block;
+  logic             check_map_reg;
   logic             check_answer;
   logic             check_commit_answer;
   logic             check_commit_okay;
@@ -504,13 +518,16 @@ module gsb_control
 
   assign check_commit_reg = (bus_addr[BLK_LSB+:BLK_W] == BLK_W'(BLK_CONTROL)) &&
       (bus_addr[BLK_LSB-1:2] == REG_COMMIT[BLK_LSB-1:2]);
-  assign check_map_block = (bus_addr[BLK_LSB+:BLK_W] == BLK_W'(BLK_ROUTER)) ||
-      (bus_addr[BLK_LSB+:BLK_W] == BLK_W'(BLK_HIST));
+  // Router MAP at 0x8000 to 0x807F, histogram MAP_CONFIG and MAP_OFFSET at
+  // 0x8000 to 0x80FF
+  assign check_map_reg = ((bus_addr[BLK_LSB+:BLK_W] == BLK_W'(BLK_ROUTER)) &&
+      (bus_addr[BLK_LSB-1:0] >= 16'h8000) && (bus_addr[BLK_LSB-1:0] <= 16'h807F)) ||
+      ((bus_addr[BLK_LSB+:BLK_W] == BLK_W'(BLK_HIST)) &&
+      (bus_addr[BLK_LSB-1:0] >= 16'h8000) && (bus_addr[BLK_LSB-1:0] <= 16'h80FF));
   assign check_answer = bus_valid && bus_done && bus_write;
   assign check_commit_answer = check_answer && check_commit_reg && bus_wdata[0];
   assign check_commit_okay = check_commit_answer && (bus_resp == RESP_OKAY);
-  assign check_map_okay = check_answer && bus_addr[SHADOW_BIT] && check_map_block &&
-      (bus_resp == RESP_OKAY);
+  assign check_map_okay = check_answer && check_map_reg && (bus_resp == RESP_OKAY);
   assign check_shadow_write = bus_valid && bus_write && bus_addr[SHADOW_BIT];
   assign check_commit_waiting = (check_owed_q != 2'd0) && !commit.valid;
 

@@ -942,8 +942,198 @@ class gsb_status_test extends gsb_reset_test;
     $display("interval_swap: %0d timer swaps, %0d samples", timer_swaps, total);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Commits without a map change
+  // --------------------------------------------------------------------------
+
+  localparam int SCAN_START_CYCLES = 200;
+  localparam int ACCEPT_CYCLES = 100;
+
+  typedef struct {
+    int generation;
+    int interval;
+    int bank;
+    bit split;
+    int swaps;
+    int frozen_interval;
+  } bank_state_t;
+
+  task automatic read_bank_state(output bank_state_t state);
+    logic [31:0] value;
+    env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_GENERATION), value);
+    state.generation = int'(value[7:0]);
+    env.bus.rd(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_STATUS), value);
+    state.interval = int'(GSB_ROUTER_STATUS_INTERVAL(value));
+    state.bank     = int'(value[0]);
+    state.split    = value[2];
+    env.bus.rd(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_SWAPS), value);
+    state.swaps = int'(value);
+    env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_FROZEN_INTERVAL), value);
+    state.frozen_interval = int'(value[15:0]);
+  endtask
+
+  // No commit swaps the banks: same interval, bank and swap count
+  task automatic expect_no_swap(string step, bank_state_t earlier, bank_state_t now);
+    compare({step, ": router INTERVAL"}, 64'(now.interval), 64'(earlier.interval));
+    compare({step, ": router ACTIVE_BANK"}, 64'(now.bank), 64'(earlier.bank));
+    compare({step, ": router SPLIT_ACTIVE"}, 64'(now.split), 64'(0));
+    compare({step, ": router SWAPS"}, 64'(now.swaps), 64'(earlier.swaps));
+    compare({step, ": FROZEN_INTERVAL"}, 64'(now.frozen_interval), 64'(earlier.frozen_interval));
+  endtask
+
+  // The router is read first, so that a freeze sent at the end of a split
+  // has reached the engine by the time SCAN_BUSY is read
+  task automatic wait_banks_idle();
+    logic [31:0] hist_status = '0;
+    logic [31:0] router_status = '0;
+    int          idle_reads = 0;
+    for (int i = 0; i < 3000; i++) begin
+      env.bus.rd(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_STATUS), router_status);
+      env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_STATUS), hist_status);
+      if ((hist_status & GSB_HIST_STATUS_SCAN_BUSY) == 0 &&
+          (router_status & (GSB_ROUTER_STATUS_SPLIT_ACTIVE | GSB_ROUTER_STATUS_SWAP_PENDING)) == 0)
+        idle_reads++;
+      else idle_reads = 0;
+      if (idle_reads == 2) return;
+      repeat (50) @(posedge env.ctl.clk_core);
+    end
+    env.fail("banks not idle");
+  endtask
+
+  // Every ring threshold and quantile fraction, then a check that MAP_DIRTY
+  // stayed clear
+  task automatic write_plain_settings();
+    logic [31:0] status;
+    for (int r = 0; r < RINGS; r++)
+      env.bus.wr(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_THRESHOLD(r)), $urandom);
+    for (int k = 0; k < 4; k++)
+      env.bus.wr(reg_addr(GSB_BLK_HIST, GSB_HIST_QUANTILE_FRACTION(k)),
+                 32'($urandom_range(65535, 1)));
+    env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_COMMIT_STATUS), status);
+    if ((status & GSB_CTRL_COMMIT_MAP_DIRTY) != 0)
+      env.fail($sformatf("COMMIT_STATUS 0x%08h: MAP_DIRTY set by thresholds and fractions",
+                         status));
+  endtask
+
+  task automatic histogram_total(output longint total);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    total = 0;
+    for (int h = 0; h < CFG_HISTS_TB; h++) begin
+      env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_STAT_COUNT_LO(h)), lo);
+      env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_STAT_COUNT_HI(h)), hi);
+      total += longint'({hi[15:0], lo});
+    end
+  endtask
+
+  // Thresholds and quantile fractions are committed without a swap, also
+  // while the scanner is busy, and a map written with its own value swaps
+  task automatic scenario_no_map_swap();
+    bank_state_t  start;
+    bank_state_t  now;
+    bank_state_t  before_map;
+    corr_counts_t c = '{default: 0};
+    logic  [31:0] value;
+    logic  [31:0] status;
+    longint       total;
+    int           plain_gen;
+    int           old_samples = 0;
+    int           new_samples = 0;
+
+    env.bring_up();
+    wait_banks_idle();
+    env.clear_counters();
+    read_bank_state(start);
+
+    // Samples on both sides of a threshold and fraction commit
+    mixed_traffic(40, 300.0);
+    env.drain();
+    write_plain_settings();
+    env.commit();
+    env.wait_barrier();
+    plain_gen = env.generation;
+    read_bank_state(now);
+    compare("GENERATION after the threshold commit", 64'(now.generation), 64'(plain_gen));
+    expect_no_swap("threshold commit", start, now);
+    mixed_traffic(40, 300.0);
+    env.drain();
+    read_bank_state(now);
+    expect_no_swap("traffic after the threshold commit", start, now);
+    foreach (env.mon.samples[i]) begin
+      if (int'(env.mon.samples[i].s.gen) == plain_gen) new_samples++;
+      else old_samples++;
+    end
+    $display("no_map_swap: %0d samples before the commit, %0d after", old_samples,
+             new_samples);
+    if (old_samples == 0 || new_samples == 0)
+      env.fail("no samples on one side of the threshold commit");
+
+    // One interval holds both generations
+    env.swap_and_scan();
+    env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_FROZEN_INTERVAL), value);
+    compare("FROZEN_INTERVAL after the command swap", 64'(value[15:0]), 64'(start.interval));
+    env.read_corr(c);
+    histogram_total(total);
+    compare("histogram counts of the interval", total, c.samples);
+
+    // A command swap starts a scan, and a threshold and fraction commit
+    // issued during it is accepted at once
+    env.bus.wr(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_CONTROL), GSB_ROUTER_CONTROL_SWAP);
+    for (int i = 0; i < SCAN_START_CYCLES; i++) begin
+      env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_STATUS), status);
+      if ((status & GSB_HIST_STATUS_SCAN_BUSY) != 0) break;
+      @(posedge env.ctl.clk_core);
+    end
+    if ((status & GSB_HIST_STATUS_SCAN_BUSY) == 0) env.fail("command swap started no scan");
+    repeat (20) @(posedge env.ctl.clk_core);
+    read_bank_state(before_map);
+    write_plain_settings();
+    env.commit();
+    repeat (ACCEPT_CYCLES) @(posedge env.ctl.clk_core);
+    env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_STATUS), status);
+    read_bank_state(now);
+    if ((status & GSB_HIST_STATUS_SCAN_BUSY) == 0)
+      env.fail("scan ended before the commit could be checked");
+    compare("GENERATION during the scan", 64'(now.generation), 64'(env.generation));
+    env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_COMMIT_STATUS), value);
+    if ((value & (GSB_CTRL_COMMIT_PENDING | GSB_CTRL_COMMIT_HELD_SCAN)) != 0)
+      env.fail($sformatf("COMMIT_STATUS 0x%08h: commit held during the scan", value));
+    env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_COMMIT_LATENCY), value);
+    if (value[15:0] > 64 || value[15:0] == 0)
+      env.fail($sformatf("COMMIT_LATENCY %0d during the scan, limit 64", value[15:0]));
+    env.wait_barrier();
+    wait_banks_idle();
+    read_bank_state(now);
+    expect_no_swap("commit during the scan", before_map, now);
+
+    // A map written with the value it holds sets MAP_DIRTY, and its commit
+    // opens the next interval and freezes the old one once it has drained
+    env.set_map(1, 0, 1'b1);
+    env.bus.rd(reg_addr(GSB_BLK_CONTROL, GSB_CTRL_COMMIT_STATUS), status);
+    if ((status & GSB_CTRL_COMMIT_MAP_DIRTY) == 0)
+      env.fail($sformatf("COMMIT_STATUS 0x%08h: MAP_DIRTY clear after a MAP write", status));
+    env.commit();
+    env.wait_barrier();
+    wait_banks_idle();
+    read_bank_state(now);
+    compare("map commit: router SWAPS", 64'(now.swaps), 64'(before_map.swaps + 1));
+    compare("map commit: router INTERVAL", 64'(now.interval),
+            64'((before_map.interval + 1) & 16'hFFFF));
+    compare("map commit: router ACTIVE_BANK", 64'(now.bank), 64'(1 - before_map.bank));
+    compare("map commit: FROZEN_INTERVAL", 64'(now.frozen_interval), 64'(before_map.interval));
+    env.bus.rd(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_STATUS), value);
+    compare("map commit: router SPLIT_GEN", 64'(GSB_ROUTER_STATUS_SPLIT_GEN(value)),
+            64'(env.generation));
+
+    // Traffic in the new interval, then the whole run against the model
+    mixed_traffic(30, 300.0);
+    env.drain();
+    sb.check_all();
+  endtask
+
   task run(string name);
     case (name)
+      "no_map_swap":   scenario_no_map_swap();
       "interval_swap": scenario_interval_swap();
       "port_counters": scenario_port_counters();
       "irq_sources":   scenario_irq_sources();

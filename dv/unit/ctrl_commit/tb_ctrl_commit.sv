@@ -202,12 +202,25 @@ module tb_ctrl_commit;
     measured = accepted_cycle[accepted_before] - handshake_cycle + COMMIT_LEAD;
   endtask
 
-  task automatic shadow_write(logic [19:0] address, output int response_cycle);
+  // Map registers: router MAP at 0x8000 + 4s and histogram MAP_CONFIG and
+  // MAP_OFFSET at 0x8000 + 8h and 0x8004 + 8h, 32 indices each
+  function automatic bit map_register(logic [19:0] address);
+    if (address[19:16] == 4'h5) return address[15:0] >= 16'h8000 && address[15:0] < 16'h8080;
+    if (address[19:16] == 4'h6) return address[15:0] >= 16'h8000 && address[15:0] < 16'h8100;
+    return 0;
+  endfunction
+
+  task automatic shadow_write_value(logic [19:0] address, logic [31:0] value,
+                                    output int response_cycle);
     logic [1:0] resp;
-    axi_write(address, $urandom, resp);
+    axi_write(address, value, resp);
     response_cycle = write_response_cycle;
     check(resp == OKAY, $sformatf("shadow write %05h failed", address));
-    if (address[19:16] == 4'h5 || address[19:16] == 4'h6) map_dirty_model = 1;
+    if (resp == OKAY && map_register(address)) map_dirty_model = 1;
+  endtask
+
+  task automatic shadow_write(logic [19:0] address, output int response_cycle);
+    shadow_write_value(address, $urandom, response_cycle);
   endtask
 
   task automatic wait_idle();
@@ -244,6 +257,27 @@ module tb_ctrl_commit;
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_req[REGP_ROUTER].valid && reg_req[REGP_ROUTER].write && reg_req[REGP_ROUTER].addr[SHADOW_BIT]
       |-> !barrier_pending);
+
+  // --------------------------------------------------------------------------
+  // Shadow addresses
+  // --------------------------------------------------------------------------
+
+  // Router THRESHOLD 0 and 3, histogram QUANTILE_FRACTION 0 and 3
+  localparam logic [19:0] PLAIN_REGISTERS[4] = '{20'h5_8080, 20'h5_808C, 20'h6_8400, 20'h6_840C};
+
+  // Router MAP 0, 4 and 31, histogram MAP_CONFIG and MAP_OFFSET 0 and 31
+  localparam logic [19:0] MAP_REGISTERS[7] = '{
+      20'h5_8000,
+      20'h5_8010,
+      20'h5_807C,
+      20'h6_8000,
+      20'h6_8004,
+      20'h6_80F8,
+      20'h6_80FC
+  };
+
+  // Shadow writes under load: two maps, a threshold and a fraction
+  localparam logic [19:0] LOAD_REGISTERS[4] = '{20'h5_8010, 20'h6_8000, 20'h5_8084, 20'h6_8408};
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -359,6 +393,54 @@ module tb_ctrl_commit;
     check(accepted_cycle.size() == 8, $sformatf(
           "%0d commits accepted, expected 8", accepted_cycle.size()));
 
+    $display("phase map decode at %0d", cycle);
+    // Router thresholds and quantile fractions leave MAP_DIRTY clear, so
+    // their commit is no map swap and is not held by the scanner
+    barrier_min = 8;
+    barrier_max = 40;
+    scan_busy   = 1'b1;
+    foreach (PLAIN_REGISTERS[i]) begin
+      shadow_write(PLAIN_REGISTERS[i], response_cycle);
+      read_reg(REG_COMMIT_STATUS, data);
+      check(!data[STATUS_MAP_DIRTY], $sformatf(
+            "map dirty set by a write to %05h", PLAIN_REGISTERS[i]));
+    end
+    fork
+      do_commit(measured, resp);
+      begin
+        repeat (4 * LATENCY_TARGET) @(negedge clk);
+        scan_busy = 1'b0;
+      end
+    join
+    check(resp == OKAY && measured <= LATENCY_TARGET, $sformatf(
+          "threshold and fraction commit held during a scan, latency %0d", measured));
+    wait_idle();
+
+    // Every map register sets MAP_DIRTY, also when written with the value it
+    // holds, and its commit swaps banks
+    foreach (MAP_REGISTERS[i]) begin
+      read_reg(MAP_REGISTERS[i], data);
+      shadow_write_value(MAP_REGISTERS[i], data, response_cycle);
+      read_reg(REG_COMMIT_STATUS, data);
+      check(data[STATUS_MAP_DIRTY], $sformatf(
+            "map dirty clear after a write to %05h", MAP_REGISTERS[i]));
+      do_commit(measured, resp);
+      check(resp == OKAY, "map commit refused");
+      wait_idle();
+    end
+
+    // A map write that the unit does not answer in time sets nothing
+    stub_delay[REGP_ROUTER] = 100000;
+    axi_write(20'h5_8008, 32'h1, resp);
+    check(resp == SLVERR, "timed-out map write answered OKAY");
+    stub_delay[REGP_ROUTER] = STUB_RANDOM;
+    repeat (4) @(negedge clk);
+    read_reg(REG_COMMIT_STATUS, data);
+    check(!data[STATUS_MAP_DIRTY], "map dirty set by a map write answered SLVERR");
+    axi_write(REG_ERROR_STATUS, 32'hF, resp);
+    check(accepted_cycle.size() == 9 + $size(MAP_REGISTERS), $sformatf(
+          "%0d commits accepted, expected %0d", accepted_cycle.size(), 9 + $size(MAP_REGISTERS)));
+
     $display("phase load at %0d", cycle);
     // Commits under load: random items, barriers, scans and map writes
     barrier_min = 8;
@@ -369,7 +451,7 @@ module tb_ctrl_commit;
     for (int k = 0; k < 60; k++) begin
       bit slot_was_free;
       if ($urandom_range(3) == 0) begin
-        shadow_write(($urandom_range(1) != 0) ? 20'h5_8010 : 20'h6_8000, response_cycle);
+        shadow_write(LOAD_REGISTERS[$urandom_range($size(LOAD_REGISTERS)-1)], response_cycle);
       end else if ($urandom_range(3) == 0) begin
         shadow_write(20'h3_8000, response_cycle);
       end

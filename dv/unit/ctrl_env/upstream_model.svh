@@ -8,6 +8,8 @@
   localparam logic [19:0] ROUTER_CONFLICT = 20'h50028;
   localparam logic [19:0] CLASSIFY_SHADOW = 20'h38000;
   localparam logic [19:0] HIST_MAP = 20'h68000;
+  localparam logic [19:0] ROUTER_THRESHOLD = 20'h58080;
+  localparam logic [19:0] HIST_FRACTION = 20'h68400;
 
   assign router_req = reg_req[REGP_ROUTER];
   assign reg_rsp[REGP_ROUTER] = router_rsp;
@@ -226,6 +228,10 @@
         write_ok(CLASSIFY_SHADOW, $urandom);
       end else if (choice == 7) begin
         write_ok(ROUTER_CONTROL, 32'h2);
+      end else if (choice == 8) begin
+        // Thresholds and quantile fractions are no map change
+        write_ok(ROUTER_THRESHOLD + 20'(4 * $urandom_range(3)), $urandom);
+        write_ok(HIST_FRACTION + 20'(4 * $urandom_range(3)), 32'($urandom_range(65535, 1)));
       end
       axi_write(REG_COMMIT, 32'h1, resp);
       check(resp == OKAY, "commit refused");
