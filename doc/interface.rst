@@ -827,10 +827,10 @@ Maps and thresholds
 -------------------
 
 The router merges correlator and probe samples, at most one per core cycle.
-Each source (16 groups and 8 probe streams) has, per generation, a map to at
-most one histogram and at most one DMA ring. A sample is mapped with the
-settings of its own generation. A sample whose latency is below its ring's
-threshold is not sent to the DMA.
+Each source (16 groups and one per probe stream of the build) has, per
+generation, a map to at most one histogram and at most one DMA ring. A sample
+is mapped with the settings of its own generation. A sample whose latency is
+below its ring's threshold is not sent to the DMA.
 
 Intervals and bank swaps
 ------------------------

@@ -9,8 +9,11 @@ The sample router owns block ``BLK_ROUTER`` (byte base 0x50000).
 
 Each source has a map that sends its samples to at most one histogram and at
 most one DMA ring. Sources 0 to 15 are the correlation groups and sources 16 to
-23 the probe streams. Samples of a source without a map entry (24 to 31) are
-counted as unmapped. The maps and the ring thresholds are shadow registers
+15 + N the probe streams, where N is the build's probe stream count (STREAMS in
+the probe checker STATUS), so a probe sample of stream i has source 16 + i.
+Samples of a source without a map entry (16 + N to 31) are counted as
+unmapped, and its MAP and MAP_ACTIVE offsets answer SLVERR. The maps and the
+ring thresholds are shadow registers
 (offset 0x8000 and above). A commit copies them into the settings slot of the
 new generation, and a sample is routed with the slot given by bits [1:0] of its
 generation. The active slots can be read back at 0x1000 and above.
@@ -43,7 +46,7 @@ a split, or while the scanner is busy, is counted in SWAP_CONFLICTS and leaves
 the banks unchanged.
 
 The registers are listed in the table below. In offsets, s is the source
-(0 to 23), r the ring (0 to 3) and n the settings slot (0 to 3).
+(0 to 15 + N), r the ring (0 to 3) and n the settings slot (0 to 3).
 
 .. list-table::
    :header-rows: 1

@@ -37,7 +37,7 @@ module gsb_sample_router
     output logic          [NUM_SLOTS-1:0] busy_slot
 );
 
-  localparam int unsigned NUM_SOURCES = PROBE_SOURCE0 + CFG.probe_lanes;
+  localparam int unsigned NUM_SOURCES = PROBE_SOURCE0 + CFG.probe_streams;
   localparam int unsigned NUM_RINGS = CFG.dma_rings;
   localparam int unsigned FIFO_DEPTH = CFG.sample_fifo_depth;
   localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH + 1);

@@ -100,7 +100,7 @@ int gsb_regmap_build(int ports, int rules, int profiles, int groups, int hists, 
   const int slots     = 4;
   const int epochs    = 4;
   const int banks     = 4;
-  const int sources   = 24;
+  const int sources   = 16 + streams;
   const int quantiles = 4;
   const int bins      = 512;
   const int rule_words = 5;

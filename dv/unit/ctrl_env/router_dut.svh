@@ -2,7 +2,7 @@
 // router_dut.svh : sample router instance and its signals
 // ============================================================================
 
-  localparam int NUM_SOURCES = PROBE_SOURCE0 + CFG.probe_lanes;
+  localparam int NUM_SOURCES = PROBE_SOURCE0 + CFG.probe_streams;
   localparam int ID_W = 20;
 
   // --------------------------------------------------------------------------

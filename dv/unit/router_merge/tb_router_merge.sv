@@ -319,8 +319,17 @@ module tb_router_merge;
     check(error, "write to a counter accepted");
     reg_access(1'b0, 16'h0100, 32'h0, data, error);
     check(error, "unmapped offset accepted");
+    // Sources end at 16 + probe streams, below 16 + probe lanes at this size
     reg_access(1'b0, R_MAP + 16'(4 * NUM_SOURCES), 32'h0, data, error);
     check(error, "map beyond the last source accepted");
+    reg_access(1'b1, R_MAP + 16'(4 * NUM_SOURCES), 32'h0000_0101, data, error);
+    check(error, "map write beyond the last source accepted");
+    for (int n = 0; n < NUM_SLOTS; n++) begin
+      reg_access(1'b0, R_ACTIVE + 16'(n * 16'h0100) + 16'(4 * NUM_SOURCES), 32'h0, data, error);
+      check(error, $sformatf("active map beyond the last source accepted in slot %0d", n));
+    end
+    reg_access(1'b0, R_MAP + 16'(4 * (NUM_SOURCES - 1)), 32'h0, data, error);
+    check(!error, "map of the last source refused");
     reg_access(1'b1, R_ACTIVE, 32'h0, data, error);
     check(error, "write to an active map accepted");
 
