@@ -616,10 +616,12 @@ Specification review
 
 A review of the time base, histogram engine and record DMA chapters of the
 interface specification against the RTL found the passages below wrong or
-unclear. The RTL was kept in each case except R9, where a register write
-could misfile samples and the RTL was changed, and the specification now
-states its behaviour. Each row except R8 names the test that shows the
-corrected statement. The passages are listed below.
+unclear, and a later reading of the commit and sample router sections added
+R12 and R13. The RTL was kept in each case except R9, where a register write
+could misfile samples, and R12 and R13, where the RTL did not follow the rule
+of the specification, and the specification now states its behaviour. Each row
+except R8 names the test that shows the corrected statement. The passages are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -744,3 +746,31 @@ corrected statement. The passages are listed below.
        chapter now states together with the edges around a write that
        clears ENABLE.
      - Unit test ``dma`` (run ``enable_edge``).
+   * - R12
+     - A commit after a write of a router THRESHOLD or a QUANTILE_FRACTION
+       alone swapped histogram banks, cutting the interval short, and waited
+       behind a running scan (up to about 17,000 cycles), because MAP_DIRTY
+       was set by every OKAY write to a shadow register of the router or the
+       histogram engine. The commit and bank swap sections said that only a
+       map change swaps, and the control register chapter said otherwise.
+     - serious
+     - MAP_DIRTY is set only by an OKAY write to a map register (router MAP,
+       histogram MAP_CONFIG and MAP_OFFSET), decoded by address, so a write
+       of the value already held still counts. The control register chapter
+       lists every shadow register of both units with its effect, and the
+       commit and bank swap sections give the same rule.
+     - Unit test ``ctrl_commit`` (map decode phase) and run
+       ``top_sys/no_map_swap``. Both failed on the design before the fix.
+   * - R13
+     - In the reduced build (8 probe lanes, 4 probe streams) router MAP and
+       MAP_ACTIVE of sources 20 to 23, streams that the build does not have,
+       answered OKAY and stored, because the router sized its sources by the
+       lane count. The register map rule gives SLVERR at an index past the
+       build's count.
+     - minor
+     - The router has 16 + CFG.probe_streams sources. A probe sample has
+       source 16 + stream and the checker sends samples of tracked streams
+       only, so every probe sample keeps its map. The testbench register list
+       uses 16 + streams sources.
+     - Unit test ``router_merge`` and runs ``top_sys/regmap`` and
+       ``top_sys/regmap_f``. All three failed on the design before the fix.

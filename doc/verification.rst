@@ -162,6 +162,9 @@ interval_swap    interval timer swaps across traffic, the spacing of the
 wall_negative    steps that take W below -1 s and below 0, ``pps_out`` at both
                  whole seconds, a step armed at a STEP_TIME below zero, the
                  snapshot, CAP_U and CAP_W in two's complement
+no_map_swap      commits of ring thresholds and quantile fractions alone, one
+                 of them during a scan, keep the interval and are not held,
+                 then a MAP written with its own value swaps the banks
 ===============  =============================================================
 
 The ``table_full`` run uses the key hash being linear over GF(2). The
@@ -266,7 +269,8 @@ The ``regmap`` run holds the register map of the design to the C header.
 A DPI function compiled with ``sw/gsb_regs.h`` evaluates the header's address
 macros at the reduced sizes of the interface specification (8 ports, 16
 rules, 16 profiles, 16 groups, 4 histograms, 4 probe streams, 8 probe lanes
-and 4 rings), so the list of addresses is the header's own rather than a copy.
+and 4 rings, so 20 router sources), so the list of addresses is the header's
+own rather than a copy.
 The run first requires CONFIG0, CONFIG1, the classifier's SIZES and the probe
 checker's stream count to report those sizes. Every header address must be
 aligned and given once, and an aligned read of it must answer OKAY. The
@@ -274,8 +278,8 @@ other words are then probed, each with one read and one write of all ones:
 
 * every word of each 256-byte page that holds a header register,
 * the element one past the end of each register array in each dimension,
-  where no other register lies (rule 16, histogram 4, probe stream 4, port
-  8 at 0x22000 and so on),
+  where no other register lies (rule 16, histogram 4, probe stream 4, router
+  source 20, port 8 at 0x22000 and so on),
 * the first word of the upper half of the control, time base, port and DMA
   blocks, which have no shadow registers, the words at offsets 0x0000,
   0x8000 and 0xFFFC of every block where no register lies, the last word of
@@ -381,6 +385,21 @@ freeze, SWAPS must equal the timer swaps seen, and a command swap closes the
 last interval. The counts over all intervals must then equal the correlator's
 SAMPLES and the model's sample count, histograms 2 and 3 must stay empty, and
 the last frozen bank must match the model.
+
+The ``no_map_swap`` run writes every ring THRESHOLD and QUANTILE_FRACTION
+between two bursts of traffic, and COMMIT_STATUS must show MAP_DIRTY clear
+before the commit. After the commit GENERATION must have moved by one while
+the router's INTERVAL, ACTIVE_BANK, SPLIT_ACTIVE and SWAPS and the engine's
+FROZEN_INTERVAL keep their values, also after the second burst. A command swap
+must then freeze the interval that was active before the commit, and the COUNT
+of its histograms must add up to the correlator's SAMPLES, so both generations
+were counted in one interval. A second command swap starts a scan, and the
+same writes and a commit issued during it must be accepted within 100 core
+cycles, with COMMIT_LATENCY at most 64, no HELD_SCAN and no swap. Finally MAP
+of source 1 is written with the value it holds, which must set MAP_DIRTY, and
+its commit must increment SWAPS and INTERVAL, flip ACTIVE_BANK, set SPLIT_GEN
+to the new generation and freeze the previous interval. A third burst is then
+checked against the model.
 
 A histogram index at or past the reduced build's histogram count is expected
 to answer SLVERR, as the register map section of the interface specification
@@ -898,6 +917,12 @@ run measures.
 ========================  ==========================================================
 Test or run               Purpose
 ========================  ==========================================================
+ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
+                          clear and their commit is accepted within 64 cycles
+                          while the scanner is busy, a write of its own value to
+                          router MAP 0, 4 and 31 and to histogram MAP_CONFIG and
+                          MAP_OFFSET 0 and 31 sets MAP_DIRTY and gives a map-swap
+                          commit, and a map write that times out sets nothing
 corr_table/tag_restart    a tick of port 5 takes the tag of a tick cut by a port
                           reset and an order of port 6 waits on it. The order must
                           hold its ring until the tick's verdict, 950 ns after the
@@ -935,6 +960,9 @@ port_reset/reset_carry    a port reset while the assembler carries the gap
                           Every counter must then move by the model's counts of
                           the frames after the reset alone, so GAP_ERRORS moves
                           by the two gap error words sent after the SYNC
+router_merge              at the reduced size (4 probe streams, 8 probe lanes) MAP
+                          of source 20, the first past 16 + streams, answers
+                          SLVERR, and so do MAP_ACTIVE of source 20 in every slot
 time_base/cap_clear       CTRL.CLEAR written at sixteen cycle offsets around the
                           capture of a ``pps_in`` edge, with CAP_COUNT 0 for a
                           capture before the write's cycle and 1 for one in it
@@ -1054,7 +1082,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
        sample counted twice or lost
      - frozen interval numbers and spacing, SWAPS, counts over all
        intervals, frozen bins and statistics of each swap
-     - interval_swap, swap, map_commit, random_a to c, top_dma/basic
+     - interval_swap, swap, map_commit, no_map_swap, random_a to c,
+       top_dma/basic
    * - Requirements 4, ingress never stalls, histograms never drop, the DMA
        counts its drops
      - port counters with no overrun or cut, histogram counts, DROP_FULL and
