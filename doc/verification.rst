@@ -715,7 +715,8 @@ top_dma/burst_limit        the peak traffic with every write response 2 us
                            written, all at the staging.
 top_dma/full_commit        a commit while ring 0 is full, exact DROP_FULL,
                            then the host drains the ring
-top_dma/threshold          three threshold changes by commit
+top_dma/threshold          three threshold changes by commit, none of which
+                           opens a new histogram interval
 top_dma/errors             a SLVERR and then a DECERR response each stop
                            ring 1, which the host restarts
 top_dma/core_reset         core reset with a burst on the write channel and

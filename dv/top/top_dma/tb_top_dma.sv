@@ -392,8 +392,9 @@ module tb_top_dma (
       bus.wr(base + 8, mask[63:32]);
     endtask
 
-    // Every OKAY write to a router or histogram shadow register makes the
-    // next commit a map swap, whether or not the value changed.
+    // An OKAY write to a map register (router MAP at 0x8000 to 0x807F,
+    // histogram MAP_CONFIG and MAP_OFFSET at 0x8000 to 0x80FF) makes the next
+    // commit a map swap, whether or not the value changed. Thresholds do not.
     task automatic map_wr(logic [19:0] addr, logic [31:0] data);
       logic [1:0] resp = '0;
       bus.write(addr, data, resp);
@@ -401,7 +402,9 @@ module tb_top_dma (
         fail($sformatf("shadow write 0x%05h: response %0d", addr, resp));
         return;
       end
-      if (addr[15] && (addr[19:16] == A_ROUTER[19:16] || addr[19:16] == A_HIST[19:16]))
+      if (addr[19:16] == A_ROUTER[19:16] && addr[15:0] >= 16'h8000 && addr[15:0] < 16'h8080)
+        map_dirty = 1;
+      if (addr[19:16] == A_HIST[19:16] && addr[15:0] >= 16'h8000 && addr[15:0] < 16'h8100)
         map_dirty = 1;
     endtask
 

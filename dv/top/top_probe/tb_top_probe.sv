@@ -374,6 +374,7 @@ module tb_top_probe (
     task automatic configure();
       logic [159:0] mask = '0;
       logic [159:0] value = '0;
+      logic [ 31:0] status = '0;
       mask[111:96]  = '1;
       value[111:96] = 16'h88B5;
       set_rule(0, value, mask, int'(ROLE_PROBE), 0, 0);
@@ -392,7 +393,9 @@ module tb_top_probe (
       bus.wr(A_CLS + 20'hC000 + 20'h80, {20'd0, 4'd4, 1'b0, 7'd2});
       bus.wr(A_CLS + 20'hC004 + 20'h80, 32'hFFFF_FFFF);
       bus.wr(A_CORR + 20'h8000 + 20'h8, {14'd0, 1'b0, 1'b1, 1'b0, 15'd156});
-      for (int s = 0; s < NP; s++)
+      // Router sources 16 + s exist only for the build's probe streams
+      bus.rd(A_PCHK + C_STATUS, status);
+      for (int s = 0; s < int'(status[23:16]); s++)
         bus.wr(A_ROUTER + R_MAP + 20'(4 * (16 + s)), {
                7'd0, 1'b1, 6'd0, 2'd0, 7'd0, 1'b1, 3'd0, 5'(s % HISTS)});
       for (int h = 0; h < HISTS; h++) begin
