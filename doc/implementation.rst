@@ -368,7 +368,8 @@ each cover task reaches every cover point.
      - one commit per COMMIT write answered OKAY, a second one while queued
        answered SLVERR and dropped, no shadow write on the register bus from
        the queueing of a commit to its barrier, map swap carried by the next
-       commit, no unaligned request reaching a unit
+       commit after a map register write, no unaligned request reaching a
+       unit
      - smtbmc yices, k-induction
      - ``gsb_control`` with its AXI4-Lite slave, commit queue and interrupts
      - unbounded
@@ -377,7 +378,7 @@ each cover task reaches every cover point.
    * - ``commit_router``
      - a sample is binned and filtered with the maps of its own generation
      - smtbmc bitwuzla
-     - reduced router, 2-entry sample FIFO, one probe lane
+     - reduced router, 2-entry sample FIFO, one probe stream
      - 16
      - 249 s (118 s)
      - 24 s (11 s)

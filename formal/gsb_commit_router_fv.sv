@@ -42,11 +42,11 @@ module gsb_commit_router_fv
       dma_rings: GSB_CFG_SMALL.dma_rings,
       dma_outstanding: GSB_CFG_SMALL.dma_outstanding,
       dma_stage_records: GSB_CFG_SMALL.dma_stage_records,
-      probe_streams: GSB_CFG_SMALL.probe_streams,
+      probe_streams: 1,
       probe_pend_depth: GSB_CFG_SMALL.probe_pend_depth,
       probe_sample_depth: GSB_CFG_SMALL.probe_sample_depth
   };
-  localparam int unsigned NUM_SOURCES = PROBE_SOURCE0 + CFG.probe_lanes;
+  localparam int unsigned NUM_SOURCES = PROBE_SOURCE0 + CFG.probe_streams;
   localparam logic [REG_ADDR_W-1:0] ROUTER_BASE = REG_ADDR_W'(BLK_ROUTER) << BLK_LSB;
 
   // The solver starts in reset for three cycles, then runs free
