@@ -267,6 +267,15 @@ STATUS register and the PROBE_EVENT bit of IRQ_STATUS follow a gain or loss
 within 12 core cycles of the word that decides it, without waiting for the
 next word.
 
+At the ports, a lock change is placed by its deciding word on
+``xgmii_rxd``. LOCKED, PROBE_EVENT and ``irq`` (while PROBE_EVENT is enabled)
+change no earlier than the port clock edge that samples the last valid byte
+of that word, and at most 64 core cycles after that edge. The bound covers the
+receive pipeline, the clock crossing and the record FIFO while the
+assembler does not wait. A wait of the assembler (Frame records) delays the
+change by its own length, which is at most 130 core cycles in correct
+operation.
+
 The reference of a word is the 64 bits that follow the reference of the
 previous payload word. After any word that brings the match run to LOCK_RUN
 or more, the reference is reloaded from that word's continuation. The match
