@@ -635,18 +635,39 @@ The ``bit_errors`` run reads PROBE_EVENT in IRQ_STATUS and the LOCKED bits
 of the checker's STATUS at fixed points: before the first probe, after the
 first lock, after the single errors, after the two bursts, at the end, and
 around a third burst in word 178 of a 1,500-byte probe, which makes lane 1
-lose lock in one frame and relock in the next, 3.3 us later. The model
-places the lock changes of a frame between its receive SOF and 1 us after
-its end, because the specification bounds the path from the receive pins to
-a lane only through the record FIFO waits. PROBE_EVENT must be set when a
-lock change lies wholly between the last write of 1 to the bit and the read,
-and clear when none can, and each point must see the changes it is placed
-for (gains only, losses only, both or none). LOCKED must equal the lane
-state of the model. Around the third burst both registers are read in turn
-from the receive SOF of the frame, and a change seen in one must show in the
-other 12 core cycles later. IRQ_ENABLE holds PROBE_EVENT alone, and ``irq``
-is sampled 12 core cycles after every access. It must equal PROBE_EVENT of
-the model while enabled and stay low while masked.
+lose lock in one frame and relock in the next, 3.3 us later. The lane model
+names the payload word that decides each lock change, and the change is
+placed from the receive edge of that word's last valid byte to 64 core
+cycles later, as the probes section bounds it. A word received while a
+commit barrier is pending gets 130 more cycles for the assembler's wait.
+PROBE_EVENT must be set when a lock change lies wholly between the last write
+of 1 to the bit and the read, and clear when none can, and each point must see
+the changes it is placed for (gains only, losses only, both or none). LOCKED
+must equal the lane state of the model. Around the third burst both registers
+are read in turn from the receive SOF of the frame, and a change seen in one
+must show in the other 12 core cycles later. IRQ_ENABLE holds PROBE_EVENT
+alone. ``irq`` is sampled 12 core cycles after every access, and it is also
+recorded at every core cycle and held to the model between every two
+instants at which either may change, except within 12 core cycles of a write
+to IRQ_STATUS or IRQ_ENABLE and within the bound of a lock change.
+
+The ``lock_random`` run draws both links (PRBS order and a length of 400 to
+1,500 bytes) and three sets of LOCK_RUN (96 to 200 words), LOCK_WINDOW (24
+to 400 words) and LOCK_THRESHOLD (0 to 10 bits). Each set is written while no
+probe is on a link. After the second and third the next frame of each link is
+dropped, so both lanes start a new chain under the new settings. Each set is followed by ten
+bursts of bit errors, drawn as a ``lock_burst_item``: the link, the frame,
+one to six payload words over a span of up to 120 words, and from one error
+below the threshold to three above it. STATUS and IRQ_STATUS are read in
+turn for the whole run, and every read is checked as above. PROBE_EVENT is
+cleared once the bound of the change that set it has passed. Every lock
+change that no other change of its lane comes near must have a LOCKED read
+that ends within one poll before its window and another that starts within
+one poll after it. Where no change of another lane comes near either, a
+change seen in one register must show in the other 12 core cycles later, as
+around the third burst of ``bit_errors``. ``irq`` is held to the model over
+the whole run. The long lock runs keep each relock well clear of its loss,
+so the two are told apart.
 
 Runs
 ----
@@ -663,7 +684,12 @@ top_probe/latency          four links, ports 0 (+100 ppm) and 1 (-100 ppm)
 top_probe/bit_errors       single errors, a random error rate and three
                            bursts that break lock, exact error, checked and
                            unlocked bit counts and relock, PROBE_EVENT,
-                           LOCKED and ``irq`` around each lock change
+                           LOCKED and ``irq`` held to 64 core cycles from
+                           the deciding word of each lock change
+top_probe/lock_random      random lock settings in three phases and 30
+                           random bursts around the threshold, LOCKED,
+                           PROBE_EVENT and ``irq`` read throughout and held
+                           to 64 core cycles from every deciding word
 top_probe/seq_faults       drops, duplicates and reordering, exact stream
                            counters and reseeds
 top_probe/first_word       errors in the first payload word of 64-byte and
@@ -737,8 +763,10 @@ Cover point                 Bins                                          Intend
 cg_prbs_lane.cp_order       PRBS7, PRBS15, PRBS23, PRBS31                 top_probe/latency,
                                                                           top_probe/mixed
 cg_prbs_lane.cp_lock        a lane gained lock                            every probe run
-cg_prbs_lane.cp_loss        a lane lost lock                              top_probe/bit_errors
-cg_prbs_lane.cp_relock      a lane gained lock again after a loss         top_probe/bit_errors
+cg_prbs_lane.cp_loss        a lane lost lock                              top_probe/bit_errors,
+                                                                          top_probe/lock_random
+cg_prbs_lane.cp_relock      a lane gained lock again after a loss         top_probe/bit_errors,
+                                                                          top_probe/lock_random
 cg_prbs_lane.cp_bit_errors  ERROR_BITS counted                            top_probe/bit_errors,
                                                                           top_probe/first_word
 cg_prbs_lane.cp_misrouted   MISROUTED counted                             top_probe/stray
@@ -1090,7 +1118,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Units, probe checker
      - stream and lane counters, lock and relock, exact bit-error counts,
        LOCKED and PROBE_EVENT at each lock change
-     - top_probe/bit_errors, top_probe/seq_faults, top_probe/stray
+     - top_probe/bit_errors, top_probe/lock_random, top_probe/seq_faults,
+       top_probe/stray
    * - Units, sample router
      - source and generation of every record, threshold filter, router
        counters

@@ -265,39 +265,51 @@ endclass
 // ----------------------------------------------------------------------------
 
 class gsb_prbs_lane_model;
-  int      kind;
-  int      lock_run       = 8;
-  int      lock_window    = 64;
-  int      threshold      = 8;
+  int           kind;
+  int           lock_run           = 8;
+  int           lock_window        = 64;
+  int           threshold          = 8;
 
   // Chain, match and lock state
-  gsb_prbs cont;
-  gsb_prbs reference;
-  bit      chain;
-  bit      cont_valid;
-  bit      locked;
-  int      run;
-  int      match_run;
-  int      window_words;
-  int      window_errors;
-  int      last_stream;
-  longint  last_seq;
+  gsb_prbs      cont;
+  gsb_prbs      reference;
+  bit           chain;
+  bit           cont_valid;
+  bit           locked;
+  int           run;
+  int           match_run;
+  int           window_words;
+  int           window_errors;
+  int           last_stream;
+  longint       last_seq;
+
+  // Lock changes of the last frame, by payload word
+  int           change_word   [$];
+  bit           change_locked [$];
+  protected int word_index;
 
   // Counters
-  longint  checked_bits;
-  longint  error_bits;
-  longint  unlocked_bits;
-  longint  lock_gains;
-  longint  lock_losses;
-  longint  frames;
-  longint  misrouted;
-  longint  reseeds;
+  longint       checked_bits;
+  longint       error_bits;
+  longint       unlocked_bits;
+  longint       lock_gains;
+  longint       lock_losses;
+  longint       frames;
+  longint       misrouted;
+  longint       reseeds;
 
   function new(int kind = 31);
     this.kind   = kind;
     cont        = new(kind);
     reference   = new(kind);
     last_stream = -1;
+  endfunction
+
+  // LOCK_RUN and LOCK_WINDOW of 0 act as 1
+  function void set_lock(int run_words, int window_words, int error_bits);
+    lock_run    = (run_words == 0) ? 1 : run_words;
+    lock_window = (window_words == 0) ? 1 : window_words;
+    threshold   = error_bits;
   endfunction
 
   // Port reset: the next checked frame starts a new chain
@@ -325,6 +337,7 @@ class gsb_prbs_lane_model;
       if (window_errors > threshold) begin
         locked = 0;
         lock_losses++;
+        note_change();
         run = 0;
       end else if (window_words >= lock_window) begin
         window_words  = 0;
@@ -336,6 +349,7 @@ class gsb_prbs_lane_model;
       if (run >= lock_run) begin
         locked = 1;
         lock_gains++;
+        note_change();
         window_words  = 0;
         window_errors = 0;
       end
@@ -349,12 +363,20 @@ class gsb_prbs_lane_model;
     if (match_run >= lock_run) reference.copy_from(cont);
   endfunction
 
+  function void note_change();
+    change_word.push_back(word_index);
+    change_locked.push_back(locked);
+  endfunction
+
   // One frame on the lane's port; bound says whether its stream is enabled
   // and bound to this port in the frame's generation
   function void take_frame(const ref bytes_t d, input bit bound, input bit code_error = 0);
     gsb_probe_fields        h;
     int                     valid = 0;
     logic            [63:0] word;
+    change_word.delete();
+    change_locked.delete();
+    word_index = 0;
     if (d.size() < 20) return;
     if (!bound) begin
       misrouted++;
@@ -364,9 +386,11 @@ class gsb_prbs_lane_model;
     frames++;
     if (!chain || h.stream() != last_stream || h.seq != ((last_seq + 1) & 64'hFFFF_FFFF)) begin
       reseeds++;
+      // The first payload word of the new chain decides the loss
       if (locked) begin
         locked = 0;
         lock_losses++;
+        note_change();
       end
       run        = 0;
       match_run  = 0;
@@ -376,7 +400,8 @@ class gsb_prbs_lane_model;
     last_stream = h.stream();
     last_seq    = h.seq;
     for (int w = 0; w < h.words; w++) begin
-      word = gsb_probe_fields::word(d, w, valid);
+      word       = gsb_probe_fields::word(d, w, valid);
+      word_index = w;
       take_word(word, valid);
     end
 

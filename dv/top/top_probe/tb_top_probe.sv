@@ -122,6 +122,9 @@ module tb_top_probe (
   localparam logic [19:0] C_STREAM_COUNT = 20'h100;
   localparam logic [19:0] C_LANE_COUNT = 20'h400;
   localparam logic [19:0] C_STREAM = 20'h8000;
+  localparam logic [19:0] C_LOCK_RUN = 20'h008;
+  localparam logic [19:0] C_LOCK_WINDOW = 20'h00C;
+  localparam logic [19:0] C_LOCK_THRESHOLD = 20'h010;
   localparam logic [19:0] A_IRQ_ENABLE = 20'h00030;
   localparam int HISTS = 4;
 
@@ -223,6 +226,9 @@ module tb_top_probe (
     longint  gains;
     longint  losses;
     bit      locked;
+    int      source;
+    int      index;
+    int      word;
   } lock_event_t;
 
   typedef struct {
@@ -233,10 +239,30 @@ module tb_top_probe (
     int      clear_index;
   } pin_sample_t;
 
-  // A lock change is placed anywhere from the receive SOF of its frame to
-  // 1 us after the frame's end, which covers the record FIFO waits between
-  // the receive pins and the PRBS lane.
-  localparam real LOCK_TOLERANCE = 1000.0;
+  typedef struct {
+    realtime start;
+    realtime stop;
+    bit      enable;
+  } enable_write_t;
+
+  typedef struct {
+    realtime at;
+    bit      value;
+  } pin_change_t;
+
+  typedef struct {
+    realtime at;
+    int      run_words;
+    int      window_words;
+    int      error_bits;
+  } lock_setting_t;
+
+  // A lock change shows at the ports from the port clock edge that samples
+  // the last byte of its deciding word until LOCK_CYCLES core cycles later.
+  // While a commit barrier is pending the port's records may also wait in
+  // the record FIFO, for up to BARRIER_CYCLES.
+  localparam int LOCK_CYCLES = 64;
+  localparam int BARRIER_CYCLES = 130;
   localparam int IRQ_CYCLES = 12;
   localparam int PROBE_EVENT = 7;
 
@@ -245,6 +271,25 @@ module tb_top_probe (
   lock_event_t        lock_events       [ $];
   pin_sample_t        pin_samples       [ $];
   bit                 irq_enabled;
+  enable_write_t      enable_writes     [ $];
+  pin_change_t        irq_changes       [ $];
+  span_t              barriers          [ $];
+  lock_setting_t      lock_settings     [ $];
+  realtime            commit_start;
+  realtime            pin_from;
+  realtime            poll_gap;
+  realtime            clear_due = -1.0;
+  realtime            slowest_old;
+  realtime            slowest_new;
+
+  // irq at every core cycle. Sampled at the falling edge, so the change is
+  // dated to the rising edge before it.
+  logic               irq_last = 1'b0;
+  always @(negedge clk_core)
+    if (rst_core_n && irq !== irq_last) begin
+      irq_changes.push_back('{$realtime - CORE_PERIOD / 2.0, irq === 1'b1});
+      irq_last = irq;
+    end
 
   function automatic void fail(string msg);
     errors++;
@@ -289,6 +334,79 @@ module tb_top_probe (
       drops_back inside {[0 : 2]};
     }
     constraint c_spacing {spacing_ns inside {[1500 : 3000]};}
+  endclass
+
+  // Lock settings of one phase of the lock_random run. LOCK_RUN is long
+  // enough that a relock falls well clear of the loss before it.
+  class lock_setting_item;
+    rand int unsigned run_words;
+    rand int unsigned window_words;
+    rand int unsigned error_bits;
+    constraint c_run {run_words inside {[96 : 200]};}
+    constraint c_window {window_words inside {[24 : 400]};}
+    constraint c_threshold {error_bits inside {[0 : 10]};}
+  endclass
+
+  // Both links of the lock_random run, port 0 to 1 and back
+  class lock_link_item;
+    rand int unsigned code_out;
+    rand int unsigned code_back;
+    rand int unsigned length_out;
+    rand int unsigned length_back;
+    constraint c_code {
+      code_out < 4;
+      code_back < 4;
+    }
+    constraint c_length {
+      length_out inside {[400 : 1500]};
+      length_back inside {[400 : 1500]};
+    }
+  endclass
+
+  // A burst of bit errors spread over a few payload words of one frame, with
+  // as many errors as the lock threshold give or take a few
+  class lock_burst_item;
+    int unsigned      full_out;
+    int unsigned      full_back;
+    int unsigned      threshold;
+    rand int unsigned source;
+    rand int unsigned ahead;
+    rand int unsigned errors;
+    rand int unsigned words;
+    rand int unsigned first_word;
+    rand int unsigned span;
+    rand int unsigned position;
+    rand int unsigned step;
+    constraint c_source {source < 2;}
+    constraint c_ahead {ahead inside {[0 : 2]};}
+    constraint c_errors {
+      errors inside {[1 : threshold + 3]};
+      errors + 1 >= threshold;
+    }
+    constraint c_words {
+      words inside {[1 : 6]};
+      words <= errors;
+    }
+    constraint c_place {
+      span <= 120;
+      first_word < 256;
+      first_word + span < ((source == 0) ? full_out : full_back);
+    }
+    constraint c_bits {
+      position < 64;
+      step inside {[1 : 4]};
+    }
+
+    // Errors dealt round the words in turn, distinct bits within a word
+    function void positions(ref int list[$]);
+      int stride = (words > 1) ? int'(span) / (int'(words) - 1) : 0;
+      for (int e = 0; e < int'(errors); e++) begin
+        int w = e % int'(words);
+        int k = e / int'(words);
+        list.push_back(gsb_xconnect::payload_bit(
+                       int'(first_word) + w * stride, int'((position + k * step) % 64)));
+      end
+    endfunction
   endclass
 
   class probe_test;
@@ -356,14 +474,18 @@ module tb_top_probe (
         repeat (4) @(posedge clk_core);
       end
       if (resp != RESP_OKAY) fail("COMMIT write refused");
-      generation = (generation + 1) & 255;
+      generation   = (generation + 1) & 255;
+      commit_start = $realtime;
     endtask
 
     task automatic wait_barrier();
       logic [31:0] status = '0;
       for (int i = 0; i < 2000; i++) begin
         bus.rd(A_COMMIT_STATUS, status);
-        if (!status[0] && !status[3]) return;
+        if (!status[0] && !status[3]) begin
+          barriers.push_back('{commit_start, $realtime});
+          return;
+        end
         repeat (20) @(posedge clk_core);
       end
       fail("commit barrier did not complete");
@@ -549,10 +671,12 @@ module tb_top_probe (
             continue;
           end
           if (lane_model[q] != null) begin
-            longint gains = lane_model[q].lock_gains;
-            longint losses = lane_model[q].lock_losses;
+            foreach (lock_settings[k])
+            if (lock_settings[k].at < w.rx.sof_edge)
+              lane_model[q].set_lock(lock_settings[k].run_words, lock_settings[k].window_words,
+                                     lock_settings[k].error_bits);
             lane_model[q].take_frame(w.data, links[s].enable && links[s].dest == q, w.code_error);
-            note_lock(q, w, lane_model[q].lock_gains - gains, lane_model[q].lock_losses - losses);
+            note_lock(q, w);
           end
           if (!(links[s].enable && links[s].dest == q)) continue;
           seq_model[s].take(h.seq, good);
@@ -568,16 +692,40 @@ module tb_top_probe (
       end
     endfunction
 
-    // Lock changes of one frame, placed from its receive SOF to its end plus
-    // the tolerance
-    function automatic void note_lock(int port, gsb_wire_frame w, longint gains, longint losses);
-      lock_event_t e;
-      if (gains == 0 && losses == 0) return;
-      e = '{port, w.rx.sof_edge, w.rx.eof_time + LOCK_TOLERANCE, gains, losses,
-            lane_model[port].locked};
-      lock_events.push_back(e);
-      $display("lane %0d: %0d gains, %0d losses in frame %0d of port %0d, %0.1f to %0.1f ns",
-               port, gains, losses, w.index, w.source, e.start, e.stop);
+    function automatic bit in_barrier(realtime t);
+      foreach (barriers[i]) if (t >= barriers[i].start && t <= barriers[i].stop) return 1;
+      return 0;
+    endfunction
+
+    // Each lock change of a frame, from the receive edge of the last byte of
+    // its deciding word. Data byte k is XGMII byte lane + 8 + k of the frame,
+    // counted from the word that carries the start character.
+    function automatic void note_lock(int port, gsb_wire_frame w);
+      gsb_prbs_lane_model m = lane_model[port];
+      foreach (m.change_word[i]) begin
+        int          last = 39 + 8 * m.change_word[i];
+        realtime     sampled;
+        realtime     bound = LOCK_CYCLES * CORE_PERIOD;
+        bit          gain = m.change_locked[i];
+        lock_event_t e;
+        if (last > w.data.size() - 5) last = w.data.size() - 5;
+        sampled = w.rx.sof_edge + real'((w.rx.lane + 8 + last) / 8) * port_period[port];
+        if (in_barrier(sampled)) bound += BARRIER_CYCLES * CORE_PERIOD;
+        e = '{
+            port,
+            sampled,
+            sampled + bound,
+            longint'(gain),
+            longint'(!gain),
+            gain,
+            w.source,
+            w.index,
+            m.change_word[i]
+        };
+        lock_events.push_back(e);
+        $display("lane %0d: lock %s at word %0d of frame %0d of port %0d, %0.1f to %0.1f ns", port,
+                 gain ? "gained" : "lost", e.word, w.index, w.source, e.start, e.stop);
+      end
     endfunction
 
     // Receive SOF of a cross-connected frame against its source SOF plus the
@@ -851,9 +999,65 @@ module tb_top_probe (
     endtask
 
     task automatic enable_probe_event(string label, bit enable);
+      realtime start = $realtime;
       bus.wr(A_IRQ_ENABLE, 32'(enable) << PROBE_EVENT);
+      enable_writes.push_back('{start, $realtime, enable});
       irq_enabled = enable;
       sample_pin(label);
+    endtask
+
+    // No probe frame on any link, and the lock changes of the last one past
+    // their bound, so that the next payload word at a lane is of a frame
+    // that starts after now
+    function automatic bit quiet();
+      for (int s = 0; s < NP; s++) begin
+        gsb_wire_frame last;
+        if (!links[s].enable || xc.delivered[links[s].dest].size() == 0) continue;
+        last = xc.delivered[links[s].dest][$];
+        if (!last.rx.sent || last.rx.eof_time == 0 ||
+            $realtime <= last.rx.eof_time + LOCK_CYCLES * CORE_PERIOD)
+          return 0;
+      end
+      return 1;
+    endfunction
+
+    // STATUS and IRQ_STATUS in turn for the given time or until the links
+    // are quiet. PROBE_EVENT is cleared once the bound of the change that
+    // set it has passed. A change that sets it lies no later than the read
+    // that shows it, so the clear then cannot fall inside its bound.
+    task automatic poll_for(real ns, bit until_quiet = 0);
+      realtime     stop = $realtime + ns;
+      realtime     start;
+      logic [31:0] value = '0;
+      while ($realtime < stop) begin
+        start = $realtime;
+        read_probe("poll", EXPECT_NONE, 1'b1, value);
+        read_probe("poll", EXPECT_NONE, 1'b0, value);
+        if (value[PROBE_EVENT] && clear_due < 0) clear_due = $realtime + LOCK_CYCLES * CORE_PERIOD;
+        if (clear_due >= 0 && $realtime > clear_due) begin
+          realtime clear = $realtime;
+          bus.wr(A_IRQ_STATUS, 32'(1) << PROBE_EVENT);
+          irq_clears.push_back('{clear, $realtime});
+          clear_due = -1.0;
+        end
+        if ($realtime - start > poll_gap) poll_gap = $realtime - start;
+        if (until_quiet && quiet()) return;
+      end
+      if (until_quiet) fail($sformatf("the links were never quiet for %0.1f ns", ns));
+    endtask
+
+    // Lock settings for the lanes, written between frames. A lock run or
+    // window in progress would meet the new settings in mid-count, so the
+    // scenario then drops a frame of each link to start a new chain.
+    task automatic set_lock(int run_words, int window_words, int error_bits);
+      realtime start = $realtime;
+      bus.wr(A_PCHK + C_LOCK_RUN, 32'(run_words));
+      bus.wr(A_PCHK + C_LOCK_WINDOW, 32'(window_words));
+      bus.wr(A_PCHK + C_LOCK_THRESHOLD, 32'(error_bits));
+      lock_settings.push_back('{start, run_words, window_words, error_bits});
+      $display("lock settings: LOCK_RUN %0d, LOCK_WINDOW %0d, LOCK_THRESHOLD %0d", run_words,
+               window_words, error_bits);
+      if ($realtime > start + 150.0) fail("lock settings took longer than the quiet link allows");
     endtask
 
     task automatic find_frame(int source, int index, output gsb_wire_frame frame);
@@ -872,7 +1076,7 @@ module tb_top_probe (
     task automatic wait_past(int source, int index);
       gsb_wire_frame frame;
       find_frame(source, index, frame);
-      while (frame.rx.eof_time == 0 || $realtime <= frame.rx.eof_time + LOCK_TOLERANCE)
+      while (frame.rx.eof_time == 0 || $realtime <= frame.rx.eof_time + LOCK_CYCLES * CORE_PERIOD)
         @(posedge clk_core);
     endtask
 
@@ -897,7 +1101,8 @@ module tb_top_probe (
         if (lanes_seen >= 0 && event_seen >= 0 && $realtime > lanes_seen + settle &&
             $realtime > event_seen + settle)
           break;
-        if (frame.rx.eof_time != 0 && $realtime > frame.rx.eof_time + LOCK_TOLERANCE) break;
+        if (frame.rx.eof_time != 0 && $realtime > frame.rx.eof_time + LOCK_CYCLES * CORE_PERIOD)
+          break;
       end
 
       if (lanes_seen < 0)
@@ -970,6 +1175,177 @@ module tb_top_probe (
         EXPECT_BOTH:  return "losses and gains";
         default:      return "any";
       endcase
+    endfunction
+
+    // irq of the model at time t: 1 or 0 when certain, -1 near a clear, an
+    // enable write or a lock change
+    function automatic int pin_model(realtime t);
+      realtime lag = IRQ_CYCLES * CORE_PERIOD;
+      int      enable = 0;
+      int      clear = -1;
+      bit      certain = 0;
+      bit      possible = 0;
+      foreach (enable_writes[i]) begin
+        if (enable_writes[i].start > t) break;
+        if (t < enable_writes[i].stop + lag && enable_writes[i].enable != enable[0]) return -1;
+        enable = enable_writes[i].enable;
+      end
+      if (enable == 0) return 0;
+      foreach (irq_clears[i]) if (irq_clears[i].start <= t) clear = i;
+      if (clear >= 0 && t < irq_clears[clear].stop + lag) return -1;
+      foreach (lock_events[i]) begin
+        lock_event_t e = lock_events[i];
+        if ((clear < 0 || e.stop > irq_clears[clear].start) && e.start < t) possible = 1;
+        if ((clear < 0 || e.start > irq_clears[clear].stop) && e.stop <= t) certain = 1;
+      end
+      return certain ? 1 : possible ? -1 : 0;
+    endfunction
+
+    function automatic bit pin_at(realtime t);
+      bit value = 0;
+      foreach (irq_changes[i]) begin
+        if (irq_changes[i].at > t) break;
+        value = irq_changes[i].value;
+      end
+      return value;
+    endfunction
+
+    // irq over the whole run, checked once between every two neighbouring
+    // instants at which the pin or the model may change
+    function automatic void check_pin_trace(realtime stop);
+      realtime bounds[$];
+      int      checks = 0;
+      realtime lag = IRQ_CYCLES * CORE_PERIOD;
+      bounds.push_back(pin_from);
+      bounds.push_back(stop);
+      foreach (lock_events[i]) begin
+        bounds.push_back(lock_events[i].start);
+        bounds.push_back(lock_events[i].stop);
+      end
+      foreach (irq_clears[i]) begin
+        bounds.push_back(irq_clears[i].start);
+        bounds.push_back(irq_clears[i].stop + lag);
+      end
+      foreach (enable_writes[i]) begin
+        bounds.push_back(enable_writes[i].start);
+        bounds.push_back(enable_writes[i].stop + lag);
+      end
+      foreach (irq_changes[i]) bounds.push_back(irq_changes[i].at);
+      bounds.sort();
+      for (int i = 0; i + 1 < bounds.size(); i++) begin
+        realtime t = (bounds[i] + bounds[i+1]) / 2.0;
+        int      model;
+        if (bounds[i+1] - bounds[i] < 0.01 || t < pin_from || t > stop) continue;
+        model = pin_model(t);
+        if (model < 0) continue;
+        checks++;
+        if (pin_at(t) != model[0])
+          fail($sformatf(
+               "irq %0d from %0.1f to %0.1f ns, model %0d", pin_at(t), bounds[i], bounds[i+1], model
+               ));
+      end
+      $display("irq trace: %0d changes, %0d intervals checked", irq_changes.size(), checks);
+    endfunction
+
+    // Reads of one register that end before a lock change may show it and
+    // start after it must show it, each within one poll of its bound
+    function automatic bit bracketed(lock_event_t e, bit lanes);
+      bit ahead = 0;
+      bit behind = 0;
+      foreach (probe_reads[i]) begin
+        probe_read_t r = probe_reads[i];
+        if (r.lanes != lanes) continue;
+        if (r.stop <= e.start && r.stop > e.start - poll_gap) ahead = 1;
+        if (r.start >= e.stop && r.start < e.stop + poll_gap) behind = 1;
+      end
+      return ahead && behind;
+    endfunction
+
+    // Once either register shows a lock change, the other must show it from
+    // IRQ_CYCLES later. Reads after a clear of PROBE_EVENT are left out.
+    function automatic bit check_pair(lock_event_t e);
+      realtime lanes_seen = -1.0;
+      realtime event_seen = -1.0;
+      bit      event_clear = 0;
+      realtime from = e.start - poll_gap;
+      realtime to = e.stop + poll_gap;
+      realtime margin = IRQ_CYCLES * CORE_PERIOD;
+      foreach (irq_clears[i])
+      if (irq_clears[i].stop > e.start) begin
+        if (irq_clears[i].start < to) to = irq_clears[i].start;
+        break;
+      end
+      foreach (probe_reads[i]) begin
+        probe_read_t r = probe_reads[i];
+        if (r.stop <= from || r.start >= to) continue;
+        if (r.lanes) begin
+          if (lanes_seen < 0 && r.stop > e.start && r.value[e.port] == e.locked) lanes_seen = r.stop;
+          if (lanes_seen < 0 && r.value[e.port] != e.locked && r.start - e.start > slowest_old)
+            slowest_old = r.start - e.start;
+        end else if (!r.value[PROBE_EVENT]) begin
+          if (event_seen < 0) event_clear = 1;
+        end else if (event_clear && event_seen < 0 && r.stop > e.start) event_seen = r.stop;
+      end
+      if (lanes_seen < 0 || event_seen < 0) return 0;
+      if (lanes_seen - e.start > slowest_new) slowest_new = lanes_seen - e.start;
+      foreach (probe_reads[i]) begin
+        probe_read_t r = probe_reads[i];
+        if (r.start >= to) break;
+        if (r.lanes && r.start >= event_seen + margin && r.value[e.port] != e.locked)
+          fail($sformatf(
+               "lane %0d: LOCKED %0d at %0.1f ns, PROBE_EVENT set by %0.1f ns",
+               e.port,
+               r.value[e.port],
+               r.start,
+               event_seen
+               ));
+        if (!r.lanes && r.start >= lanes_seen + margin && !r.value[PROBE_EVENT])
+          fail($sformatf(
+               "PROBE_EVENT clear at %0.1f ns, lane %0d LOCKED changed by %0.1f ns",
+               r.start,
+               e.port,
+               lanes_seen
+               ));
+      end
+      return 1;
+    endfunction
+
+    // Every lock change that no other change of its lane comes near is seen
+    // in LOCKED right after its bound, and in PROBE_EVENT when no change of
+    // another lane comes near either
+    function automatic void check_brackets();
+      int      lanes_seen = 0;
+      int      events_seen = 0;
+      int      pairs = 0;
+      realtime near = poll_gap;
+      foreach (lock_events[i]) begin
+        bit alone = 1;
+        bit alone_all = 1;
+        foreach (lock_events[k]) begin
+          if (k == i || lock_events[k].start > lock_events[i].stop + near ||
+              lock_events[k].stop < lock_events[i].start - near)
+            continue;
+          alone_all = 0;
+          if (lock_events[k].port == lock_events[i].port) alone = 0;
+        end
+        if (alone && !bracketed(lock_events[i], 1'b1))
+          fail($sformatf(
+               "lane %0d: lock change at %0.1f ns not read in LOCKED within a poll of its bound",
+               lock_events[i].port,
+               lock_events[i].start
+               ));
+        lanes_seen += int'(alone);
+        if (alone_all && bracketed(lock_events[i], 1'b0)) events_seen++;
+        if (alone_all) pairs += int'(check_pair(lock_events[i]));
+      end
+      $display(
+          "%0d lock changes, %0d read in LOCKED and %0d in PROBE_EVENT on both sides, poll %0.1f ns",
+          lock_events.size(), lanes_seen, events_seen, poll_gap);
+      $display("%0d lock changes with LOCKED and PROBE_EVENT held within %0d cycles of each other",
+               pairs, IRQ_CYCLES);
+      $display("LOCKED read unchanged up to %0.1f and changed by %0.1f core cycles after a word",
+               slowest_old / CORE_PERIOD, slowest_new / CORE_PERIOD);
+      if (pairs == 0) fail("no lock change was seen in both registers");
     endfunction
 
     // Every read and irq sample against the lock changes of the model
@@ -1116,6 +1492,7 @@ module tb_top_probe (
       bring_up();
       link(0, 0, 1, 31, 1500, 1600, 200.0);
       link(1, 1, 0, 15, 256, 300, 200.0);
+      pin_from = $realtime;
       probe_point("before the probes", EXPECT_QUIET);
       start_lanes();
       run_for(8000.0);
@@ -1179,9 +1556,74 @@ module tb_top_probe (
       probe_point("random errors", EXPECT_QUIET);
       check_all();
       check_probe_events();
+      check_pin_trace($realtime);
       if (lane_model[1].lock_losses == 0 || lane_model[0].lock_losses == 0)
         fail("the error bursts did not break lock in the model");
       $display("bit errors injected: %0d on port 0, %0d on port 1", xc.injected[0], xc.injected[1]);
+    endtask
+
+    // Random lock settings in three phases, random links and random bursts
+    // of bit errors around the threshold, with LOCKED, PROBE_EVENT and irq
+    // followed at every lock change
+    task automatic scenario_lock_random();
+      lock_link_item links_item = new();
+      int            kinds[4] = '{7, 15, 23, 31};
+      int            bursts = 0;
+      bring_up();
+      if (!links_item.randomize()) fail("link item did not randomize");
+      link(0, 0, 1, kinds[links_item.code_out], int'(links_item.length_out),
+           int'(links_item.length_out) / 2 + 300, 200.0);
+      link(1, 1, 0, kinds[links_item.code_back], int'(links_item.length_back),
+           int'(links_item.length_back) / 2 + 300, 200.0);
+      $display("links: PRBS%0d of %0d bytes from port 0, PRBS%0d of %0d bytes from port 1",
+               kinds[links_item.code_out], links_item.length_out, kinds[links_item.code_back],
+               links_item.length_back);
+      enable_probe_event("enabled", 1'b1);
+      pin_from = $realtime;
+      for (int phase = 0; phase < 3; phase++) begin
+        lock_setting_item setting = new();
+        if (!setting.randomize()) fail("lock setting item did not randomize");
+        if (phase == 0) begin
+          set_lock(int'(setting.run_words), int'(setting.window_words), int'(setting.error_bits));
+          start_lanes();
+        end else begin
+          poll_for(20000.0, 1'b1);
+          set_lock(int'(setting.run_words), int'(setting.window_words), int'(setting.error_bits));
+          xc.drop_next[0] = 1;
+          xc.drop_next[1] = 1;
+        end
+        poll_for(8000.0);
+        for (int i = 0; i < 10; i++) begin
+          lock_burst_item item = new();
+          int             positions[$];
+          item.full_out  = (links[0].length - 36) / 8;
+          item.full_back = (links[1].length - 36) / 8;
+          item.threshold = setting.error_bits;
+          if (!item.randomize()) fail("burst item did not randomize");
+          item.positions(positions);
+          $display("burst %0d: link %0d, %0d ahead, %0d errors in %0d words from %0d over %0d",
+                   bursts, item.source, item.ahead, item.errors, item.words, item.first_word,
+                   item.span);
+          xc.plan_errors(int'(item.source), int'(item.ahead), positions);
+          bursts++;
+          poll_for(real'(links[item.source].interval) * CORE_PERIOD * real'(item.ahead + 2));
+        end
+      end
+      poll_for(10000.0);
+      check_all();
+      check_probe_events();
+      check_brackets();
+      check_pin_trace($realtime);
+      for (int q = 0; q < 2; q++)
+        if (lane_model[q].lock_losses == 0 || lane_model[q].lock_gains < 2)
+          fail($sformatf(
+               "lane %0d: the model has %0d losses and %0d gains, too few to follow",
+               q,
+               lane_model[q].lock_losses,
+               lane_model[q].lock_gains
+               ));
+      $display("%0d bursts, bit errors injected: %0d on port 0, %0d on port 1", bursts,
+               xc.injected[0], xc.injected[1]);
     endtask
 
     // Loss, duplicates and reordering from the cross-connect
@@ -1423,6 +1865,7 @@ module tb_top_probe (
     case (test_name)
       "latency":     test.scenario_latency();
       "bit_errors":  test.scenario_bit_errors();
+      "lock_random": test.scenario_lock_random();
       "seq_faults":  test.scenario_seq_faults();
       "first_word":  test.scenario_first_word();
       "mixed":       test.scenario_mixed();
