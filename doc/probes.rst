@@ -271,10 +271,9 @@ At the ports, a lock change is placed by its deciding word on
 ``xgmii_rxd``. LOCKED, PROBE_EVENT and ``irq`` (while PROBE_EVENT is enabled)
 change no earlier than the port clock edge that samples the last valid byte
 of that word, and at most 64 core cycles after that edge. The bound covers the
-receive pipeline, the clock crossing and the record FIFO while the
-assembler does not wait. A wait of the assembler (Frame records) delays the
-change by its own length, which is at most 130 core cycles in correct
-operation.
+receive pipeline, the clock crossing and the record FIFO while the assembler
+does not wait. A wait of the assembler (Frame records) delays the change by
+its own length.
 
 The reference of a word is the 64 bits that follow the reference of the
 previous payload word. After any word that brings the match run to LOCK_RUN
