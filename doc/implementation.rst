@@ -1052,6 +1052,34 @@ without fill, and the area is that of the core.
      - 45
      - fail: stopped in clock-tree synthesis at the flow's limit of hold
        buffers (8,737 inserted)
+   * - gsb_hist
+     - layout (4 histograms, 42 macros), second attempt, own clock-tree
+       arguments
+     - 4
+     - own flop, 15 ps margin
+     - 43,009 (placed, after repair)
+     - 17,709
+     - 47%
+     - +403.3 (WC, after global routing)
+     - 0
+     - -311.2 (BC, after global routing and hold repair)
+     - not reached
+     - 69
+     - fail: hold at the statistics RAMs' write data after global routing,
+       stopped before detailed routing
+   * - gsb_port_asm
+     - layout (port sub-module)
+     - 2
+     - own flop, 15 ps margin
+     - 12,249
+     - 5,409
+     - 35%
+     - +471.7 (WC)
+     - 0
+     - +10.0 (BC)
+     - 0
+     - 78
+     - pass
 
 The ``gsb_dma`` layout took about 3 h 45 min of wall time and reached
 11.8 GB in detailed routing. After the flow's hold repair one hold path
@@ -1081,8 +1109,25 @@ configuration now gives ``gsb_hist`` its own clock-tree arguments (one
 cluster per RAM, buffers allowed over the RAM rows, a buffer every 40 um).
 The clock-tree step alone with these arguments on the same placement, with
 hold repair to the 15 ps margin, inserted 1,667 hold buffers and left +19.0
-ps at WC and +10.1 ps at BC, with setup met (+454 ps). The layout has not
-been repeated with them, so routing and the final slack are not measured.
+ps at WC and +10.1 ps at BC, with setup met (+454 ps).
+
+The second ``gsb_hist`` layout, with these arguments, ran on commit 29ec9b1
+with four cores. Clock-tree synthesis again met hold after repair with 1,667
+hold buffers. After global routing, the leaf nets from the clock buffers to
+the RAM clock pins carried up to 405 ps of wire delay (960 ps slew at the
+write clock of a statistics RAM), and hold repair against the global-route
+parasitics inserted 123 more buffers and left -311.2 ps at BC, with 883
+endpoints at the RAM write-data pins failing. The run was stopped at the
+start of detailed routing after 69 minutes, because the unit could no
+longer pass. The probable cause, not confirmed by a run, is that with
+obstruction awareness off the clock tree placed its buffers over the RAMs,
+and placement legalization moved them off the macros, which lengthened the
+leaf nets. Both attempts are listed, and an obstruction-aware tree with a
+buffer beside each RAM clock pin has not been tried.
+
+The ``gsb_port_asm`` layout ran on commit 29ec9b1, whose port RTL is
+unchanged since, with two cores beside other layouts, in 1 h 21 min of wall
+time and 5.0 GB.
 
 The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
 wall-clock time. Its layout is of the RTL before unaligned register accesses
@@ -1385,15 +1430,17 @@ results were collected, and are not counted as attempts.
    * - gsb_hist
      - layout (4 histograms, 42 macros)
      - 36,287
-     - The first attempt stopped in clock-tree synthesis (layout table). The
-       second, with the clock-tree arguments above, has not been run.
+     - Two attempts, both failing hold at the RAM write-data pins (layout
+       table). The first stopped in clock-tree synthesis, and the second,
+       with the unit's own clock-tree arguments, left -311.2 ps at BC after
+       global routing.
    * - gsb_port
      - layout, as 8 sub-modules
      - 66,170
-     - ``gsb_port_rx``, ``gsb_port_tx``, ``gsb_time_replica``,
-       ``gsb_port_regs``, ``gsb_port_rx_admit`` and the two crossing FIFOs
-       pass. ``gsb_port_asm`` has not been laid out, for lack of machine
-       time. At full size the unit is 90,474 cells, 43,217 of them in its
+     - Every sub-module passes (``gsb_port_rx``, ``gsb_port_tx``,
+       ``gsb_time_replica``, ``gsb_port_regs``, ``gsb_port_rx_admit``,
+       ``gsb_port_asm`` and the two crossing FIFOs), and the port's own
+       logic between them gets no layout. At full size the unit is 90,474 cells, 43,217 of them in its
        three clock-crossing FIFOs.
    * - gsb_correlator
      - layout, as 3 sub-modules
