@@ -43,6 +43,13 @@ every accepted commit. Reads continue meanwhile. Note that this starts at the
 queueing of the commit, not its acceptance, so a shadow write issued after
 the COMMIT write has been answered never enters that commit.
 
+A forwarded write is taken by its unit, and takes effect, at a core clock edge
+no earlier than the edge that completes both its handshakes and no later than
+the edge of its response handshake. A forwarded read is taken by its unit at
+an edge no earlier than its address handshake and no later than its response
+handshake, and returns the state left by the edges before that one. The
+delays within these spans are not specified.
+
 A write of 1 to ``COMMIT.REQUEST`` queues one commit and is answered at once
 with OKAY. A second COMMIT write while one is still queued returns SLVERR, sets
 ``COMMIT_OVERRUN`` and is dropped. A queued commit is accepted in the first cycle
