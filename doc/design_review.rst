@@ -733,7 +733,9 @@ statement.
      - No RTL change. The chapter gives the edge at which each event is
        counted and states that the clear wins at its own edge, so every
        event is either cleared or counted.
-     - Unit test ``dma`` (run ``clear_edge``).
+     - Unit test ``dma`` (run ``clear_edge``). Top-level ``top_dma`` run
+       ``clear_edge`` checks at the block's ports that every event is
+       cleared or counted, to within the span of each CLEAR write.
    * - R11
      - A record whose ring check falls at the edge after a write that sets
        ENABLE is dropped and counted in DROP_STOPPED, while STATUS.ENABLED
@@ -743,4 +745,6 @@ statement.
        records from the second edge after the write, which the DMA register
        chapter now states together with the edges around a write that
        clears ENABLE.
-     - Unit test ``dma`` (run ``enable_edge``).
+     - Unit test ``dma`` (run ``enable_edge``). Top-level ``top_dma`` run
+       ``enable_edge`` checks the rule at the block's ports, to within the
+       span of each ENABLE write.

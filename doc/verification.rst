@@ -588,8 +588,10 @@ Component            Contents
 ===================  =======================================================
 gsb_axi_mem          AXI4 write memory on ``m_axi_*``: random ready and
                      response timing, programmed latency, responses out of
-                     order across IDs, error responses on request, and the
-                     checks below, with the memory image
+                     order across IDs, error responses on request for every
+                     ID or one, stray responses on an ID with no burst in
+                     the memory, and the checks below, with the memory
+                     image
 gsb_xconnect         loops a port's ``xgmii_txd`` into another port's
                      receive PCS after a fixed delay, and drops, duplicates,
                      holds back behind a chosen number of later frames or
@@ -711,6 +713,20 @@ top_dma/step               a forward step of 1 us to 2 ms or a backward step
                            of 1 to 10 us while 300 pairs are in flight, the
                            step flag, order epoch and wall time of every
                            record
+top_dma/clear_edge         sixteen CLEAR writes, each at a random time or
+                           aimed at a due write response, among records
+                           written (ring 0), staging drops behind a held
+                           address channel (ring 1), SLVERR stops and
+                           stopped drops (ring 2), and full drops and stray
+                           responses (ring 3), with every counter and
+                           pointer read after each
+top_dma/enable_edge        ring 0 enabled and disabled ten times at random
+                           against its records while ring 1 runs, some
+                           disables aimed at a due write response, STATUS
+                           read around each enabling write, the pointers
+                           after each write, ENABLE refused while BUSY and
+                           RING_SIZE while enabled, and the fate of every
+                           sample
 =========================  ==================================================
 
 The ``step`` run of ``top_dma`` arms the step 12 to 30 us after a snapshot
@@ -721,6 +737,30 @@ not checked for its flag and epoch. For every other record the step flag must
 be set exactly when the tick and the order lie on different sides, the order
 epoch must be 1 after the step and 0 before it, and the wall time must be the
 order's U plus the step for epoch 1. At least one record must carry the flag.
+
+The ``clear_edge`` and ``enable_edge`` runs check the edge rules of the
+record DMA registers at the ports. A register write takes effect at an edge
+between its handshakes and its response (Control registers), so the model
+tries every edge of that span, and the rule holds when one edge explains
+every reading. Write responses are seen at the AXI4 ports, so WRITTEN,
+ERRORS, STRAY_RESPONSES and the write index are predicted exactly for each
+edge. The ring check of a record is not seen at the ports. The model places
+it between the end of the order frame and 1 us later, a bound of the
+testbench's own, so drop counts and RECORD_NUMBER are held to a range, and a
+sample whose range meets an edge may fall either way. Every record of every
+burst, including failed bursts and bursts answered after a disable, is
+matched to its sample and checked for its record number and address.
+
+In ``clear_edge`` the counters read after each phase must equal, for one edge
+of the CLEAR span, the events counted after that edge, and the pointers must
+equal the records seen and the host's read index. In ``enable_edge`` a
+STATUS read answered before the enabling write's span must show ENABLED
+clear and one started after it set. A sample whose ring check lies inside an
+enable period for every edge of the two spans must have a record or be one
+of the staged records discarded at the disable (RECORD_NUMBER minus the
+records seen), and a sample outside every period must have none. The samples
+without a record must equal DROP_STOPPED plus the discarded records, and
+the write index and WRITTEN must stop at one edge of each disabling write.
 
 Cover points
 ------------

@@ -12,7 +12,10 @@ class gsb_axi_burst;
   longint         last_cycle;
   longint         due_cycle;
   longint         resp_cycle;
+  realtime        aw_time;
+  realtime        resp_time;
   int             serial;
+  bit             stray;
 endclass
 
 class gsb_axi_mem;
@@ -34,7 +37,10 @@ class gsb_axi_mem;
   bit reorder = 1;
   int error_pct = 0;
   int error_next = 0;  // the next n bursts get error_resp
+  int error_id = -1;  // errors only on this ID, any ID when negative
   logic [1:0] error_resp = 2'b10;
+  int stray_next = 0;  // responses to send on stray_id with no burst of it outstanding
+  int stray_id = 3;
   int max_report = 20;
 
   // --------------------------------------------------------------------------
@@ -56,6 +62,7 @@ class gsb_axi_mem;
   longint beats;
   longint bursts;
   longint error_bursts;
+  longint strays_sent;
   longint first_beat_cycle;
   longint last_beat_cycle;
   longint beats_in_window;
@@ -107,6 +114,7 @@ class gsb_axi_mem;
     b.addr     = longint'(vif.awaddr);
     b.beats    = int'(vif.awlen) + 1;
     b.aw_cycle = cycle;
+    b.aw_time  = $realtime;
     b.serial   = serial++;
     bytes      = longint'(b.beats) * BEAT_BYTES;
     if (vif.awburst !== 2'b01) violation($sformatf("awburst %0d, expected INCR", vif.awburst));
@@ -150,7 +158,8 @@ class gsb_axi_mem;
       b.last_cycle = cycle;
       b.due_cycle  = cycle + longint'($urandom_range(latency_max, latency_min));
       b.resp       = 2'b00;
-      if (error_next > 0) begin
+      if (error_id >= 0 && b.id != error_id) b.resp = 2'b00;
+      else if (error_next > 0) begin
         error_next--;
         b.resp = error_resp;
       end else if (draw(error_pct)) b.resp = error_resp;
@@ -165,12 +174,26 @@ class gsb_axi_mem;
   protected function void finish_response();
     gsb_axi_burst b = answering;
     b.resp_cycle = cycle;
+    b.resp_time  = $realtime;
+    answering    = null;
+    if (b.stray) begin
+      strays_sent++;
+      done.push_back(b);
+      return;
+    end
     if (b.resp == 2'b00) foreach (b.data[i]) image[(b.addr>>>4)+i] = b.data[i];
     else error_bursts++;
     bursts++;
     outstanding--;
     done.push_back(b);
-    answering = null;
+  endfunction
+
+  // A stray response goes out only while no burst of its ID is in the
+  // memory, so the master cannot pair it with a burst of its own.
+  protected function bit stray_due();
+    if (stray_next == 0 || waiting[stray_id].size() != 0) return 0;
+    foreach (open_bursts[i]) if (open_bursts[i].id == stray_id) return 0;
+    return 1;
   endfunction
 
   // Heads of the per-ID queues that are due; any of them may go first
@@ -181,6 +204,15 @@ class gsb_axi_mem;
     if (waiting[id].size() != 0 && waiting[id][0].due_cycle <= cycle) begin
       candidates.push_back(id);
       if (oldest < 0 || waiting[id][0].serial < waiting[oldest][0].serial) oldest = id;
+    end
+    if (stray_due()) begin
+      answering        = new();
+      answering.id     = stray_id;
+      answering.resp   = 2'b00;
+      answering.stray  = 1;
+      answering.serial = -1;
+      stray_next--;
+      return;
     end
     if (candidates.size() == 0 || !draw(b_valid_pct)) return;
     if (reorder) oldest = candidates[$urandom_range(candidates.size()-1)];

@@ -600,6 +600,9 @@ package gsb_tb_pkg;
     semaphore           rlock;
     int                 errors;
     realtime            last_write_done;  // edge where the last write finished both handshakes
+    realtime            last_write_response;  // edge of its response handshake
+    realtime            last_read_address;  // edge of the last read's address handshake
+    realtime            last_read_done;  // edge of its response handshake
     longint             timeout_cycles;
 
     function new(virtual gsb_axil_if vif);
@@ -647,6 +650,7 @@ package gsb_tb_pkg;
         if (vif.bvalid && vif.bready) break;
         if (++cycles > timeout_cycles) $fatal(1, "AXI4-Lite write 0x%05h: no response", addr);
       end
+      last_write_response = $realtime;
       resp = vif.bresp;
       wlock.put();
     endtask
@@ -661,6 +665,7 @@ package gsb_tb_pkg;
         if (vif.arvalid && vif.arready) break;
         if (++cycles > timeout_cycles) $fatal(1, "AXI4-Lite read 0x%05h: no handshake", addr);
       end
+      last_read_address = $realtime;
       vif.arvalid <= 1'b0;
       forever begin
         if (vif.rvalid && vif.rready) break;
@@ -668,6 +673,7 @@ package gsb_tb_pkg;
         if (vif.rvalid && vif.rready) break;
         if (++cycles > timeout_cycles) $fatal(1, "AXI4-Lite read 0x%05h: no response", addr);
       end
+      last_read_done = $realtime;
       data = vif.rdata;
       resp = vif.rresp;
       rlock.put();

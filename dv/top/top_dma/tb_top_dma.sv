@@ -155,6 +155,17 @@ module tb_top_dma (
   longint          irq_rises       [    $];
   logic            irq_previous;
 
+  // Write responses as seen at the ports, each counted at the edge after it
+  typedef struct {
+    realtime t;
+    int      ring;
+    bit      okay;
+    bit      stray;
+    int      records;
+  } response_t;
+
+  response_t       responses       [    $];
+
   function automatic void moderation_event(int r, bit by_count);
     moderation_model.push_back('{r, core_cycles, by_count});
     moderation_count[r] = 0;
@@ -175,10 +186,13 @@ module tb_top_dma (
       if (axi.bvalid === 1'b1 && axi.bready === 1'b1) begin
         int r;
         int records;
+        bit stray;
         r = int'(axi.bid);
         records = 0;
         dma_cov.sample_response(int'(axi.bresp));
+        stray = r < RINGS && burst_records[r].size() == 0;
         if (r < RINGS && burst_records[r].size() != 0) records = burst_records[r].pop_front();
+        responses.push_back('{$realtime, r, !axi.bresp[1], stray, records});
         if (r < RINGS && axi.bresp[1] == 1'b0 && ring_on[r]) begin
           if (moderation_count[r] == 0) moderation_start[r] = core_cycles;
           moderation_count[r] += records;
@@ -213,6 +227,8 @@ module tb_top_dma (
     bit       skipped;
     real      skipped_by;  // order SOF of the record that skipped this one
     int       record_gen;
+    bit       axi_seen;  // its record crossed the AXI4 ports
+    int       axi_period;  // enable period of the ring it was written in
   endclass
 
   typedef struct {
@@ -326,6 +342,87 @@ module tb_top_dma (
       (!backward) -> delta_ns inside {[1000 : 2000000]};
       backward -> delta_ns inside {[1000 : 10000]};
     }
+  endclass
+
+  // A sample reaches its ring check after its order frame has ended at the
+  // port. The specification gives no bound on the delay from the port, so
+  // SAMPLE_BOUND_NS is the testbench's own.
+  localparam real SAMPLE_BOUND_NS = 1000.0;
+  localparam real MATCH_WINDOW_NS = 8000.0;
+
+  // First and last edge at which a register access can reach its unit
+  typedef struct {
+    realtime first;
+    realtime last;
+  } span_t;
+
+  // One phase of the clear_edge run. Verilator's solver gives fields under a
+  // range constraint values bunched at the range's edges, so most fields are
+  // steps of a width that needs no constraint.
+  class gsb_clear_item;
+    rand bit [4:0] pairs_step;  // 16 + n pairs
+    rand bit [6:0] spacing_step;  // 100 + n ns apart
+    rand bit [5:0] clear_step;  // CLEAR at 150 ns x n, before, inside or after the traffic
+    rand bit       aim;
+    rand bit [2:0] lead_cycles;  // an aimed CLEAR is written this far ahead of a due response
+    rand bit       stall;
+    rand bit [4:0] stall_step;  // address channel held from 100 ns x n
+    rand bit [3:0] stall_len_step;  // for 1,000 + 100 ns x n
+    rand bit [5:0] error_step;  // ring 2 pairs from 64 ns x n
+    rand bit [2:0] late_pairs;
+    rand bit [1:0] strays;
+    rand bit [5:0] stray_step;  // from 100 ns x n
+    rand bit [4:0] stray_gap_step;  // 20 + 32 ns x n apart
+
+    constraint c_errors {late_pairs != 0;}
+
+    constraint c_stall {stall -> stall_len_step >= 2;}
+
+    function int pairs();
+      return 16 + int'(pairs_step);
+    endfunction
+    function real spacing_ns();
+      return 100.0 + real'(spacing_step);
+    endfunction
+    function real clear_ns();
+      return 150.0 * real'(clear_step);
+    endfunction
+    function real stall_ns();
+      return 100.0 * real'(stall_step);
+    endfunction
+    function real stall_len_ns();
+      return 1000.0 + 100.0 * real'(stall_len_step);
+    endfunction
+    function real error_ns();
+      return 64.0 * real'(error_step);
+    endfunction
+    function real stray_ns(int i);
+      return 100.0 * real'(stray_step) + real'(i) * (20.0 + 32.0 * real'(stray_gap_step));
+    endfunction
+  endclass
+
+  // One enable period of ring 0 in the enable_edge run
+  class gsb_enable_item;
+    rand bit [4:0] off_step;  // disabled for 100 + 100 ns x n
+    rand bit [5:0] on_step;  // enabled for 300 + 100 ns x n
+    rand bit [1:0] size_step;  // 16 << n records
+    rand bit [7:0] flush;
+    rand bit [2:0] poll_lead;
+    rand bit       try_busy;
+    rand bit       aim;
+    rand bit [2:0] lead_cycles;
+
+    constraint c_flush {flush != 0;}
+
+    function real off_ns();
+      return 100.0 + 100.0 * real'(off_step);
+    endfunction
+    function real on_ns();
+      return 300.0 + 100.0 * real'(on_step);
+    endfunction
+    function int log2_size();
+      return 4 + int'(size_step);
+    endfunction
   endclass
 
   class dma_test;
@@ -1577,6 +1674,838 @@ module tb_top_dma (
       host_stop();
       check_accounts();
     endtask
+
+    // --------------------------------------------------------------------------
+    // Records at the AXI4 ports
+    // --------------------------------------------------------------------------
+
+    int     aimed;
+    int     stalls;
+    int     strays_sent;
+    int     late_pairs_sent;
+    longint pointer_reads;
+
+    int      bursts_scanned;
+    int      ring_period      [RINGS];
+    longint  axi_next         [RINGS];
+    longint  axi_records;
+    realtime ring_last_aw     [RINGS];
+
+    function automatic int cycles(realtime from, realtime to);
+      return int'((to - from) / CORE_PERIOD);
+    endfunction
+
+    // Every record of every answered burst. The responses of one ID return in
+    // order, so a ring's records arrive in record number order within each
+    // enable period.
+    function automatic void scan_bursts();
+      scan_tags();
+      while (bursts_scanned < mem.done.size()) begin
+        gsb_axi_burst b = mem.done[bursts_scanned++];
+        if (b.stray) continue;
+        if (b.id >= RINGS) begin
+          fail($sformatf("burst on ID %0d", b.id));
+          continue;
+        end
+        ring_last_aw[b.id] = b.aw_time;
+        for (int k = 0; 2 * k + 1 < b.data.size(); k++) begin
+          gsb_record rec = new(
+              b.data[2*k][63:0], b.data[2*k][127:64], b.data[2*k+1][63:0], b.data[2*k+1][127:64]
+          );
+          axi_record(b, rec, b.addr + 32 * k);
+        end
+      end
+    endfunction
+
+    function automatic void axi_record(gsb_axi_burst b, gsb_record rec, longint addr);
+      int        r = b.id;
+      int        port = rec.end_port();
+      longint    slot = ring_base[r] + 32 * (rec.number() % ring_size(r));
+      exp_sample e = null;
+      real       latency;
+      axi_records++;
+      if (rec.number() != axi_next[r])
+        fail($sformatf(
+             "ring %0d: record number %0d at the AXI4 ports, expected %0d",
+             r,
+             rec.number(),
+             axi_next[r]
+             ));
+      axi_next[r] = rec.number() + 1;
+      if (addr != slot)
+        fail($sformatf(
+             "ring %0d: record %0d written at 0x%0h, expected 0x%0h", r, rec.number(), addr, slot));
+      if (!rec.spare_bits_zero() || rec.probe() || rec.seq() != 0)
+        fail($sformatf("ring %0d: malformed record at the AXI4 ports: %s", r, rec.image()));
+
+      // Oldest sample of the port with both tags, among orders that ended
+      // before the burst and recently enough that no tag has wrapped
+      foreach (expected[r][port][i]) begin
+        exp_sample c = expected[r][port][i];
+        if (c.axi_seen || !c.order.sent || c.order.eof_time == 0 ||
+            c.order.eof_time > b.aw_time || c.order.eof_time < b.aw_time - MATCH_WINDOW_NS)
+          continue;
+        if (tag(c.order) == rec.end_tag() && tag(c.tick) == rec.start_tag()) begin
+          e = c;
+          break;
+        end
+      end
+      if (e == null) begin
+        fail($sformatf("ring %0d: record at the AXI4 ports matches no sample: %s", r, rec.image()));
+        return;
+      end
+      e.axi_seen   = 1;
+      e.axi_period = ring_period[r];
+      latency = (lane_time(e.order, e.order.port) - lane_time(e.tick, e.tick.port)) * U_RATE;
+      if (rec.source() != e.group || rec.start_port() != e.tick.port ||
+          absolute(real'(rec.latency()) / 16.0 - latency) > latency_tol)
+        fail($sformatf(
+             "ring %0d: record at the AXI4 ports, model group %0d ports %0d/%0d latency %0.3f: %s",
+             r,
+             e.group,
+             e.tick.port,
+             e.order.port,
+             latency,
+             rec.image()
+             ));
+    endfunction
+
+    // Records of OKAY responses of ring r counted at an edge in (from, to]
+    function automatic longint okay_records(int r, realtime from, realtime to);
+      longint n = 0;
+      foreach (responses[i]) begin
+        realtime counted = responses[i].t + CORE_PERIOD;
+        if (responses[i].ring != r || !responses[i].okay || responses[i].stray) continue;
+        if (counted > from + CORE_PERIOD / 2 && counted <= to + CORE_PERIOD / 2)
+          n += responses[i].records;
+      end
+      return n;
+    endfunction
+
+    task automatic write_span(logic [19:0] addr, logic [31:0] data, output logic [1:0] resp,
+                              output span_t span);
+      bus.write(addr, data, resp);
+      span.first = bus.last_write_done;
+      span.last  = bus.last_write_response;
+    endtask
+
+    task automatic read_span(logic [19:0] addr, output logic [31:0] data, output span_t span);
+      logic [1:0] resp;
+      bus.read(addr, data, resp);
+      span.first = bus.last_read_address;
+      span.last  = bus.last_read_done;
+      if (resp != RESP_OKAY) fail($sformatf("read 0x%05h: response %0d", addr, resp));
+    endtask
+
+    task automatic program_ring(int r, int log2_size, int flush);
+      ring_log2[r] = log2_size;
+      ring_base[r] = 64'h0000_0010_0000_0000 + 64'(r) * 64'h100_0000;
+      bus.wr(ring_reg(r, D_SIZE), 32'(log2_size));
+      bus.wr(ring_reg(r, D_BASE_LO), ring_base[r][31:0]);
+      bus.wr(ring_reg(r, D_BASE_HI), ring_base[r][63:32]);
+      bus.wr(ring_reg(r, D_FLUSH), 32'(flush));
+    endtask
+
+    // Waits until the host has read ring r up to its last record
+    task automatic host_catch_up(int r);
+      for (int i = 0; i < 400; i++) begin
+        if (read_index[r] == axi_next[r] % (2 * ring_size(r))) break;
+        repeat (20) @(posedge clk_core);
+        scan_bursts();
+      end
+      repeat (host_poll + 20) @(posedge clk_core);
+    endtask
+
+    // --------------------------------------------------------------------------
+    // CLEAR edge
+    // --------------------------------------------------------------------------
+
+    typedef struct {
+      longint written[RINGS];
+      longint errors[RINGS];
+      longint drop_min[RINGS];
+      longint drop_max[RINGS];
+      longint stray;
+    } clear_model_t;
+
+    int     clears_checked;
+    longint clear_written;
+    longint clear_errors;
+    longint clear_strays;
+    longint clear_drops;
+    longint clear_drops_unsure;
+    longint clear_responses_in_span;
+    longint clear_edges_feasible;
+    longint clear_edges_tried;
+
+    // Counts that a CLEAR taken at edge e leaves, once every event up to
+    // `settled' has been counted. A response is counted at the edge after its
+    // handshake and a drop at the edge after its ring check, and an event
+    // counted at the CLEAR edge itself is cleared.
+    function automatic clear_model_t clear_model(realtime e, realtime settled);
+      clear_model_t m;
+      for (int r = 0; r < RINGS; r++) begin
+        m.written[r]  = 0;
+        m.errors[r]   = 0;
+        m.drop_min[r] = 0;
+        m.drop_max[r] = 0;
+      end
+      m.stray = 0;
+      foreach (responses[i]) begin
+        response_t x = responses[i];
+        realtime   counted = x.t + CORE_PERIOD;
+        if (counted <= e + CORE_PERIOD / 2 || x.t > settled) continue;
+        if (x.stray) m.stray++;
+        else if (!x.okay) m.errors[x.ring]++;
+        else m.written[x.ring] += x.records;
+      end
+      for (int r = 0; r < RINGS; r++)
+      for (int p = 0; p < NP; p++)
+      foreach (expected[r][p][i]) begin
+        exp_sample s = expected[r][p][i];
+        realtime   earliest;
+        if (s.axi_seen || !s.order.sent || s.order.eof_time == 0 || s.order.eof_time > settled)
+          continue;
+        earliest = s.order.eof_time + CORE_PERIOD;
+        if (earliest > e) begin
+          m.drop_min[r]++;
+          m.drop_max[r]++;
+        end else if (earliest + SAMPLE_BOUND_NS > e) m.drop_max[r]++;
+      end
+      return m;
+    endfunction
+
+    // Cycles from an edge to the nearest edge at which a response was counted
+    function automatic int nearest_response(realtime from);
+      int nearest = 1 << 30;
+      foreach (responses[i]) begin
+        int d = cycles(from, responses[i].t + CORE_PERIOD);
+        if ((d < 0 ? -d : d) < (nearest < 0 ? -nearest : nearest)) nearest = d;
+      end
+      return nearest;
+    endfunction
+
+    // The counters read after the phase against every edge of the CLEAR span
+    task automatic check_clear(int phase, span_t span, realtime settled);
+      ring_counts_t c[RINGS];
+      logic [31:0] value = '0;
+      longint      stray;
+      int          last = cycles(span.first, span.last);
+      int          feasible[$];
+      string       seen;
+      for (int r = 0; r < RINGS; r++) read_counts(r, c[r]);
+      bus.rd(A_DMA + D_STRAY, value);
+      stray = value;
+      seen = $sformatf("STRAY %0d", stray);
+      for (int r = 0; r < RINGS; r++)
+        seen = {seen, $sformatf(", ring %0d WRITTEN %0d ERRORS %0d drops %0d/%0d/%0d", r,
+          c[r].written, c[r].errors, c[r].full, c[r].staging, c[r].stopped)};
+
+      // Drop reasons that this run cannot give
+      if (c[0].full + c[0].staging + c[0].stopped != 0 || c[1].full != 0 || c[1].stopped != 0 ||
+          c[2].full != 0 || c[2].staging != 0 || c[3].staging != 0 || c[3].stopped != 0)
+        fail($sformatf("clear %0d: a drop of a reason the ring cannot meet: %s", phase, seen));
+
+      for (int k = 0; k <= last; k++) begin
+        clear_model_t m = clear_model(span.first + k * CORE_PERIOD, settled);
+        bit           match = (m.stray == stray);
+        for (int r = 0; r < RINGS; r++) begin
+          longint drops = c[r].full + c[r].staging + c[r].stopped;
+          match &= m.written[r] == c[r].written && m.errors[r] == c[r].errors;
+          match &= drops >= m.drop_min[r] && drops <= m.drop_max[r];
+        end
+        clear_edges_tried++;
+        if (match) feasible.push_back(k);
+      end
+
+      if (feasible.size() == 0) begin
+        int ends[2] = '{0, last};
+        foreach (ends[j]) begin
+          clear_model_t m = clear_model(span.first + ends[j] * CORE_PERIOD, settled);
+          string        model = $sformatf("STRAY %0d", m.stray);
+          for (int r = 0; r < RINGS; r++)
+            model = {model, $sformatf(", ring %0d WRITTEN %0d ERRORS %0d drops %0d to %0d", r,
+              m.written[r], m.errors[r], m.drop_min[r], m.drop_max[r])};
+          fail($sformatf("clear %0d: no edge of the %0d-cycle span fits, edge +%0d gives %s", phase,
+                         last, ends[j], model));
+        end
+        fail($sformatf("clear %0d: read %s", phase, seen));
+        return;
+      end
+
+      for (int r = 0; r < RINGS; r++) begin
+        clear_model_t m = clear_model(span.first + feasible[0] * CORE_PERIOD, settled);
+        clear_written += c[r].written;
+        clear_errors += c[r].errors;
+        clear_drops += c[r].full + c[r].staging + c[r].stopped;
+        clear_drops_unsure += m.drop_max[r] - m.drop_min[r];
+      end
+      clear_strays += stray;
+      foreach (responses[i]) begin
+        realtime counted = responses[i].t + CORE_PERIOD;
+        if (counted >= span.first && counted <= span.last + CORE_PERIOD / 2)
+          clear_responses_in_span++;
+      end
+      clears_checked++;
+      clear_edges_feasible += feasible.size();
+      $display("clear %0d: span of %0d cycles, edges +%0d to +%0d fit, nearest response counted at %0d: %s",
+               phase, last, feasible[0], feasible[$], nearest_response(span.first), seen);
+    endtask
+
+    // Ring pointers after a phase, every event counted and the host caught up
+    task automatic check_clear_pointers(int phase);
+      logic [31:0] value = '0;
+      for (int r = 0; r < RINGS; r++) begin
+        longint modulus = 2 * ring_size(r);
+        longint write_model = (r == 2) ? 0 : axi_next[r] % modulus;
+        longint read_model = (r < 2) ? read_index[r] : 0;
+        bus.rd(ring_reg(r, D_RECORD_NUMBER), value);
+        if (value != 32'(axi_next[r]))
+          fail($sformatf("clear %0d: ring %0d RECORD_NUMBER %0d, %0d records at the AXI4 ports",
+                         phase, r, value, axi_next[r]));
+        bus.rd(ring_reg(r, D_WRITE_INDEX), value);
+        if (value != 32'(write_model))
+          fail($sformatf("clear %0d: ring %0d WRITE_INDEX %0d, model %0d", phase, r, value,
+                         write_model));
+        bus.rd(ring_reg(r, D_READ_INDEX), value);
+        if (value != 32'(read_model))
+          fail($sformatf("clear %0d: ring %0d READ_INDEX %0d, model %0d", phase, r, value,
+                         read_model));
+        pointer_reads += 3;
+      end
+      bus.rd(A_DMA + D_STATUS, value);
+      if (value[7:4] != 4'b0100)
+        fail($sformatf("clear %0d: STOPPED 0x%0h, ring 2 alone stopped by its error", phase,
+                       value[7:4]));
+    endtask
+
+    // Ring 2 writes eight records in one burst that is answered with SLVERR,
+    // so it stops with every record it accepted on the AXI4 ports. The pairs
+    // sent after that response are dropped as stopped.
+    task automatic error_cycle(gsb_clear_item item, realtime t0, int phase);
+      bit      seen = 0;
+      realtime start = $realtime;
+      mixed(8, 150.0, t0 + item.error_ns(), 4'b0100);
+      for (int i = 0; i < 40000; i++) begin
+        @(posedge clk_core);
+        for (int k = responses.size() - 1; k >= 0 && responses[k].t >= start; k--)
+        if (responses[k].ring == 2 && !responses[k].okay && !responses[k].stray) seen = 1;
+        if (seen) break;
+      end
+      if (!seen) begin
+        fail($sformatf("phase %0d: ring 2 gave no error response", phase));
+        return;
+      end
+      mixed(int'(item.late_pairs), 150.0, 0, 4'b0100);
+      late_pairs_sent += item.late_pairs;
+    endtask
+
+    // Ring 3 holds eight records and is never read, so once they are written
+    // it has no burst outstanding and takes the stray responses
+    function automatic bit ring3_idle();
+      return okay_records(3, 0, $realtime) >= 8 && mem.waiting[3].size() == 0;
+    endfunction
+
+    task automatic clear_phase(int phase, gsb_clear_item item);
+      realtime t0 = $realtime + 300.0;
+      span_t   span;
+      realtime settled;
+      logic    [1:0] resp;
+
+      mixed(item.pairs(), item.spacing_ns(), t0, 4'b1001);
+      if (item.stall) begin
+        realtime frame_ns = 60.0;
+        int      ports[$] = '{1, 2, 3, 4, 5, 6, 7};
+        realtime delays[$];
+        int      ticks = int'((item.stall_len_ns() + 500.0) / frame_ns);
+        foreach (ports[i]) delays.push_back(1000.0 + real'(i) * 150.0);
+        for (int i = 0; i < ticks; i++)
+          pair(2, 0, ports, t0 + item.stall_ns() - 1500.0 + i * frame_ns, delays);
+      end
+
+      fork
+        begin
+          if (item.stall) begin
+            #(t0 + item.stall_ns() - $realtime);
+            mem.aw_ready_pct = 0;
+            #(item.stall_len_ns());
+            mem.aw_ready_pct = 100;
+            stalls++;
+          end
+        end
+        error_cycle(item, t0, phase);
+        begin
+          for (int i = 0; i < item.strays; i++) begin
+            #(t0 + item.stray_ns(i) - $realtime);
+            if (ring3_idle()) begin
+              mem.stray_next++;
+              strays_sent++;
+            end
+          end
+        end
+        begin
+          #(t0 + item.clear_ns() - $realtime);
+          // The host holds its read index writes, so the CLEAR finds the
+          // AXI4-Lite write channel free when its response falls due
+          if (item.aim) begin
+            bit found = 0;
+            host_hold[0] = 1;
+            host_hold[1] = 1;
+            for (int i = 0; i < 4000 && !found; i++) begin
+              @(posedge clk_core);
+              for (int id = 0; id < RINGS; id++)
+              if (mem.waiting[id].size() != 0 &&
+                  mem.waiting[id][0].due_cycle == mem.cycle + item.lead_cycles)
+                found = 1;
+              if (found && bus.wlock.try_get()) bus.wlock.put();
+              else found = 0;
+            end
+            aimed += found;
+          end
+          write_span(A_DMA + D_CONTROL, 32'h1, resp, span);
+          host_hold[0] = 0;
+          host_hold[1] = 0;
+          if (resp != RESP_OKAY) fail($sformatf("clear %0d: CONTROL.CLEAR response %0d", phase, resp));
+        end
+      join
+
+      // Every event of the phase counted, then the counters and pointers
+      wait_sent();
+      repeat (int'((SAMPLE_BOUND_NS + 2000.0) / CORE_PERIOD)) @(posedge clk_core);
+      for (int i = 0; i < 20000 && (mem.outstanding != 0 || mem.stray_next != 0); i++)
+        @(posedge clk_core);
+      if (mem.outstanding != 0 || mem.stray_next != 0)
+        fail($sformatf("clear %0d: bursts or stray responses still pending", phase));
+      scan_bursts();
+      host_catch_up(0);
+      host_catch_up(1);
+      scan_bursts();
+      settled = $realtime;
+      check_clear(phase, span, settled);
+      check_clear_pointers(phase);
+
+      // Restart ring 2 for the next phase
+      bus.wr(A_DMA + D_IRQ, 32'h40);
+      ring_disable(2);
+      scan_bursts();
+      ring_enable(2);
+      ring_period[2]++;
+      axi_next[2] = 0;
+    endtask
+
+    // Four rings, each meeting other counter events: records written on ring
+    // 0, staging drops of ring 1 behind a held address channel, SLVERR and
+    // stopped drops on ring 2, and full drops and stray responses on ring 3,
+    // which the host never reads
+    task automatic scenario_clear_edge();
+      localparam int PHASES = 16;
+      gsb_clear_item item = new();
+      bring_up();
+      mem.latency_min = 10;
+      mem.latency_max = 80;
+      mem.error_id    = 2;
+      mem.error_pct   = 100;
+      mem.error_resp  = 2'b10;
+      ring_setup(0, 8, 64);
+      ring_setup(1, 10, 64);
+      ring_setup(2, 3, 0);
+      ring_setup(3, 3, 64);
+      host_hold[2] = 1;
+      host_hold[3] = 1;
+      host_start();
+      item.srandom($urandom());
+      for (int phase = 0; phase < PHASES; phase++) begin
+        if (!item.randomize()) $fatal(1, "clear item does not randomize");
+        $display(
+            "clear %0d: %0d pairs every %0d ns, CLEAR at %0d ns%s, stall %0d, errors at %0d ns, %0d strays",
+            phase, item.pairs(), int'(item.spacing_ns()), int'(item.clear_ns()),
+            item.aim ? $sformatf(" aimed %0d cycles ahead of a response", item.lead_cycles) : "",
+            item.stall, int'(item.error_ns()), item.strays);
+        clear_phase(phase, item);
+      end
+
+      host_stop();
+      host_hold[3] = 0;
+      host_pass(3);
+      scan_bursts();
+      $display("clear_edge: %0d CLEAR writes checked, %0d aimed at a response, %0d stalls", clears_checked,
+               aimed, stalls);
+      $display("clear_edge: counted after the CLEARs: %0d records written, %0d error responses, %0d stray, %0d drops (%0d within the sample bound of an edge)",
+               clear_written, clear_errors, clear_strays, clear_drops, clear_drops_unsure);
+      $display("clear_edge: %0d responses counted inside a CLEAR span, %0d of %0d candidate edges fit",
+               clear_responses_in_span, clear_edges_feasible, clear_edges_tried);
+      $display("clear_edge: %0d records checked at the AXI4 ports, %0d by the host, %0d pointer reads, %0d strays sent, %0d ring 2 pairs sent after its stop",
+               axi_records, checked_records, pointer_reads, strays_sent, late_pairs_sent);
+      if (clears_checked != PHASES) fail($sformatf("%0d of %0d CLEAR writes checked", clears_checked, PHASES));
+      if (mem.strays_sent != strays_sent)
+        fail($sformatf("%0d stray responses sent, %0d planned", mem.strays_sent, strays_sent));
+    endtask
+
+    // --------------------------------------------------------------------------
+    // ENABLE edges
+    // --------------------------------------------------------------------------
+
+    typedef struct {
+      span_t  on;
+      span_t  off;
+      longint accepted;  // RECORD_NUMBER after the disable
+      longint on_axi;  // records of the period at the AXI4 ports
+    } period_t;
+
+    period_t periods[$];
+    longint  written_total;
+    longint  status_reads_judged;
+    longint  busy_refused;
+    longint  size_refused;
+    bit      traffic_on;
+    realtime idle_at;
+    longint  disable_fits;
+    longint  disable_edges;
+    longint  disable_in_span;
+
+    // Group 1 and 2 pairs in batches for as long as the run lasts
+    task automatic background_traffic();
+      while (traffic_on) begin
+        mixed(10, 100.0, 0, 4'b0011);
+        #1000ns;
+      end
+    endtask
+
+    // STATUS reads around a write that sets ENABLE. A read taken at an edge
+    // up to the write's own sees ENABLED clear, and one taken later sees it set.
+    task automatic check_status_polls(int k, span_t on, span_t polls[$], bit enabled[$]);
+      bit seen_set = 0;
+      foreach (polls[i]) begin
+        if (polls[i].last <= on.first) begin
+          status_reads_judged++;
+          if (enabled[i]) fail($sformatf("enable %0d: ENABLED set %0d cycles before the write",
+                                         k, cycles(polls[i].last, on.first)));
+        end else if (polls[i].first >= on.last + CORE_PERIOD / 2) begin
+          status_reads_judged++;
+          if (!enabled[i]) fail($sformatf("enable %0d: ENABLED clear %0d cycles after the write",
+                                          k, cycles(on.last, polls[i].first)));
+        end
+        if (seen_set && !enabled[i]) fail($sformatf("enable %0d: ENABLED fell back to 0", k));
+        seen_set |= enabled[i];
+      end
+      if (!seen_set) fail($sformatf("enable %0d: ENABLED never read 1", k));
+    endtask
+
+    task automatic enable_ring0(int k, gsb_enable_item item);
+      span_t       on;
+      span_t       polls[$];
+      bit          enabled[$];
+      span_t       read;
+      logic [31:0] value = '0;
+      logic [ 1:0] resp;
+      longint      lower = 0;
+      longint      upper = 0;
+
+      // No burst of the last period after BUSY cleared
+      scan_bursts();
+      if (periods.size() != 0 && ring_last_aw[0] > idle_at)
+        fail($sformatf("enable %0d: ring 0 burst chosen after BUSY read clear", k));
+      if (mem.waiting[0].size() != 0) fail($sformatf("enable %0d: ring 0 burst still open", k));
+
+      // Static settings while disabled and idle
+      if (item.log2_size() != ring_log2[0]) begin
+        bus.write(ring_reg(0, D_SIZE), 32'(item.log2_size()), resp);
+        if (resp != RESP_OKAY) fail($sformatf("enable %0d: RING_SIZE refused while idle", k));
+        ring_log2[0] = item.log2_size();
+      end
+      bus.wr(ring_reg(0, D_FLUSH), 32'(item.flush));
+
+      host_hold[0] = 1;
+      fork
+        begin
+          repeat (item.poll_lead) @(posedge clk_core);
+          write_span(ring_reg(0, D_ENABLE), 32'h1, resp, on);
+        end
+        begin
+          int after = 0;
+          for (int i = 0; i < 200 && after < 4; i++) begin
+            read_span(A_DMA + D_STATUS, value, read);
+            polls.push_back(read);
+            enabled.push_back(value[0]);
+            if (value[0]) after++;
+          end
+        end
+      join
+      if (resp != RESP_OKAY) fail($sformatf("enable %0d: ENABLE write response %0d", k, resp));
+      check_status_polls(k, on, polls, enabled);
+      ring_period[0]++;
+      axi_next[0]    = 0;
+      read_index[0]  = 0;
+      next_number[0] = 0;
+      ring_on[0]     = 1;
+
+      // The indexes reset at the edge after the write, so these reads are
+      // taken at least two edges after it
+      @(posedge clk_core);
+      read_span(ring_reg(0, D_READ_INDEX), value, read);
+      if (value != 0) fail($sformatf("enable %0d: READ_INDEX %0d after ENABLE", k, value));
+      read_span(ring_reg(0, D_WRITE_INDEX), value, read);
+      lower = okay_records(0, on.last + CORE_PERIOD, read.first - CORE_PERIOD);
+      upper = okay_records(0, on.first, read.last);
+      if (value < lower || value > upper)
+        fail($sformatf("enable %0d: WRITE_INDEX %0d after ENABLE, model %0d to %0d", k, value,
+                       lower, upper));
+
+      // Records checked from the second edge after the write up to the read
+      read_span(ring_reg(0, D_RECORD_NUMBER), value, read);
+      lower = 0;
+      upper = 0;
+      for (int p = 0; p < NP; p++)
+      foreach (expected[0][p][i]) begin
+        exp_sample s = expected[0][p][i];
+        realtime   earliest = s.order.eof_time;
+        if (!s.order.sent || earliest == 0) continue;
+        if (earliest >= on.last + 2 * CORE_PERIOD && earliest + SAMPLE_BOUND_NS < read.first)
+          lower++;
+        if (earliest < read.last && earliest + SAMPLE_BOUND_NS >= on.first + 2 * CORE_PERIOD)
+          upper++;
+      end
+      if (value < lower || value > upper)
+        fail($sformatf("enable %0d: RECORD_NUMBER %0d after ENABLE, model %0d to %0d", k, value,
+                       lower, upper));
+      pointer_reads += 3;
+      periods.push_back('{on, '{0, 0}, 0, 0});
+      host_hold[0] = 0;
+    endtask
+
+    task automatic disable_ring0(int k, gsb_enable_item item);
+      span_t        off;
+      span_t        read;
+      logic  [31:0] value = '0;
+      logic  [31:0] write_after;
+      logic  [ 1:0] resp;
+      ring_counts_t c;
+      int           last;
+      int           fits = 0;
+      longint       counted = -1;
+
+      // RING_SIZE is static while enabled
+      bus.write(ring_reg(0, D_SIZE), 32'(item.log2_size() ^ 1), resp);
+      if (resp != RESP_SLVERR)
+        fail($sformatf("disable %0d: RING_SIZE write while enabled answered %0d", k, resp));
+      else size_refused++;
+      bus.rd(ring_reg(0, D_SIZE), value);
+      if (value != 32'(ring_log2[0]))
+        fail($sformatf("disable %0d: RING_SIZE %0d after a refused write, was %0d", k, value,
+                       ring_log2[0]));
+
+      // An aimed disable is written lead_cycles before a ring 0 response
+      // falls due, with the host's writes held
+      host_hold[0] = 1;
+      if (item.aim) begin
+        bit found = 0;
+        host_hold[1] = 1;
+        for (int i = 0; i < 4000 && !found; i++) begin
+          @(posedge clk_core);
+          found = mem.waiting[0].size() != 0 &&
+              mem.waiting[0][0].due_cycle == mem.cycle + item.lead_cycles;
+          if (found && bus.wlock.try_get()) bus.wlock.put();
+          else found = 0;
+        end
+        aimed += found;
+      end
+      write_span(ring_reg(0, D_ENABLE), 32'h0, resp, off);
+      host_hold[1] = 0;
+      if (resp != RESP_OKAY) fail($sformatf("disable %0d: ENABLE write response %0d", k, resp));
+      ring_on[0] = 0;
+      periods[periods.size()-1].off = off;
+      @(posedge clk_core);
+      read_span(ring_reg(0, D_WRITE_INDEX), write_after, read);
+
+      // Setting ENABLE while a burst of the ring is still in the memory
+      if (item.try_busy) begin
+        gsb_axi_burst held = null;
+        foreach (mem.open_bursts[i]) if (mem.open_bursts[i].id == 0) held = mem.open_bursts[i];
+        if (held == null && mem.waiting[0].size() != 0 &&
+            mem.waiting[0][$].due_cycle > mem.cycle + 40)
+          held = mem.waiting[0][$];
+        if (held != null) begin
+          span_t attempt;
+          write_span(ring_reg(0, D_ENABLE), 32'h1, resp, attempt);
+          if (held.resp_time != 0 && held.resp_time <= attempt.last)
+            $display("disable %0d: the held burst was answered before the write ended", k);
+          else if (resp == RESP_OKAY) fail($sformatf("disable %0d: ENABLE set while BUSY", k));
+          else busy_refused++;
+          bus.rd(A_DMA + D_STATUS, value);
+          if (value[0]) fail($sformatf("disable %0d: ENABLED after a refused write", k));
+          bus.rd(ring_reg(0, D_WRITE_INDEX), value);
+          if (value != write_after)
+            fail($sformatf("disable %0d: WRITE_INDEX %0d after a refused ENABLE, was %0d", k, value,
+                           write_after));
+        end
+      end
+
+      // BUSY settled the last burst of the ring is answered
+      for (int i = 0; i < 4000; i++) begin
+        bit open = 0;
+        read_span(A_DMA + D_STATUS, value, read);
+        foreach (mem.open_bursts[j]) if (mem.open_bursts[j].id == 0) open = 1;
+        if (mem.waiting[0].size() != 0) open = 1;
+        if (!value[8]) begin
+          if (open) fail($sformatf("disable %0d: BUSY clear with a burst unanswered", k));
+          break;
+        end
+        repeat (10) @(posedge clk_core);
+      end
+      if (value[8]) fail($sformatf("disable %0d: ring 0 stays BUSY", k));
+      idle_at = read.last;
+
+      // Pointers and counters of the period
+      scan_bursts();
+      read_span(ring_reg(0, D_WRITE_INDEX), value, read);
+      if (value != write_after)
+        fail($sformatf("disable %0d: WRITE_INDEX moved from %0d to %0d after the disable", k,
+                       write_after, value));
+      bus.rd(ring_reg(0, D_RECORD_NUMBER), value);
+      periods[periods.size()-1].accepted = value;
+      periods[periods.size()-1].on_axi = axi_next[0];
+      read_counts(0, c);
+      pointer_reads += 3;
+      if (value < axi_next[0] || value > axi_next[0] + 64)
+        fail($sformatf("disable %0d: RECORD_NUMBER %0d with %0d records at the AXI4 ports", k,
+                       value, axi_next[0]));
+
+      // Responses counted while enabled move the write index and WRITTEN. One
+      // counted at the disable edge itself may count either way.
+      last = cycles(off.first, off.last);
+      for (int e = -1; e <= last; e++) begin
+        longint n = okay_records(0, periods[periods.size()-1].on.first, off.first + e * CORE_PERIOD);
+        if (write_after == 32'(n % (2 * ring_size(0))) && c.written == written_total + n) begin
+          fits++;
+          counted = n;
+        end
+      end
+      if (fits == 0)
+        fail($sformatf("disable %0d: WRITE_INDEX %0d and WRITTEN %0d fit no edge of the disable", k,
+                       write_after, c.written));
+      else written_total += counted;
+      disable_fits += fits;
+      disable_edges += last + 2;
+      foreach (responses[i]) begin
+        realtime counted_at = responses[i].t + CORE_PERIOD;
+        if (responses[i].ring == 0 && counted_at >= off.first - CORE_PERIOD / 2 &&
+            counted_at <= off.last + CORE_PERIOD / 2)
+          disable_in_span++;
+      end
+      if (c.full != 0 || c.staging != 0)
+        fail($sformatf("disable %0d: DROP_FULL %0d DROP_STAGING %0d", k, c.full, c.staging));
+
+      host_pass(0);
+      host_hold[0] = 0;
+      $display("enable %0d: size %0d, %0d records accepted, %0d at the AXI4 ports, %0d written",
+               k, ring_size(0), periods[periods.size()-1].accepted, periods[periods.size()-1].on_axi, counted);
+    endtask
+
+    // Every sample of ring 0 against the enable periods
+    task automatic check_enable_samples();
+      ring_counts_t c;
+      longint       missing = 0;
+      longint       discards = 0;
+      longint       sure_taken = 0;
+      longint       sure_dropped = 0;
+      longint       unsure = 0;
+      longint       sure_missing[$];
+      foreach (periods[k]) sure_missing.push_back(0);
+      for (int p = 0; p < NP; p++)
+      foreach (expected[0][p][i]) begin
+        exp_sample s = expected[0][p][i];
+        realtime   earliest = s.order.eof_time;
+        realtime   latest = earliest + SAMPLE_BOUND_NS;
+        int        period_in = -1;
+        bit        maybe = 0;
+        if (!s.order.sent || earliest == 0) continue;
+        foreach (periods[k]) begin
+          if (earliest >= periods[k].on.last + 2 * CORE_PERIOD && latest <= periods[k].off.first)
+            period_in = k;
+          if (latest >= periods[k].on.first + 2 * CORE_PERIOD && earliest <= periods[k].off.last)
+            maybe = 1;
+        end
+        if (s.axi_seen) begin
+          int k = s.axi_period - 1;
+          if (k < 0 || k >= periods.size() ||
+              latest < periods[k].on.first + 2 * CORE_PERIOD || earliest > periods[k].off.last)
+            fail($sformatf("ring 0: record of a sample ending at %0.1f ns outside enable period %0d",
+                           earliest, k));
+        end else missing++;
+        if (period_in >= 0) begin
+          if (s.axi_seen) sure_taken++;
+          else sure_missing[period_in]++;
+        end else if (!maybe) begin
+          if (s.axi_seen) fail($sformatf("ring 0: record of a sample ending at %0.1f ns while disabled", earliest));
+          else sure_dropped++;
+        end else unsure++;
+      end
+      foreach (periods[k]) begin
+        discards += periods[k].accepted - periods[k].on_axi;
+        if (sure_missing[k] > periods[k].accepted - periods[k].on_axi)
+          fail($sformatf("ring 0: %0d samples of period %0d missing, %0d staged records discarded",
+                         sure_missing[k], k, periods[k].accepted - periods[k].on_axi));
+      end
+      read_counts(0, c);
+      if (missing != c.stopped + discards)
+        fail($sformatf("ring 0: %0d samples without a record, DROP_STOPPED %0d and %0d discarded",
+                       missing, c.stopped, discards));
+      if (c.written != written_total)
+        fail($sformatf("ring 0: WRITTEN %0d, model %0d", c.written, written_total));
+      $display("enable_edge: ring 0 samples %0d taken inside a period, %0d dropped outside, %0d within the sample bound of an edge",
+               sure_taken, sure_dropped, unsure);
+      $display("enable_edge: ring 0 %0d samples without a record, DROP_STOPPED %0d, %0d staged records discarded",
+               missing, c.stopped, discards);
+    endtask
+
+    // Ring 0 enabled and disabled at random against its records, while ring
+    // 1 runs throughout
+    task automatic scenario_enable_edge();
+      localparam int PERIODS = 10;
+      gsb_enable_item item = new();
+      ring_counts_t   c;
+      logic    [31:0] value = '0;
+      bring_up();
+      mem.latency_min  = 40;
+      mem.latency_max  = 400;
+      mem.aw_ready_pct = 80;
+      mem.w_ready_pct  = 90;
+      program_ring(0, 4, 100);
+      ring_setup(1, 9, 64);
+      host_start();
+      traffic_on = 1;
+      fork
+        background_traffic();
+      join_none
+      item.srandom($urandom());
+      for (int k = 0; k < PERIODS; k++) begin
+        if (!item.randomize()) $fatal(1, "enable item does not randomize");
+        repeat (int'(item.off_ns() / CORE_PERIOD)) @(posedge clk_core);
+        enable_ring0(k, item);
+        repeat (int'(item.on_ns() / CORE_PERIOD)) @(posedge clk_core);
+        disable_ring0(k, item);
+      end
+      traffic_on = 0;
+      wait_sent();
+      repeat (int'((SAMPLE_BOUND_NS + 2000.0) / CORE_PERIOD)) @(posedge clk_core);
+      host_stop();
+      scan_bursts();
+      check_enable_samples();
+
+      // Ring 1 ran throughout with every record written
+      read_counts(1, c);
+      bus.rd(ring_reg(1, D_RECORD_NUMBER), value);
+      if (value != 32'(axi_next[1]) || c.written != axi_next[1] || c.full + c.staging + c.stopped != 0)
+        fail($sformatf("ring 1: RECORD_NUMBER %0d WRITTEN %0d drops %0d, %0d records at the AXI4 ports",
+                       value, c.written, c.full + c.staging + c.stopped, axi_next[1]));
+      $display("enable_edge: %0d periods, %0d STATUS reads judged, %0d ENABLE and %0d RING_SIZE writes refused",
+               periods.size(), status_reads_judged, busy_refused, size_refused);
+      $display("enable_edge: %0d disables aimed at a response, %0d responses counted inside a disable span, %0d of %0d candidate edges fit",
+               aimed, disable_in_span, disable_fits, disable_edges);
+      $display("enable_edge: %0d records checked at the AXI4 ports, %0d by the host, %0d pointer reads",
+               axi_records, checked_records, pointer_reads);
+      if (periods.size() != PERIODS) fail("enable periods missing");
+    endtask
   endclass
 
   // --------------------------------------------------------------------------
@@ -1627,6 +2556,8 @@ module tb_top_dma (
       "core_reset":  test.scenario_core_reset();
       "moderation":  test.scenario_moderation();
       "step":        test.scenario_step();
+      "clear_edge":  test.scenario_clear_edge();
+      "enable_edge": test.scenario_enable_edge();
       default:       $fatal(1, "unknown test %s", test_name);
     endcase
     test.finish();
