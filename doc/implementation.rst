@@ -857,16 +857,16 @@ without fill, and the area is that of the core.
      - Result
    * - gsb_control
      - full
-     - 4
-     - clock source, no margin
-     - 4,796
-     - 1,398
-     - 36%
-     - +700.3 (WC)
+     - 2
+     - own flop, 15 ps margin
+     - 4,642
+     - 1,415
+     - 35%
+     - +817.8 (WC)
      - 0
-     - +11.7 (WC)
+     - +11.9 (BC)
      - 0
-     - 55
+     - 23
      - pass
    * - gsb_probe_gen
      - layout (2 lanes)
@@ -1127,12 +1127,17 @@ buffer beside each RAM clock pin has not been tried.
 
 The ``gsb_port_asm`` layout ran on commit 29ec9b1, whose port RTL is
 unchanged since, with two cores beside other layouts, in 1 h 21 min of wall
-time and 5.0 GB.
+time and 5.0 GB. The ``gsb_control`` layout ran on commit 8d4acb9, the
+control RTL that sets MAP_DIRTY only on map writes, with two cores, in 26 min
+and 3.3 GB.
 
 The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
 wall-clock time. Its layout is of the RTL before unaligned register accesses
 moved to the AXI4-Lite slave, which changed one line of the router's register
-decode (address bits 1:0 now take part in it), and has not been repeated.
+decode (address bits 1:0 now take part in it). The router's map registers
+have since been sized by the probe stream count instead of the lane count,
+which at the layout configuration (2 lanes, 2 streams) leaves the same
+registers. Neither change has been laid out.
 
 The wall-clock time and peak memory of the port sub-module layouts are
 listed below. The peak is the largest resident size of any flow step.
