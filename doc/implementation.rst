@@ -1026,17 +1026,17 @@ without fill, and the area is that of the core.
      - 15
      - pass
    * - gsb_corr_ring
-     - layout (correlator sub-module, port 0, with its macros)
-     - 3
+     - layout (correlator sub-module, port 0, with its 6 macros)
+     - 4
      - own flop, 15 ps margin
-     - 11,648
-     - 6,030
-     - 48%
-     - +501.0 (WC)
+     - 11,577
+     - 6,795
+     - 47%
+     - +482.4 (WC)
      - 0
-     - +12.5 (BC)
+     - +7.2 (BC)
      - 0
-     - 32
+     - 42
      - pass
    * - gsb_hist
      - layout (4 histograms, 42 macros), first attempt
@@ -1094,12 +1094,10 @@ port register and FIFO RTL is unchanged since, with three cores beside other
 layouts and test builds. They reached 9.5, 3.9, 2.9 and 3.6 GB, in 1 h 59
 min, 18 min, 24 min and 32 min of wall time. The crossing slack of each FIFO
 is that of the path group of its crossing exception. The ``gsb_port_rx_admit``
-layout ran on commit f92fe1a, with two cores, in 17 min and 2.0 GB, and the
-``gsb_corr_ring`` layout on commit c9c72b4, the ring RTL with retirement by
-SOF time, with three cores, in 33 min and 4.7 GB. The ring RTL has changed
-since then: retirement by sequence number adds a 128-word RAM for the tick
-marks and registered sequence compares, and that layout has not been run
-again.
+layout ran on commit f92fe1a, with two cores, in 17 min and 2.0 GB. The
+``gsb_corr_ring`` layout ran on commit 46d250c, the ring RTL with
+retirement by sequence number and its RAM of tick marks, with four cores, in
+44 min and 5.2 GB.
 
 The first ``gsb_hist`` layout stopped in clock-tree synthesis. Its 42 RAMs
 (84 clock pins) got a clock tree of their own whose long leaf nets clocked
@@ -1230,6 +1228,9 @@ index that each compares.
      -
      -
      -
+
+The ring row was measured before the tick marks were added, which give each
+ring a further RAM macro (6 in the ring of the layout table, 4 before).
 
 The bank queue is cut to 4 entries and the stash to 2 because with 16 and 4
 each bank is 69,911 to 70,308 cells (flow synthesis of the whole correlator,
