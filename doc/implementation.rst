@@ -1230,7 +1230,7 @@ index that each compares.
      -
 
 The ring row was measured before the tick marks were added, which give each
-ring a further RAM macro (6 in the ring of the layout table, 4 before).
+ring a further RAM macro (6 in the ring of the layout table, 5 before).
 
 The bank queue is cut to 4 entries and the stash to 2 because with 16 and 4
 each bank is 69,911 to 70,308 cells (flow synthesis of the whole correlator,
