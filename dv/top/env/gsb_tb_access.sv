@@ -8,7 +8,7 @@ class gsb_access_test extends gsb_stress_test;
   localparam int QUIET_CYCLES = 28000;
   localparam int ACCESS_TIMEOUT = 4000;
   localparam int SLOTS = 4;
-  localparam int ROUTER_SOURCES = 24;
+  localparam int ROUTER_PORT_SOURCES = 16;
   localparam int RINGS = 4;
   localparam int BANKS = 4;
 
@@ -158,7 +158,8 @@ class gsb_access_test extends gsb_stress_test;
     watch(GSB_BLK_ROUTER, GSB_ROUTER_INTERVAL_PERIOD);
     for (int offset = GSB_ROUTER_SAMPLES; offset <= GSB_ROUTER_SWAP_CONFLICTS; offset += 4)
       watch(GSB_BLK_ROUTER, offset);
-    for (int s = 0; s < ROUTER_SOURCES; s++) begin
+    // One map per port source and per probe stream of the build
+    for (int s = 0; s < ROUTER_PORT_SOURCES + env.num_probe_streams; s++) begin
       watch(GSB_BLK_ROUTER, GSB_ROUTER_MAP(s));
       for (int n = 0; n < SLOTS; n++) watch(GSB_BLK_ROUTER, GSB_ROUTER_MAP_ACTIVE(n, s));
     end

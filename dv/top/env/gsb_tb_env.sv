@@ -7,6 +7,7 @@ class gsb_env;
   gsb_axil           bus;
   gsb_pcs            pcs                 [ NUM_PORTS_TB];
   int                num_ports;
+  int                num_probe_streams;
   gsb_chan_monitor   mon;
   gsb_coverage       cov;
   gsb_templates      templates;

@@ -286,6 +286,7 @@ module gsb_tb_harness
     #0;
     env  = new(ctl, axil, xgmii_vif, chan);
     env.num_ports = CFG.num_ports;
+    env.num_probe_streams = CFG.probe_streams;
     test = new(env);
     if (env.templates.load("dv/tests/cases/frames.txt") == 0)
       $fatal(1, "frame templates not found");
