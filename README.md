@@ -162,9 +162,8 @@ The known issues are listed below, each with its reason.
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response, so the interconnect must be reset with the core. |
 | Port-domain overruns at a port reset not exercised | A port reset discards every count not yet added to the port's counters, and `port_reset` run `reset_carry` checks it for gap errors. An ingress overrun waiting in the port domain needs a clock-crossing FIFO short of room, which only a fault causes, so that case rests on the design argument. |
 | Late apply in the replicas of a change armed close to its time | A change armed with its time past or too close applies in each replica only when its announcement arrives, and samples across the two epochs get the step flag. |
-| Error kinds of `port_counters` drawn uniformly | Its error item uses `dist` weights, which Verilator ignores, so the mix of error kinds is not the intended one. |
 | One requirement partly checked at the ports | The generation boundary of each frame is checked on the descriptor channel, and at the ports only through the generations of the records. |
-| Retirement assumes rising SOF times | The correlator judges a waited-for tick retired by comparing SOF times, so a coarse set of a port's replica that moves a later SOF time back can make an order reissue early while the ring holds entries, or be released late once it has emptied. Found by reading, with no run. |
-| Snapshot cycle of U_NS_LO not specified | The snapshot holds U of the third cycle before the read, which the time base registers do not state, so for three cycles after a core reset it reads zero. |
-| DMA register edge rules checked at the unit only | The CLEAR and ENABLE edge rules of the DMA registers are checked by the `dma` unit runs at the unit's own register port. The AXI4-Lite path adds latency, and no top-level run checks them. |
-| Lock change timing of the PRBS lanes bounded loosely at the ports | `top_probe` run `bit_errors` places each lock change within 1 us of its frame's end, and checks the 12-cycle rule of LOCKED and PROBE_EVENT tightly only around one burst. |
+| Retirement by SOF time after a taken mark | A waited-for tick is named by its ring sequence number unless a later tick of its port has taken the tick's mark (after a port reset, or 128 frames later while the tick still waits). Such a tick falls back to retirement by SOF time, so a coarse set of its replica that moves time back can then reissue an order early, or release it late and lose its sample if the tick is reclaimed first. `corr_table` run `mark_taken` covers the fallback with rising times only. |
+| DMA register edge rules bracketed at the ports | `top_dma` runs `clear_edge` and `enable_edge` check the CLEAR and ENABLE rules at the block's ports. A register write lands at an unspecified edge of its AXI4-Lite span, and the testbench places a record's ring check within 1 us of the frame, so the same-edge outcomes are checked exactly only by the `dma` unit runs. |
+| Lock change bound at the receive pins set by verification | The probes chapter bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, a figure written where the specification was silent. `top_probe` runs `bit_errors` and `lock_random` hold every lock change to it (22 to 38 cycles measured). No run places a lock change during a commit barrier, and a LOCK_WINDOW or LOCK_THRESHOLD write in the middle of a window is not specified. |
+| Probe checker edge rules checked at the unit only | The LOCK_RUN, RESTART and CLEAR edge rules of the probe checker are checked by `probe_chk` runs at the unit's register port. No top-level run places such a write at a chosen cycle against the verdicts, and the clear timing is given exactly for the stream counters only. |
