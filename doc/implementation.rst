@@ -655,22 +655,25 @@ run. The reset check from X in Icarus keeps all five platform model files.
 Results
 -------
 
-One invocation of ``make netlist_test`` passed as a whole in 3 h 38 min of
-wall time and 17,130 s of CPU, with 7.3 GB at most (the Icarus build of the
-whole netlist). It synthesized the unit netlists (1,475 s), ran the reset
-check from X, then the three RTL references and the ten unit rows, one build
-at a time under the 16 GB cap, with four compile jobs (``NETLIST_JOBS=4``).
-The invocation ran on an RTL before the last fixes. The time base,
-correlator, port and classifier netlists and the whole-netlist reset check
-have not been run on the final RTL.
+The rows below come from three invocations of ``make netlist_test``, each
+on an RTL whose logic in the units it ran is that of the final RTL. The
+latest, on commit 8d4acb9, ran the reset check from X and the control,
+sample router, probe checker and correlator rows (``NETLIST_STEPS``) with two
+compile jobs beside layouts, and passed in 1 h 43 min of wall time, 7,921 s
+of CPU and 7.7 GB at most (the Icarus build of the whole netlist). One on
+commit 29ec9b1 ran the time base, port and classifier rows, whose RTL is
+unchanged since. The DMA, histogram engine and probe generator rows come
+from an earlier whole invocation (3 h 38 min, 17,130 s of CPU, four compile
+jobs), and the RTL of those three units has changed since only in assertions
+that synthesis leaves out.
 
 The RTL references are listed below.
 
 ====================  ==============  ==========  ==========  ============
 Reference run         Configuration   Build (s)   Run (s)     Memory (GB)
 ====================  ==============  ==========  ==========  ============
-system ``basic``      GSB_CFG_GATE    456         20          0.89
-probe ``latency``     GSB_CFG_SMALL   244         45          1.2 at most
+system ``basic``      GSB_CFG_GATE    119         11          1.16
+probe ``latency``     GSB_CFG_SMALL   218         26          1.6 at most
 DMA ``basic``         GSB_CFG_SMALL   672         100         1.2 at most
 ====================  ==============  ==========  ==========  ============
 
@@ -695,23 +698,23 @@ every other unit in RTL, and one run.
    * - gsb_control
      - ``GSB_CFG_GATE``
      - system ``basic``
-     - 2,850
-     - 469 s, 0.88 GB
-     - 35 s, 0.03 GB
+     - 2,672
+     - 126 s, 1.14 GB
+     - 14 s, 0.03 GB
      - pass
    * - gsb_sample_router
      - ``GSB_CFG_GATE``
      - system ``basic``
      - 18,572
-     - 202 s, 0.89 GB
-     - 25 s, 0.03 GB
+     - 168 s, 1.18 GB
+     - 12 s, 0.03 GB
      - pass
    * - gsb_time_base
      - ``GSB_CFG_GATE``
      - system ``basic``
-     - 20,501
-     - 215 s, 0.92 GB
-     - 25 s, 0.03 GB
+     - 22,119
+     - 343 s, 1.14 GB
+     - 13 s, 0.03 GB
      - pass
    * - gsb_dma
      - ``GSB_CFG_SMALL``
@@ -737,30 +740,30 @@ every other unit in RTL, and one run.
    * - gsb_port (port 0)
      - ``GSB_CFG_GATE``
      - system ``basic``
-     - 70,757
-     - 464 s, 1.52 GB
-     - 31 s, 0.03 GB
+     - 70,913
+     - 577 s, 1.53 GB
+     - 16 s, 0.03 GB
      - pass
    * - gsb_probe_chk
      - ``GSB_CFG_SMALL``
      - probe ``latency``
-     - 104,564
-     - 943 s, 3.50 GB
-     - 67 s, 0.02 GB
+     - 104,987
+     - 1,086 s, 4.51 GB
+     - 45 s, 0.02 GB
      - pass
    * - gsb_classifier
      - ``GSB_CFG_GATE``
      - system ``basic``
-     - 157,079
-     - 1,677 s, 3.07 GB
-     - 55 s, 0.03 GB
+     - 157,050
+     - 1,638 s, 3.08 GB
+     - 22 s, 0.03 GB
      - pass
    * - gsb_correlator
      - ``GSB_CFG_GATE``
      - system ``basic``
-     - 210,532
-     - 2,761 s, 4.16 GB
-     - 93 s, 0.03 GB
+     - 215,176
+     - 2,785 s, 4.26 GB
+     - 54 s, 0.03 GB
      - pass
 
 The reset checks from X are listed below. The target is that every control
@@ -778,13 +781,13 @@ cycles, with the resets released together and staggered.
      - all known through 186 core and 151 to 152 port cycles (together) and
        through 297 core and 151 to 288 port cycles (staggered, each port
        counted from its own release)
-     - Icarus build 292 s in 7.31 GB, runs 349 s and 496 s in 2.78 GB, under
+     - Icarus build 156 s in 7.38 GB, runs 183 s and 264 s in 2.80 GB, under
        the step's own limit (``NETLIST_RESET_MEM_GB``, 14 GB unless given)
    * - control, DMA, time base and port 0 netlists of ``GSB_CFG_GATE`` with
        idle inputs
      - all known through 186 core and 152 port cycles (together) and 192 and
        151 (staggered)
-     - build 35 s in 1.37 GB, runs 73 s and 58 s in 0.53 GB
+     - build 17 s in 1.40 GB, runs 36 s and 36 s in 0.54 GB
 
 Place and route
 ===============
