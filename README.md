@@ -140,7 +140,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Further seeds of the random run | every seed passes | 20 of 20 (RTL before the last fixes, to be rerun) | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +523 ps, ports +1,250 ps, crossings +1,066 ps (estimate, RTL before the last fixes) | `make synth UNIT=gsb_top` |
 | Layouts routed with 0 DRC and no negative slack | every unit | 12 pass (6 of them with the present SDC), `gsb_dma` misses hold by 2.2 ps, `gsb_cls_key` and `gsb_hist` stopped in clock-tree synthesis, the rest not run or not finished | `make pnr` |
-| Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass, all known (RTL before the last fixes) | `make netlist_test` |
+| Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass, all known (three invocations, each unit on its present RTL) | `make netlist_test` |
 
 ## 5. Known issues
 
@@ -150,7 +150,6 @@ The known issues are listed below, each with its reason.
 |---|---|
 | DMA layout misses hold | The first layout of `gsb_dma` routes with 0 DRC and meets setup, but one hold path misses by 2.2 ps at the fast corner. A second attempt has not been run. |
 | Units not laid out | `gsb_time_base`, `gsb_probe_chk`, the correlator bank and registers, the classifier match stage, key, rule registers and exit, and the port assembler have no passing layout. `gsb_hist` and `gsb_cls_key` stopped in clock-tree synthesis at their first attempt, and the time base layout of this round ran on the RTL before its last fixes and was stopped (Implementation Results, Place and route). |
-| Gate-level runs not on the final RTL | `make netlist_test` passed as a whole before the last fixes of the time base, correlator, port and classifier barrier, and those four netlists and the whole-netlist reset check have not been run since. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 and 33 cycles, and sweeps are checked only in simulation. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router. Longer sequences are checked only in simulation. |
