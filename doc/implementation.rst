@@ -1070,6 +1070,19 @@ without fill, and the area is that of the core.
      - 69
      - fail: hold at the statistics RAMs' write data after global routing,
        stopped before detailed routing
+   * - gsb_corr_regs
+     - layout (correlator sub-module)
+     - 2
+     - own flop, 15 ps margin
+     - 23,459
+     - 5,942
+     - 47%
+     - +369.4 (WC)
+     - 0
+     - +7.5 (BC)
+     - 0
+     - 71
+     - pass
    * - gsb_port_asm
      - layout (port sub-module)
      - 2
@@ -1128,7 +1141,9 @@ buffer beside each RAM clock pin has not been tried.
 
 The ``gsb_port_asm`` layout ran on commit 29ec9b1, whose port RTL is
 unchanged since, with two cores beside other layouts, in 1 h 21 min of wall
-time and 5.0 GB. The ``gsb_control`` layout ran on commit 8d4acb9, the
+time and 5.0 GB. The ``gsb_corr_regs`` layout ran on the same commit, whose
+correlator register RTL is unchanged since, with two cores, in 1 h 14 min
+and 6.8 GB. The ``gsb_control`` layout ran on commit 8d4acb9, the
 control RTL that sets MAP_DIRTY only on map writes, with two cores, in 26 min
 and 3.3 GB.
 
@@ -1454,9 +1469,8 @@ results were collected, and are not counted as attempts.
    * - gsb_correlator
      - layout, as 3 sub-modules
      - 244,390
-     - ``gsb_corr_ring`` passes. The layout of ``gsb_corr_regs`` had not
-       finished, and the bank has not been laid out, for lack of machine
-       time. The flow's
+     - ``gsb_corr_ring`` and ``gsb_corr_regs`` pass. The bank has not been
+       laid out, for lack of machine time. The flow's
        synthesis passes, with 1,936 bits in each bank's result queue as the
        largest inferred memory.
    * - gsb_classifier
