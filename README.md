@@ -139,7 +139,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
 | Further seeds of the random run | every seed passes | 20 of 20 (RTL before the last fixes, to be rerun) | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +523 ps, ports +1,250 ps, crossings +1,066 ps (estimate, RTL before the last fixes) | `make synth UNIT=gsb_top` |
-| Layouts routed with 0 DRC and no negative slack | every unit | 12 pass (6 of them with the present SDC), `gsb_dma` misses hold by 2.2 ps, `gsb_cls_key` and `gsb_hist` stopped in clock-tree synthesis, the rest not run or not finished | `make pnr` |
+| Layouts routed with 0 DRC and no negative slack | every unit | 13 pass on the present RTL (9 of them with the present SDC), `gsb_sample_router` passed on an earlier RTL, `gsb_dma` misses hold by 2.2 ps, `gsb_hist` misses hold at its RAMs in two attempts, `gsb_cls_key` stopped in clock-tree synthesis, the rest not run | `make pnr` |
 | Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass, all known (three invocations, each unit on its present RTL) | `make netlist_test` |
 
 ## 5. Known issues
@@ -149,7 +149,8 @@ The known issues are listed below, each with its reason.
 | Item | Reason |
 |---|---|
 | DMA layout misses hold | The first layout of `gsb_dma` routes with 0 DRC and meets setup, but one hold path misses by 2.2 ps at the fast corner. A second attempt has not been run. |
-| Units not laid out | `gsb_time_base`, `gsb_probe_chk`, the correlator bank and registers, the classifier match stage, key, rule registers and exit, and the port assembler have no passing layout. `gsb_hist` and `gsb_cls_key` stopped in clock-tree synthesis at their first attempt, and the time base layout of this round ran on the RTL before its last fixes and was stopped (Implementation Results, Place and route). |
+| Units not laid out | `gsb_time_base`, `gsb_probe_chk`, the correlator bank, and the classifier match stage, key, rule registers and exit have no passing layout. `gsb_cls_key` stopped in clock-tree synthesis at its first attempt, and the layout of the sample router is of an earlier RTL (Implementation Results, Place and route). |
+| Histogram engine layout misses hold at its RAMs | In two attempts the clock of the 42 RAM macros of `gsb_hist` arrived late enough for hold at their write-data pins to fail, first in clock-tree synthesis and then by 311.2 ps at the fast corner after global routing with the unit's own clock-tree arguments. An obstruction-aware clock tree with a buffer beside each RAM clock pin has not been tried. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 and 33 cycles, and sweeps are checked only in simulation. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router. Longer sequences are checked only in simulation. |
