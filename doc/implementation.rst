@@ -196,11 +196,12 @@ Model               States          Time (s)   Limit (s)     Result
 Further seeds and the full-size run
 -----------------------------------
 
-``make seeds N=20`` and ``make full_long`` ran on an RTL before the last
-fixes, and both are to be rerun on the final RTL. The seeds ran as four
-streams at once with ``TEST_TIMEOUT=2400``. ``make full_long`` ran on four
-cores (``taskset -c 0-3``), its build with one compile job. The results are
-given below.
+``make seeds N=20`` ran on commit 51885d3, whose RTL is the final RTL, as
+one stream beside layouts, in 53 min of wall time. ``make full_long`` ran on
+an RTL before the last fixes of the time base, correlator, port, probe
+checker, control and router, on four cores (``taskset -c 0-3``), its build
+with one compile job, and has not been repeated. The results are given
+below.
 
 .. list-table::
    :header-rows: 1
@@ -211,7 +212,7 @@ given below.
      - Figures
    * - ``make seeds N=20``
      - pass
-     - 20 of 20 seeds (1000 to 1019), 7,143 frames and 1,430 samples checked
+     - 20 of 20 seeds (1000 to 1019), 7,257 frames and 1,292 samples checked
    * - ``make full_long``
      - pass
      - ``worst_short`` and the long run. 35,712 frames in 120 us of traffic

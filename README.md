@@ -137,7 +137,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Test-plan cover points | every bin | 143 of 143 | `make coverage` |
 | One-line RTL faults | every one killed or waived | 47 of 47 killed | `make mutants` |
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
-| Further seeds of the random run | every seed passes | 20 of 20 (RTL before the last fixes, to be rerun) | `make seeds N=20` |
+| Further seeds of the random run | every seed passes | 20 of 20 | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +523 ps, ports +1,250 ps, crossings +1,066 ps (estimate, RTL before the last fixes) | `make synth UNIT=gsb_top` |
 | Layouts routed with 0 DRC and no negative slack | every unit | 13 pass on the present RTL (9 of them with the present SDC), `gsb_sample_router` passed on an earlier RTL, `gsb_dma` misses hold by 2.2 ps, `gsb_hist` misses hold at its RAMs in two attempts, `gsb_cls_key` stopped in clock-tree synthesis, the rest not run | `make pnr` |
 | Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass, all known (three invocations, each unit on its present RTL) | `make netlist_test` |
