@@ -284,40 +284,38 @@ the mutant.
 Last run
 --------
 
-The last ``.ci/run`` ran on a clean clone with an empty HOME on five cores
-(``taskset -c 3-7``) beside two layouts. Its phases are listed below. Lint,
-elaboration and the proofs run beside the tests.
+The last ``.ci/run`` ran on commit 24ab3d8, on a clean clone with an empty
+HOME, on four cores (``taskset -c 4-7``) beside two layouts and a gate-level
+run. Its phases are listed below. Lint, elaboration and the proofs run
+beside the tests.
 
 ==========  ==========  ========  =============================================
 Phase       Wall (s)    CPU (s)   Result
 ==========  ==========  ========  =============================================
-lint        398         70        clean
-elab        450         193       clean
-formal      515         603       every proof passes
-test        3,284       6,319     237 of 239 runs passed, builds 3,519 s and
-                                  runs 2,523 s of CPU
-coverage                          failed for the missing data of the two
-                                  failed runs
-mutants     866         2,483     47 of 47 killed
-total       4,155       9,671     failed
+lint        98          68        clean
+elab        238         195       clean
+formal      339         552       every proof passes
+test        3,466       7,536     251 of 252 runs passed, builds 3,840 s and
+                                  runs 2,961 s of CPU
+coverage                          failed for the missing data of the failed
+                                  run
+mutants     1,159       2,759     47 of 47 killed
+total       4,628       11,115    failed
 ==========  ==========  ========  =============================================
 
-The failed runs were ``top_sys`` runs ``sweep_race`` and ``sweep_wide``,
-which placed no trial. Sweeper visits 64 cycles apart move U by 5.33 ns
-modulo 64 ns, and the runs looked for visits 1 to 4 ns after a 64 ns
-boundary of U, so whether any visit qualified depended on the sweeper's phase
-against U. The reset change of the time base, which starts U in the first
-cycle after a core reset, moved that phase out of the window. The window is
-now 1 to 6.5 ns. Both runs pass with it, with every trial placed and each
-trial's reclaim unit checked, and ``make coverage`` over the 239 runs with
-their new data meets every target. The whole ``.ci/run`` has not been
+The failed run was ``top_sys`` run ``unaligned``, whose list of registers
+that hold still without traffic read the router maps of 24 sources. The reduced
+build now has 20 (16 ports and 4 probe streams), and the read of source 20
+rightly answered SLVERR. The list now follows the build's stream count, and
+the run passes on the final tree. ``make coverage`` over the 252 runs, with
+that run's new data, meets every target. The whole ``.ci/run`` has not been
 repeated after that fix.
 
 Coverage
 --------
 
-The coverage over the 239 runs of the last ``.ci/run``, with ``sweep_race``
-and ``sweep_wide`` taken from their rerun, is given below.
+The coverage over the 252 runs of the last ``.ci/run``, with ``unaligned``
+taken from its rerun, is given below.
 
 =========================  ==========  ====================================
 Quantity                   Target      Measured

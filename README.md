@@ -154,7 +154,7 @@ The known issues are listed below, each with its reason.
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 and 33 cycles, and sweeps are checked only in simulation. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router. Longer sequences are checked only in simulation. |
-| CI time | The last `.ci/run` took 4,155 s wall and 9,671 s CPU on five cores shared with two layouts, past the half-hour aim. |
+| CI time | The last `.ci/run` took 4,628 s wall and 11,115 s CPU on four cores shared with two layouts and a gate-level run, past the half-hour aim. On a 2-core machine it needs about 95 minutes of the 120-minute limit. |
 | Intake stalls at the layout configuration | The four-entry bank queue of `GSB_CFG_LAYOUT` stalls the correlator intake one cycle per sweep in a one-bank burst (`corr_layout` run `burst`, a listed known failure). |
 | Frames in the first 50 ns after a SYNC are ignored | The port ignores frames for 20 port cycles after its SYNC while the replica loads the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
