@@ -1412,10 +1412,8 @@ Units without a passing layout
 ------------------------------
 
 The units below have no passing layout. Their cell counts are those of the
-flow's own synthesis, which ``make pnr_synth UNIT=<unit>`` runs alone. The
-layouts of ``gsb_corr_regs`` (port delays from the clock source, 15 ps
-margin) and ``gsb_cls_exit`` (present SDC) had not finished when these
-results were collected, and are not counted as attempts.
+flow's own synthesis, which ``make pnr_synth UNIT=<unit>`` runs alone.
+Layouts stopped unfinished are not counted as attempts.
 
 .. list-table::
    :header-rows: 1
@@ -1476,9 +1474,13 @@ results were collected, and are not counted as attempts.
      - layout, as 5 sub-modules
      - 132,691
      - ``gsb_cls_parse`` passes. The first layout of ``gsb_cls_key``
-       stopped in clock-tree synthesis (layout table). The layout of
-       ``gsb_cls_exit`` had not finished, and the match stage and rule
-       registers have not been laid out, for lack of machine time.
+       stopped in clock-tree synthesis (layout table). A ``gsb_cls_exit``
+       layout on commit 46d250c (four cores) met setup (+448.2 ps at WC)
+       and hold (+16.4 ps) after global routing, on 6,266 um2 at 48%, and
+       was stopped in its third detailed-routing pass with 1,331 DRC
+       violations left, 1 h 31 min after it started, to end inside the
+       session. The match stage and rule registers have not been laid out,
+       for lack of machine time.
 
 The own logic of the port, correlator and classifier between their
 sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout.
