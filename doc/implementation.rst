@@ -1478,8 +1478,8 @@ Layouts stopped unfinished are not counted as attempts.
        layout on commit 46d250c (four cores) met setup (+448.2 ps at WC)
        and hold (+16.4 ps) after global routing, on 6,266 um2 at 48%, and
        was stopped in its third detailed-routing pass with 1,331 DRC
-       violations left, 1 h 31 min after it started, to end inside the
-       session. The match stage and rule registers have not been laid out,
+       violations left, 1 h 31 min after it started, for lack of machine
+       time. The match stage and rule registers have not been laid out,
        for lack of machine time.
 
 The own logic of the port, correlator and classifier between their
