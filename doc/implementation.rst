@@ -47,30 +47,24 @@ addresses of the full design. The configurations are listed below.
 The layout configuration keeps every datapath, counter and pipeline at its
 full width and every RAM macro at its full size, so the paths inside a lane, a
 histogram pipeline or a FIFO entry are those of the full design. The select
-multiplexers in front of the replicated copies are shallower in the layout
-configuration than at full size (two 2:1 levels fewer for 8 lanes cut to 2,
-for 16 FIFO entries or key profiles cut to 4, and one fewer for 32 probe
-transmit entries cut to 16), and a path through one of them is correspondingly
-shorter.
+multiplexers in front of the replicated copies are shallower than at full
+size, by two 2:1 levels where 8 lanes are cut to 2 or 16 FIFO entries or key
+profiles to 4, and by one where 32 probe transmit entries are cut to 16. A
+path through one of them is correspondingly shorter.
 
-Every figure below was taken on one 8-core machine shared with other builds
-and layouts, so wall times are longer than on an idle machine. CPU time is
-the user and system time of the target and its children, and memory is the
-peak resident size of its largest process.
-
-The final RTL includes the last fixes of the time base (arming guard,
-announcements in the SYNC cycle), the correlator (ring retirement, own-entry
-match, counter latches), the port (cut-frame accounting) and the classifier
-barrier (a port without its SYNC). Each section states which results were
-taken before those fixes.
+Every figure was taken on one 8-core machine shared with other builds and
+layouts, so wall times are longer than on an idle machine. CPU time is the
+user and system time of the target and its children, and memory is the peak
+resident size of its largest process. A figure that is not of the present
+RTL says so.
 
 Simulation results
 ==================
 
-The figures below are measured by ``make test``, and each names its test and
-run. Each figure was read from the output of its run when the run was
-recorded, and not every figure has been read again on the final RTL. Every
-run in the table passes in the last ``.ci/run`` (section 4).
+The figures below are measured by ``make test``, each in the named test and
+run. Each figure was read from its run when the run was recorded, and not
+every figure has been read again on the present RTL, although every run in
+the table passes in the last ``.ci/run`` (section 4.2).
 
 .. list-table::
    :header-rows: 1
@@ -173,18 +167,17 @@ run in the table passes in the last ``.ci/run`` (section 4).
        header address
      - 16,384 reads in each of the twelve mapped blocks, 5,606 OKAY (the
        header's register count) and SLVERR at every other word, 86 to 140 s
-       CPU for each block on a loaded machine
+       CPU for each block
      - ``top_sys`` runs ``regmap_a`` to ``regmap_l``
 
-Runs outside CI
-===============
+Runs outside continuous integration
+===================================
 
 Model checks
 ------------
 
 ``make model`` runs the two Murphi models of the correlator with one verifier
-thread per core. The results of its last run, beside two layouts and a CI
-run, are given below.
+thread per core. The results of its last run are given below.
 
 ==================  ==============  =========  ============  ===============
 Model               States          Time (s)   Limit (s)     Result
@@ -196,12 +189,11 @@ Model               States          Time (s)   Limit (s)     Result
 Further seeds and the full-size run
 -----------------------------------
 
-``make seeds N=20`` ran on commit 51885d3, whose RTL is the final RTL, as
-one stream beside layouts, in 53 min of wall time. ``make full_long`` ran on
-an RTL before the last fixes of the time base, correlator, port, probe
-checker, control and router, on four cores (``taskset -c 0-3``), its build
-with one compile job, and has not been repeated. The results are given
-below.
+``make seeds N=20`` ran on commit 51885d3, whose RTL is the present RTL, as
+one stream in 53 min of wall time. ``make full_long`` ran on an earlier RTL,
+before the last fixes of the time base, correlator, port, probe checker,
+control and router, on four cores with one compile job. The results are
+given below.
 
 .. list-table::
    :header-rows: 1
@@ -258,36 +250,34 @@ Test builds
 The system, probe and DMA testbenches share one build of the reduced design
 (``top_small``), which holds one ``gsb_top`` beside the three harnesses.
 ``+bench=<test>`` enables one harness, a multiplexer in ``tb_top_small``
-takes the clocks, resets and inputs of the design from that harness, and the
-design outputs go to all three. The idle harnesses keep their clocks stopped
-and start no test. The six classifier tests at the reduced size
-(``cls_barrier``, ``cls_barrier_queue``, ``cls_profile``, ``cls_random``,
-``cls_rate`` and ``cls_verdict``) share one build (``cls_model``) in the same
-way, and the five port tests share one build (``port_env``). A test whose
-``files.f`` is the single line ``-f <dir>/files.f`` runs on the build of
-``<dir>``.
+passes its clocks, resets and inputs to the design, and the design outputs
+go to all three. The idle harnesses keep their clocks stopped. The six
+classifier tests at the reduced size (``cls_barrier``, ``cls_barrier_queue``,
+``cls_profile``, ``cls_random``, ``cls_rate`` and ``cls_verdict``) share the
+build ``cls_model`` in the same way, and the five port tests share
+``port_env``. A test whose ``files.f`` is the single line
+``-f <dir>/files.f`` runs on the build of ``<dir>``.
 
 A run that uses 300 s of CPU time (``TEST_TIMEOUT``), or four times that in
 wall-clock time, is stopped and fails. The CPU-time limit does not depend on
 the load of the machine, and the cycle watchdog of each testbench stays the
 limit its tests are written against.
 
-Every test is built with line and cover-point coverage of ``rtl/``
-(testbench lines are left out). ``make coverage`` reports the last ``make
-test`` per unit against the 90% target and fails when the whole suite misses
-it or when a counted cover bin is not hit, unless the bin is listed in
+Every test is built with line and cover-point coverage of ``rtl/``, without
+the testbench lines. ``make coverage`` reports the last ``make test`` per
+unit against the 90% target. It fails when the whole suite misses the target
+or when a counted cover bin is not hit, unless the bin is listed in
 ``dv/known_failures.txt`` as ``cover/<bin name>`` with a reason.
-``make mutants`` first runs each mutant against the run named for it in
-``dv/mutants/first_runs.txt``, and runs the whole test unless that run kills
-the mutant.
+``make mutants`` runs each mutant first against the run named for it in
+``dv/mutants/first_runs.txt``, and against the whole test only if that run
+does not kill it.
 
 Last run
 --------
 
-The last ``.ci/run`` ran on commit 24ab3d8, on a clean clone with an empty
-HOME, on four cores (``taskset -c 4-7``) beside two layouts and a gate-level
-run. Its phases are listed below. Lint, elaboration and the proofs run
-beside the tests.
+The last ``.ci/run`` ran on commit 24ab3d8, from a clean clone with an empty
+HOME, on four cores. Lint, elaboration and the proofs run beside the tests.
+Its phases are listed below.
 
 ==========  ==========  ========  =============================================
 Phase       Wall (s)    CPU (s)   Result
@@ -303,19 +293,18 @@ mutants     1,159       2,759     47 of 47 killed
 total       4,628       11,115    failed
 ==========  ==========  ========  =============================================
 
-The failed run was ``top_sys`` run ``unaligned``, whose list of registers
-that hold still without traffic read the router maps of 24 sources. The reduced
-build now has 20 (16 ports and 4 probe streams), and the read of source 20
-rightly answered SLVERR. The list now follows the build's stream count, and
-the run passes on the final tree. ``make coverage`` over the 252 runs, with
-that run's new data, meets every target. The whole ``.ci/run`` has not been
-repeated after that fix.
+The failed run was ``top_sys`` run ``unaligned``. Its list of registers that
+hold still without traffic read the router maps of 24 sources, but the
+reduced build has 20 (16 ports and 4 probe streams), and the read of source
+20 rightly answered SLVERR. The list now follows the build's stream count and
+the run passes, but the whole ``.ci/run`` has not been repeated since.
 
 Coverage
 --------
 
-The coverage over the 252 runs of the last ``.ci/run``, with ``unaligned``
-taken from its rerun, is given below.
+``make coverage`` over the 252 runs of the last ``.ci/run``, with the data of
+``unaligned`` taken from its rerun, meets every target. Its figures are given
+below.
 
 =========================  ==========  ====================================
 Quantity                   Target      Measured
@@ -332,10 +321,9 @@ produce (``ignore_bins``). The ``late[1]`` and ``late[2]`` bins of
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 47 one-line RTL faults,
-and ``make mutants`` in the last ``.ci/run`` killed all 47. The nine rows
-M044 to M052 were also run alone (``dv/mutants/run.sh <id>``), and each was
-killed.
+The mutant table ``dv/mutants/mutants.tsv`` holds 47 one-line RTL faults, and
+``make mutants`` in the last ``.ci/run`` killed all 47. Rows M044 to M052
+were also run alone (``dv/mutants/run.sh <id>``), and each was killed.
 
 Formal proofs
 =============
@@ -398,23 +386,22 @@ each cover task reaches every cover point.
      - 1,231 s (314 s)
      - 2 s (0 s)
 
-The correlator bounds cover the first duplicate resolution and the whole
-pipeline. All keys of the harness share right bucket 0, so the interlock
-issues one operation every six cycles with one way and every seven with two,
-from cycle 3. A duplicate resolution needs two inserts and two tick commits
-of one key. The check of the fourth operation is sampled at step 28 with one
-way and step 32 with two (a check is sampled one cycle after it occurs), so
-bounds of 29 and 33 steps include it, and the cover run reaches it at those
-steps. The cover run also reaches an order matched to a committed tick
-(steps 22 and 25).
+The bounds of ``corr_no_duplicate`` cover the first duplicate resolution and
+the whole pipeline. All keys of the harness share right bucket 0, so the
+interlock issues one operation every six cycles with one way and every seven
+with two, from cycle 3. A duplicate resolution needs two inserts and two tick
+commits of one key. The check of the fourth operation is sampled at step 28
+with one way and step 32 with two (one cycle after it occurs), so bounds of
+29 and 33 steps include it. The cover run reaches it at those steps, and
+reaches an order matched to a committed tick at steps 22 and 25.
 
-One way a half is the smallest size at which two inserts of one key collide,
-and a third tick then goes to the stash. Two ways add a second level to the
+One way a half is the smallest size at which two inserts of one key collide
+and a third tick goes to the stash. Two ways add a second level to the
 selection tree and a choice of free way. A one-entry queue does not slow the
-issue of the harness operations, but an insert waits at most a few cycles in
-it. The harness keeps only the low 7 bits of its time count, which cannot
-overflow within the bounds (an assertion of the harness checks this), so the
-solver sees no full-width time adders.
+issue of the harness operations, and an insert waits in it a few cycles at
+most. The harness keeps only the low 7 bits of its time count to keep
+full-width time adders out of the solver, and an assertion of the harness
+checks that the count cannot overflow within the bounds.
 
 An unbounded proof of ``corr_no_duplicate`` would need invariants that bound
 the age of every stored entry by the sweeper position, because deadlines
@@ -439,15 +426,14 @@ Method
 ``make synth UNIT=<unit>`` synthesizes one unit at full size with Yosys and
 times it with OpenSTA at the ASAP7 slow corner, with the project SDC, ideal
 clocks and no wires, so its slack is an estimate. ``make synth UNIT=gsb_top``
-synthesizes each unit in its own Yosys run, keeps its netlist, and reuses it
-while the unit's sources and the synthesis script are unchanged. The
-top-level glue (core reset synchronizer, busy and interrupt ORs) is
-synthesized with the units as black boxes, and one OpenSTA run times the
-assembled hierarchical netlist, so every path between units is timed. The run
-also writes ``boundary.txt``, which lists for each unit instance every output
-bus driven by logic and every input bus that passes through logic before its
-first flop, with the latest arrival, the latest accepted arrival and the
-worst slack.
+synthesizes each unit in its own Yosys run and reuses its netlist while the
+unit's sources and the synthesis script are unchanged. The top-level glue
+(core reset synchronizer, busy and interrupt ORs) is synthesized with the
+units as black boxes, and one OpenSTA run times the assembled hierarchical
+netlist, so every path between units is timed. The run also writes
+``boundary.txt``, which lists for each unit instance every output bus driven
+by logic and every input bus that passes through logic before its first flop,
+with the latest arrival, the latest accepted arrival and the worst slack.
 
 The SDC times every path between two clock domains against a maximum delay
 of one period of the faster clock, counted on the data path alone, and leaves
@@ -462,8 +448,9 @@ target, and for ``gsb_top`` the flagged crossings are also listed in
 ``boundary.txt``. Only the worst path to each endpoint is classified, so a
 second path to an endpoint that already has a worse one is not checked.
 
-The synthesis runs were made on an RTL before the last fixes and have not
-been repeated on the final RTL.
+The synthesis figures are of an earlier RTL. The whole-design run predates
+the last fixes, and the unit rows also predate the register alignment and
+probe checker status changes.
 
 Units
 -----
@@ -473,8 +460,7 @@ target is 420 ps (20% of the core period) in the core clock and 512 ps in the
 port clock. Area is standard-cell area only, because the macro libraries
 carry none. The port row is port 0. The other seven ports have their own
 netlists, because the port index is folded into constants, and differ from
-it by less than 0.5% in cells. The rows come from each unit's own run before
-the register alignment and probe checker status changes.
+it by less than 0.5% in cells.
 
 .. list-table::
    :header-rows: 1
@@ -562,13 +548,13 @@ Each port has 4,207 crossing endpoints, and none is flagged.
 Whole design
 ------------
 
-The figures of ``make synth UNIT=gsb_top`` are given below. The target is no
-negative slack. The correlator, control, router, histogram, probe generator,
-probe checker and DMA netlists were synthesized again for this run and have
-425,168, 2,483, 41,253, 83,842, 53,425, 119,298 and 25,113 cells, within 3%
-of the unit rows above. The classifier, port and time base netlists came
-from sources that differ from those of this run only in values of the layout
-configuration, which these full-size units do not read.
+The figures of ``make synth UNIT=gsb_top`` are given below against a target
+of no negative slack. The correlator, control, router, histogram, probe
+generator, probe checker and DMA netlists were synthesized again for this run
+and have 425,168, 2,483, 41,253, 83,842, 53,425, 119,298 and 25,113 cells,
+within 3% of the unit rows above. The classifier, port and time base
+netlists were reused from sources that differ from those of this run only in
+values of the layout configuration, which these full-size units do not read.
 
 ==============================  ===============================================
 Quantity                        Measured
@@ -608,20 +594,19 @@ Method
 ``make netlist_test`` synthesizes ASAP7 netlists one unit at a time at
 ``GSB_CFG_GATE``, checks the reset release from X in Icarus on the whole
 netlist and on the units that drive the control outputs, and then runs each
-unit netlist in turn inside the RTL top level in Verilator. The whole
-``GSB_CFG_GATE`` netlist (653,908 cells) does not fit a Verilator build in
-the machine's memory, which is why the units run one at a time.
-``NETLIST_STEPS`` selects steps, and ``NETLIST_MEM_GB`` caps each unit build
-and run (16 GB unless given).
+unit netlist in turn inside the RTL top level in Verilator. The units run one
+at a time because the whole ``GSB_CFG_GATE`` netlist (653,908 cells) does
+not fit a Verilator build in the machine's memory. ``NETLIST_STEPS`` selects
+steps, and ``NETLIST_MEM_GB`` caps each unit build and run (16 GB unless
+given).
 
 Each build takes the synthesized unit behind a shell in ``dv/gate/shell``
-that carries the unit's RTL ports and parameters, leaves that unit's RTL file
-out, and keeps every other unit in RTL with its assertions on. The port build
-replaces port 0 only, and the other ports run the port RTL. The system
-testbench runs ``basic`` at ``GSB_CFG_GATE`` for the control, time base,
-port, classifier, correlator, sample router and histogram netlists. The probe
-and DMA testbenches are written for the reduced configuration with eight
-ports, so the probe generator, probe checker and DMA are synthesized at
+that carries the unit's RTL ports and parameters, and keeps every other unit
+in RTL with its assertions on. The port build replaces port 0 only. The
+system testbench runs ``basic`` at ``GSB_CFG_GATE`` for the control, time
+base, port, classifier, correlator, sample router and histogram netlists. The
+probe and DMA testbenches are written for the reduced configuration with
+eight ports, so the probe generator, probe checker and DMA are synthesized at
 ``GSB_CFG_SMALL`` and run the probe run ``latency`` (the probe testbench has
 no ``basic``) and the DMA run ``basic``.
 
@@ -629,44 +614,41 @@ A unit passes only if its run prints TEST PASSED and exactly the checked
 totals of the same run on RTL: the system scoreboard totals, the per-stream,
 per-lane and per-histogram probe counters, or the per-ring DMA counts with
 the NumPy recomputation of the histograms. A build defines
-``GSB_NETLIST_<UNIT>`` for its unit, and the system testbench drops the
-sweep-position probes inside the correlator only in the correlator build,
-because they read correlator internals. They only place frames and sample
-cover points.
+``GSB_NETLIST_<UNIT>`` for its unit. The correlator build drops the
+sweep-position probes of the system testbench, which read correlator
+internals and only place frames and sample cover points.
 
 The system testbench's ``basic`` run follows the configured port count. A
 frame meant for an absent port p is sent on port p modulo the port count, the
 port register loops cover the present ports only, and the XGMII lanes of
 absent ports stay idle and are checked for idle on transmit. Several other
-runs of that testbench address registers of ports 2 to 7, or expect four
+runs of that testbench address registers of ports 2 to 7 or expect four
 stash entries, so they run only at the reduced and full sizes (at the layout
 configuration, ``port_reset``, ``random_a``, ``ingress_jumbo``,
 ``sweep_hold``, ``flush`` and ``table_full`` fail for that reason).
 
 Verilator takes the platform's combinational cell models and the project's
 own models of the two flops that synthesis uses (``dv/gate/asap7_flops.sv``).
-The platform models build each flop from a UDP table, and Verilator updated
-such a flop before the RTL flops on the same clock edge had sampled it. With
-them the control netlist answered an AXI4-Lite read one cycle early as seen
-by the RTL top level, and assertion ``a_lite_read_answered`` stopped the
-run. The reset check from X in Icarus keeps all five platform model files.
+The platform models build each flop from a UDP table, which Verilator
+updated before the RTL flops on the same clock edge had sampled it, so the
+control netlist answered an AXI4-Lite read one cycle early. The reset check
+from X in Icarus keeps all five platform model files.
 
 Results
 -------
 
-The rows below come from three invocations of ``make netlist_test``, each
-on an RTL whose logic in the units it ran is that of the final RTL. The
-latest, on commit 8d4acb9, ran the reset check from X and the control,
+The rows below come from three invocations of ``make netlist_test``, each on
+an RTL whose logic in the units it ran is that of the present RTL. The
+invocation on commit 8d4acb9 ran the reset check from X and the control,
 sample router, probe checker and correlator rows (``NETLIST_STEPS``) with two
-compile jobs beside layouts, and passed in 1 h 43 min of wall time, 7,921 s
-of CPU and 7.7 GB at most (the Icarus build of the whole netlist). One on
-commit 29ec9b1 ran the time base, port and classifier rows, whose RTL is
-unchanged since. The DMA, histogram engine and probe generator rows come
-from an earlier whole invocation (3 h 38 min, 17,130 s of CPU, four compile
-jobs), and the RTL of those three units has changed since only in assertions
-that synthesis leaves out.
+compile jobs, and passed in 1 h 43 min of wall time, 7,921 s of CPU and
+7.7 GB at most (the Icarus build of the whole netlist). The invocation on
+commit 29ec9b1 ran the time base, port and classifier rows. The DMA,
+histogram engine and probe generator rows come from an earlier invocation of
+every step with four compile jobs (3 h 38 min, 17,130 s of CPU), and those
+three units have changed since only in assertions that synthesis leaves out.
 
-The RTL references are listed below.
+The RTL reference runs are listed below.
 
 ====================  ==============  ==========  ==========  ============
 Reference run         Configuration   Build (s)   Run (s)     Memory (GB)
@@ -803,10 +785,10 @@ cells is laid out at its full configuration, and a larger unit at
 
 Each unit is timed at the slow corner (WC, 0.63 V, 100 C) and the fast
 corner (BC, 0.77 V, 25 C) together, with parasitics extracted by OpenRCX.
-The ports carry the SDC delays of 30% of the period (maximum) and 3%
-(minimum), so every output must also hold for 3% of the period after the
-clock edge, which the flow meets with hold buffers. The flow repairs hold
-after global routing, against estimated parasitics, to a margin of 15 ps
+The ports carry SDC delays of 30% of the period (maximum) and 3% (minimum),
+so every output must also hold for 3% of the period after the clock edge,
+which the flow meets with hold buffers. The flow repairs hold after global
+routing, against estimated parasitics, to a margin of 15 ps
 (``HOLD_SLACK_MARGIN``), because the detailed route can take a few
 picoseconds back.
 
@@ -823,22 +805,21 @@ A unit passes when every net is routed, the detailed router reports no DRC
 violation and no setup or hold slack is negative at either corner.
 ``syn/pnr/report.py`` reads the flow's reports and fails on a missing report
 or section, a line it cannot parse, or a violation. The flow reports the
-worst slack over both corners, so the slack columns give that worst figure
-and name the corner that sets it. ``report.py`` also prints the worst
-crossing slack, taken from the path group of the crossing exception (``path
-delay``) in the flow's final report, and prints none for a unit with one
-clock. Only ``gsb_port`` and the layouts of its two crossing FIFOs have two
-clocks, and the two FIFOs are laid out (layout table).
+worst slack over both corners, so the slack columns give that figure and
+name the corner that sets it. ``report.py`` also prints the worst crossing
+slack, from the path group of the crossing exception (``path delay``) in the
+flow's final report, for the units with two clocks. These are ``gsb_port``
+and the layouts of its two crossing FIFOs.
 
 Layouts
 -------
 
-The layouts run by ``make pnr`` are listed below. The SDC column gives the
-constraints each ran with. The present SDC counts port delays from the
-unit's own flop and repairs hold to the 15 ps margin. The older two counted
-port delays from the clock source, one with the margin and one without. The
-run time is the sum of the flow steps. Cells are placed standard cells
-without fill, and the area is that of the core.
+The layouts run by ``make pnr`` are listed below. The present SDC counts
+port delays from the unit's own flop and repairs hold to the 15 ps margin.
+A row with another SDC ran on an earlier one that counted port delays from
+the clock source, with or without the margin. The run time is the sum of the
+flow steps. Cells are placed standard cells without fill, and the area is
+that of the core.
 
 .. list-table::
    :header-rows: 1
@@ -936,7 +917,7 @@ without fill, and the area is that of the core.
      - 59
      - pass
    * - gsb_dma
-     - full, first attempt
+     - full
      - 4
      - clock source, no margin
      - 40,047
@@ -949,7 +930,7 @@ without fill, and the area is that of the core.
      - 225
      - fail (hold)
    * - gsb_cls_key
-     - layout (classifier sub-module, 4 key profiles), first attempt
+     - layout (classifier sub-module, 4 key profiles)
      - 6
      - clock source, 15 ps margin
      - 27,630 (placed)
@@ -1041,22 +1022,7 @@ without fill, and the area is that of the core.
      - 42
      - pass
    * - gsb_hist
-     - layout (4 histograms, 42 macros), first attempt
-     - 4
-     - own flop, 15 ps margin
-     - 41,083 (placed)
-     - 17,163
-     - 46%
-     - not reached
-     - not reached
-     - -38.6 (worst of both corners, in clock-tree synthesis after repair)
-     - not reached
-     - 45
-     - fail: stopped in clock-tree synthesis at the flow's limit of hold
-       buffers (8,737 inserted)
-   * - gsb_hist
-     - layout (4 histograms, 42 macros), second attempt, own clock-tree
-       arguments
+     - layout (4 histograms, 42 macros), own clock-tree arguments
      - 4
      - own flop, 15 ps margin
      - 43,009 (placed, after repair)
@@ -1096,74 +1062,68 @@ without fill, and the area is that of the core.
      - 78
      - pass
 
-The ``gsb_dma`` layout took about 3 h 45 min of wall time and reached
-11.8 GB in detailed routing. After the flow's hold repair one hold path
-misses by 2.2 ps at BC, and a second attempt has not been run. The
-``gsb_cls_key`` layout stopped in clock-tree synthesis because, with port
-delays counted from the clock source, the clock insertion delay appeared as
-hold violation on every registered input.
+Every passing layout except that of ``gsb_sample_router`` is of the present
+RTL of its unit. The runs were recorded as follows:
 
-The ``gsb_cls_parse``, ``gsb_port_regs``, ``gsb_pnr_port_ptx_fifo`` and
-``gsb_pnr_port_rec_fifo`` layouts ran on commit 7bb706d, whose classifier,
-port register and FIFO RTL is unchanged since, with three cores beside other
-layouts and test builds. They reached 9.5, 3.9, 2.9 and 3.6 GB, in 1 h 59
-min, 18 min, 24 min and 32 min of wall time. The crossing slack of each FIFO
-is that of the path group of its crossing exception. The ``gsb_port_rx_admit``
-layout ran on commit f92fe1a, with two cores, in 17 min and 2.0 GB. The
-``gsb_corr_ring`` layout ran on commit 46d250c, the ring RTL with
-retirement by sequence number and its RAM of tick marks, with four cores, in
-44 min and 5.2 GB.
+* The ``gsb_control`` layout ran on commit 8d4acb9, with two cores, in
+  26 min and 3.3 GB.
+* The ``gsb_sample_router`` layout ran on an earlier RTL, with six cores, in
+  2 h 29 min and 8.6 GB. That RTL predates one changed line of the router's
+  register decode (address bits 1:0 now take part in it) and the sizing of
+  its map registers by the probe stream count, which leaves the same
+  registers at the layout configuration.
+* The ``gsb_port_rx``, ``gsb_port_tx`` and ``gsb_time_replica`` layouts ran
+  with four cores, in 50, 49 and 63 min and 5.3, 3.3 and 4.8 GB.
+* The ``gsb_dma`` layout ran with four cores, in about 3 h 45 min and
+  11.8 GB.
+* The ``gsb_cls_parse``, ``gsb_port_regs``, ``gsb_pnr_port_ptx_fifo`` and
+  ``gsb_pnr_port_rec_fifo`` layouts ran on commit 7bb706d, with three cores,
+  in 1 h 59 min, 18 min, 24 min and 32 min and 9.5, 3.9, 2.9 and 3.6 GB.
+* The ``gsb_port_rx_admit`` layout ran on commit f92fe1a, with two cores, in
+  17 min and 2.0 GB.
+* The ``gsb_corr_ring`` layout ran on commit 46d250c, with four cores, in
+  44 min and 5.2 GB.
+* The ``gsb_hist`` layout ran on commit 29ec9b1, with four cores, and was
+  stopped after 69 min.
+* The ``gsb_corr_regs`` layout ran on commit 29ec9b1, with two cores, in
+  1 h 14 min and 6.8 GB.
+* The ``gsb_port_asm`` layout ran on commit 29ec9b1, with two cores, in
+  1 h 21 min and 5.0 GB.
 
-The first ``gsb_hist`` layout stopped in clock-tree synthesis. Its 42 RAMs
-(84 clock pins) got a clock tree of their own whose long leaf nets clocked
-the statistics RAMs about 190 ps after the flops that write them, so hold
-at their write-data pins missed by up to 215 ps before repair. The flow
-configuration now gives ``gsb_hist`` its own clock-tree arguments (one
-cluster per RAM, buffers allowed over the RAM rows, a buffer every 40 um).
-The clock-tree step alone with these arguments on the same placement, with
-hold repair to the 15 ps margin, inserted 1,667 hold buffers and left +19.0
-ps at WC and +10.1 ps at BC, with setup met (+454 ps).
+Detailed routing set the peak memory of the ``gsb_dma``,
+``gsb_sample_router``, ``gsb_port_rx``, ``gsb_port_tx`` and
+``gsb_time_replica`` layouts.
 
-The second ``gsb_hist`` layout, with these arguments, ran on commit 29ec9b1
-with four cores. Clock-tree synthesis again met hold after repair with 1,667
-hold buffers. After global routing, the leaf nets from the clock buffers to
-the RAM clock pins carried up to 405 ps of wire delay (960 ps slew at the
-write clock of a statistics RAM), and hold repair against the global-route
-parasitics inserted 123 more buffers and left -311.2 ps at BC, with 883
-endpoints at the RAM write-data pins failing. The run was stopped at the
-start of detailed routing after 69 minutes, because the unit could no
-longer pass. The probable cause, not confirmed by a run, is that with
-obstruction awareness off the clock tree placed its buffers over the RAMs,
-and placement legalization moved them off the macros, which lengthened the
-leaf nets. Both attempts are listed, and an obstruction-aware tree with a
-buffer beside each RAM clock pin has not been tried.
+Failed layouts
+--------------
 
-The ``gsb_port_asm`` layout ran on commit 29ec9b1, whose port RTL is
-unchanged since, with two cores beside other layouts, in 1 h 21 min of wall
-time and 5.0 GB. The ``gsb_corr_regs`` layout ran on the same commit, whose
-correlator register RTL is unchanged since, with two cores, in 1 h 14 min
-and 6.8 GB. The ``gsb_control`` layout ran on commit 8d4acb9, the
-control RTL that sets MAP_DIRTY only on map writes, with two cores, in 26 min
-and 3.3 GB.
+The ``gsb_dma`` layout routes with 0 DRC and meets setup, but after the
+flow's hold repair one hold path misses at BC. It ran with the earlier SDC,
+whose hold repair had no margin for the few picoseconds that the detailed
+route takes back, which is the probable cause. A second attempt has not been
+run.
 
-The sample router reached 8.6 GB in detailed routing and took 2 h 29 min of
-wall-clock time. Its layout is of the RTL before unaligned register accesses
-moved to the AXI4-Lite slave, which changed one line of the router's register
-decode (address bits 1:0 now take part in it). The router's map registers
-have since been sized by the probe stream count instead of the lane count,
-which at the layout configuration (2 lanes, 2 streams) leaves the same
-registers. Neither change has been laid out.
+The ``gsb_cls_key`` layout stopped in clock-tree synthesis at the flow's
+limit of hold buffers. It ran with port delays counted from the clock
+source, so the clock insertion delay appeared as hold violation on every
+registered input (section 8.1). It has not been run with the present SDC.
 
-The wall-clock time and peak memory of the port sub-module layouts are
-listed below. The peak is the largest resident size of any flow step.
-
-=================  ====================  =================  =================
-Sub-module         Wall-clock (min)      Peak memory (GB)   Largest step
-=================  ====================  =================  =================
-gsb_port_rx        50                    5.3                detailed routing
-gsb_port_tx        49                    3.3                detailed routing
-gsb_time_replica   63                    4.8                detailed routing
-=================  ====================  =================  =================
+The ``gsb_hist`` layout meets setup after global routing but fails hold at the write-data pins of
+its statistics RAMs. The flow configuration gives the unit its own
+clock-tree arguments (one cluster per RAM, buffers allowed over the RAM rows,
+a buffer every 40 um), because the default tree clocked the statistics RAMs
+about 190 ps after the flops that write them. With these arguments
+clock-tree synthesis meets hold after repair with 1,667 hold buffers. After
+global routing, the leaf nets from the clock buffers to the 84 RAM clock pins
+carry up to 405 ps of wire delay (960 ps slew at the write clock of a
+statistics RAM), and hold repair against the global-route parasitics
+inserted 123 more buffers and left 883 endpoints at the RAM write-data pins
+failing. The run was stopped at the start of detailed routing, because the
+unit could no longer pass. The probable cause, not confirmed by a run, is
+that with obstruction awareness off the clock tree placed its buffers over
+the RAMs, and placement legalization moved them off the macros, which
+lengthened the leaf nets. An obstruction-aware tree with a buffer beside each
+RAM clock pin has not been tried.
 
 Sub-module layouts
 ------------------
@@ -1176,8 +1136,8 @@ file list, the layout configuration, the flow configuration and the SDC of
 the units, with the same port budgets. A sub-module that the unit
 instantiates several times with the same parameters is laid out once.
 ``make pnr UNIT=<unit>`` runs the layouts of one unit one after another. The
-cells that no sub-module layout covers are the unit's own logic between its
-sub-modules, and they are timed only by ``make synth``.
+unit's own logic between its sub-modules (the "not covered" rows below) gets
+no layout and is timed only by ``make synth``.
 
 The sub-modules differ from the units in three ways:
 
@@ -1246,8 +1206,8 @@ index that each compares.
      -
      -
 
-The ring row was measured before the tick marks were added, which give each
-ring a further RAM macro (6 in the ring of the layout table, 5 before).
+The ring row predates the tick marks, which give each ring a further RAM
+macro (6 in the ring of the layout table, 5 before).
 
 The bank queue is cut to 4 entries and the stash to 2 because with 16 and 4
 each bank is 69,911 to 70,308 cells (flow synthesis of the whole correlator,
@@ -1412,8 +1372,8 @@ Units without a passing layout
 ------------------------------
 
 The units below have no passing layout. Their cell counts are those of the
-flow's own synthesis, which ``make pnr_synth UNIT=<unit>`` runs alone.
-Layouts stopped unfinished are not counted as attempts.
+flow's own synthesis, which ``make pnr_synth UNIT=<unit>`` runs alone. A
+layout stopped unfinished is not counted as an attempt.
 
 .. list-table::
    :header-rows: 1
@@ -1426,61 +1386,52 @@ Layouts stopped unfinished are not counted as attempts.
    * - gsb_probe_chk
      - layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples)
      - 34,836 (measured with 2 pending frames per port)
-     - Not run for lack of machine time. The pending depth stays at 4. In a
-       copy with the depth set to 2, six unit runs deadlock because their
-       source offers the verdicts of all ports in one order, which the
-       classifier never does (Interface Specification, Probes, Open frames
-       of one port), and the ``open_frames`` runs, whose source keeps the
-       classifier's order, pass. The 30 counters at full width take 11,441
-       cells in the register block.
+     - Not run for lack of machine time. The pending depth stays at 4,
+       because with a depth of 2 six unit runs deadlock. Their source offers
+       the verdicts of all ports in one order, which the classifier never
+       does (Interface Specification, Probes, Open frames of one port), and
+       the ``open_frames`` runs, whose source keeps the classifier's order,
+       pass. The 30 counters at full width take 11,441 cells in the register
+       block.
    * - gsb_dma
      - full
      - 28,513
-     - The first attempt misses hold by 2.2 ps at BC (layout table). A
-       second attempt has not been run.
+     - Misses hold at BC (section 8.3).
    * - gsb_time_base
      - full
      - 42,142
-     - A layout of the time base RTL before the CAP_U and negative wall time
-       fixes was stopped in its second detailed-routing pass at 14.2 GB, to
-       keep the machine's memory for the test runs beside it, and is not
-       counted as an attempt. It had 48,441 placed cells on 7,139 um2 (49%),
-       met hold after clock-tree synthesis with 14 hold buffers, and had
-       +449.8 ps setup slack at WC after global routing. The layout of the
-       present RTL has not been run.
+     - The layout of the present RTL has not been run. A layout of an
+       earlier RTL, before the CAP_U and negative wall time fixes, was
+       stopped in its second detailed-routing pass at 14.2 GB to keep memory
+       for the test runs beside it. It had 48,441 placed cells on 7,139 um2
+       (49%), met hold after clock-tree synthesis with 14 hold buffers, and
+       had +449.8 ps setup slack at WC after global routing.
    * - gsb_hist
      - layout (4 histograms, 42 macros)
      - 36,287
-     - Two attempts, both failing hold at the RAM write-data pins (layout
-       table). The first stopped in clock-tree synthesis, and the second,
-       with the unit's own clock-tree arguments, left -311.2 ps at BC after
-       global routing.
+     - Misses hold at the write-data pins of its RAMs (section 8.3).
    * - gsb_port
      - layout, as 8 sub-modules
      - 66,170
      - Every sub-module passes (``gsb_port_rx``, ``gsb_port_tx``,
        ``gsb_time_replica``, ``gsb_port_regs``, ``gsb_port_rx_admit``,
        ``gsb_port_asm`` and the two crossing FIFOs), and the port's own
-       logic between them gets no layout. At full size the unit is 90,474 cells, 43,217 of them in its
-       three clock-crossing FIFOs.
+       logic between them gets no layout. At full size the unit is 90,474
+       cells, 43,217 of them in its three clock-crossing FIFOs.
    * - gsb_correlator
      - layout, as 3 sub-modules
      - 244,390
      - ``gsb_corr_ring`` and ``gsb_corr_regs`` pass. The bank has not been
-       laid out, for lack of machine time. The flow's
-       synthesis passes, with 1,936 bits in each bank's result queue as the
-       largest inferred memory.
+       laid out, for lack of machine time. The flow's synthesis passes, with
+       1,936 bits in each bank's result queue as the largest inferred
+       memory.
    * - gsb_classifier
      - layout, as 5 sub-modules
      - 132,691
-     - ``gsb_cls_parse`` passes. The first layout of ``gsb_cls_key``
-       stopped in clock-tree synthesis (layout table). A ``gsb_cls_exit``
-       layout on commit 46d250c (four cores) met setup (+448.2 ps at WC)
-       and hold (+16.4 ps) after global routing, on 6,266 um2 at 48%, and
-       was stopped in its third detailed-routing pass with 1,331 DRC
-       violations left, 1 h 31 min after it started, for lack of machine
-       time. The match stage and rule registers have not been laid out,
-       for lack of machine time.
-
-The own logic of the port, correlator and classifier between their
-sub-modules (4.6%, 5.3% and 3.7% of their cells) gets no layout.
+     - ``gsb_cls_parse`` passes, and ``gsb_cls_key`` stopped in clock-tree
+       synthesis (section 8.3). A ``gsb_cls_exit`` layout on commit 46d250c,
+       with four cores, met setup (+448.2 ps at WC) and hold (+16.4 ps)
+       after global routing, on 6,266 um2 at 48%, and was stopped in its
+       third detailed-routing pass with 1,331 DRC violations left, 1 h 31
+       min after it started, for lack of machine time. The match stage and
+       rule registers have not been laid out, for lack of machine time.
