@@ -83,7 +83,7 @@ The repository holds the folders below.
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi models of the correlator protocol and bank pipeline |
 | `syn/` | elaboration, synthesis, timing and layout scripts, SDC, lint waivers |
-| `sw/` | C register header, checked against the register tables and the testbench register package by the unit test `reg_names`, and against the design by the `top_sys` runs `regmap` (every header address, and the words around them read and written) and `regmap_a` to `regmap_l` (one read of every aligned word of the mapped blocks, which must answer OKAY exactly at the header addresses) |
+| `sw/` | C register header, checked against the register tables and the testbench register package by the unit test `reg_names` and against the design by the `top_sys` runs `regmap` and `regmap_a` to `regmap_l` |
 
 ## 3. Building and testing
 
@@ -92,9 +92,9 @@ needs and runs `make lint`, `make elab`, `make formal` and `make test` side by
 side, then `make coverage` and `make mutants`, and prints the wall-clock and
 CPU seconds of each phase. Its steps take their job slots from one pool of
 one slot per core. Run by hand, `make test` takes `JOBS` slots, one per core
-unless given. The tests need Verilator and Python 3 with NumPy, and scapy is needed
-only to regenerate the frame templates of `dv/tests/cases`. The targets are
-listed below.
+unless given. The tests need Verilator and Python 3 with NumPy, and scapy is
+needed only to regenerate the frame templates of `dv/tests/cases`. The
+targets are listed below.
 
 | Target | What it does |
 |---|---|
@@ -115,22 +115,26 @@ listed below.
 | `make clean` | removes `build/` |
 
 A test given as `<test>/<run>` runs that run alone, and a run that uses 300 s
-of CPU time (`TEST_TIMEOUT`) fails. The Implementation Results give the test
-builds, the configurations and every measured figure in full.
+of CPU time (`TEST_TIMEOUT`) fails. The whole design is past what the
+OpenROAD flow handles on one machine, so `make pnr` lays it out unit by unit
+from one flow configuration and SDC. Units past about 40,000 cells are laid
+out at `GSB_CFG_LAYOUT`, and the port, correlator and classifier as their
+sub-modules. The Implementation Results give the configurations and every
+measured figure in full.
 
 ## 4. Measured results
 
 The main results are listed below against the targets of the requirements.
 Top-level runs use the reduced configuration unless they are in `top_full`.
 
-| Quantity | Target | Measured | Measured by |
+| Quantity | Target | Measured | Make target |
 |---|---|---|---|
 | One-way probe latency through a fixed delay, ports at +100 and -100 ppm | within 1 ns after lock | 0.438 ns worst | `make test` (`top_probe`) |
 | PRBS bit errors in locked words | exact | exact on every lane, relock after bursts | `make test` (`top_probe`, `probe_chk`) |
 | Commit write to generation boundary under full load | 64 core cycles | 35 cycles (register), 36 with a DMA ring full | `make test` (`top_sys`, `top_dma`) |
 | Eight ports of 64-byte frames at line rate, reduced size | nothing lost | 0 table full, 0 ingress overruns, bank use 0.31 to 0.33 | `make test` (`top_sys` run `worst`) |
 | Full-size table at full rate, 100 us age limit | about 30% load, nothing lost | 0.28 to 0.30 operations per cycle per bank, 0 table full | `make test` (`corr_full` run `stream`) |
-| Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns (RTL before the last fixes) | `make full_long` |
+| Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns (earlier RTL) | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 0 dropped, 31 bursts outstanding at peak | `make test` (`dma`, `top_dma`) |
 | Histograms recomputed from the DMA records with NumPy | exact | 0 differences | `make test` (`top_dma` run `basic`) |
 | RTL lines and branches | 90% | 99.2% and 98.2% | `make coverage` |
@@ -138,9 +142,9 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | One-line RTL faults | every one killed or waived | 47 of 47 killed | `make mutants` |
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
 | Further seeds of the random run | every seed passes | 20 of 20 | `make seeds N=20` |
-| Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +523 ps, ports +1,250 ps, crossings +1,066 ps (estimate, RTL before the last fixes) | `make synth UNIT=gsb_top` |
-| Layouts routed with 0 DRC and no negative slack | every unit | 13 pass on the present RTL (9 of them with the present SDC), `gsb_sample_router` passed on an earlier RTL, `gsb_dma` misses hold by 2.2 ps, `gsb_hist` misses hold at its RAMs in two attempts, `gsb_cls_key` stopped in clock-tree synthesis, the rest not run | `make pnr` |
-| Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass, all known (three invocations, each unit on its present RTL) | `make netlist_test` |
+| Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +523 ps, ports +1,250 ps, crossings +1,066 ps (estimate, earlier RTL) | `make synth UNIT=gsb_top` |
+| Layouts routed with 0 DRC and no negative slack | every unit | 13 pass on the present RTL (9 of them with the present SDC) and `gsb_sample_router` on an earlier RTL, `gsb_dma` and `gsb_hist` miss hold, `gsb_cls_key` stopped in clock-tree synthesis, the rest unfinished or not run | `make pnr` |
+| Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass, all known | `make netlist_test` |
 
 ## 5. Known issues
 
@@ -148,22 +152,28 @@ The known issues are listed below, each with its reason.
 
 | Item | Reason |
 |---|---|
-| DMA layout misses hold | The first layout of `gsb_dma` routes with 0 DRC and meets setup, but one hold path misses by 2.2 ps at the fast corner. A second attempt has not been run. |
-| Units not laid out | `gsb_time_base`, `gsb_probe_chk`, the correlator bank, and the classifier match stage, key, rule registers and exit have no passing layout. `gsb_cls_key` stopped in clock-tree synthesis at its first attempt, and the layout of the sample router is of an earlier RTL (Implementation Results, Place and route). |
-| Histogram engine layout misses hold at its RAMs | In two attempts the clock of the 42 RAM macros of `gsb_hist` arrived late enough for hold at their write-data pins to fail, first in clock-tree synthesis and then by 311.2 ps at the fast corner after global routing with the unit's own clock-tree arguments. An obstruction-aware clock tree with a buffer beside each RAM clock pin has not been tried. |
+| DMA layout misses hold by 2.2 ps | It ran with the earlier SDC, whose hold repair had no margin, which is the probable cause, and no second attempt has been run. |
+| Histogram engine layout misses hold at its RAMs | After global routing the clock leaf nets to the 84 RAM clock pins carry up to 405 ps of wire delay, probably because legalization moved the clock buffers off the macros. |
+| Classifier key stage layout stopped in clock-tree synthesis | It ran with port delays counted from the clock source and has not been run with the present SDC. |
+| Units and sub-modules without a finished layout | `gsb_time_base`, `gsb_probe_chk`, the correlator bank and the classifier match stage, rule registers and exit have not been laid out to the end, for lack of machine time and memory. |
+| Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
+| Sample router layout of an earlier RTL | One line of its register decode has changed since, and the change has not been laid out. |
+| Synthesis and full-size run of an earlier RTL | `make synth` and `make full_long` have not been repeated on the present RTL. |
+| CI past the half-hour aim | The last `.ci/run` took 4,628 s of wall time on four cores, 3,466 s of it in the test phase. |
+| Last CI run not repeated | The last `.ci/run` failed only `top_sys` run `unaligned`, whose register list has since been fixed and passes, and the whole run has not been repeated. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 and 33 cycles, and sweeps are checked only in simulation. |
-| Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router. Longer sequences are checked only in simulation. |
-| CI time | The last `.ci/run` took 4,628 s wall and 11,115 s CPU on four cores shared with two layouts and a gate-level run, past the half-hour aim. On a 2-core machine it needs about 95 minutes of the 120-minute limit. |
+| Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router, and longer sequences are checked only in simulation. |
 | Intake stalls at the layout configuration | The four-entry bank queue of `GSB_CFG_LAYOUT` stalls the correlator intake one cycle per sweep in a one-bank burst (`corr_layout` run `burst`, a listed known failure). |
 | Frames in the first 50 ns after a SYNC are ignored | The port ignores frames for 20 port cycles after its SYNC while the replica loads the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port, as the specification allows. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response, so the interconnect must be reset with the core. |
-| Port-domain overruns at a port reset not exercised | A port reset discards every count not yet added to the port's counters, and `port_reset` run `reset_carry` checks it for gap errors. An ingress overrun waiting in the port domain needs a clock-crossing FIFO short of room, which only a fault causes, so that case rests on the design argument. |
+| Port-domain overruns at a port reset not exercised | A port reset discards every count not yet added to the port's counters, which `port_reset` run `reset_carry` checks for gap errors, but a waiting ingress overrun needs a clock-crossing FIFO short of room, which only a fault causes. |
 | Late apply in the replicas of a change armed close to its time | A change armed with its time past or too close applies in each replica only when its announcement arrives, and samples across the two epochs get the step flag. |
-| One requirement partly checked at the ports | The generation boundary of each frame is checked on the descriptor channel, and at the ports only through the generations of the records. |
-| Retirement by SOF time after a taken mark | A waited-for tick is named by its ring sequence number unless a later tick of its port has taken the tick's mark (after a port reset, or 128 frames later while the tick still waits). Such a tick falls back to retirement by SOF time, so a coarse set of its replica that moves time back can then reissue an order early, or release it late and lose its sample if the tick is reclaimed first. `corr_table` run `mark_taken` covers the fallback with rising times only. |
-| DMA register edge rules bracketed at the ports | `top_dma` runs `clear_edge` and `enable_edge` check the CLEAR and ENABLE rules at the block's ports. A register write lands at an unspecified edge of its AXI4-Lite span, and the testbench places a record's ring check within 1 us of the frame, so the same-edge outcomes are checked exactly only by the `dma` unit runs. |
-| Lock change bound at the receive pins set by verification | The probes chapter bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, a figure written where the specification was silent. `top_probe` runs `bit_errors` and `lock_random` hold every lock change to it (22 to 38 cycles measured). No run places a lock change during a commit barrier, and a LOCK_WINDOW or LOCK_THRESHOLD write in the middle of a window is not specified. |
-| Probe checker edge rules checked at the unit only | The LOCK_RUN, RESTART and CLEAR edge rules of the probe checker are checked by `probe_chk` runs at the unit's register port. No top-level run places such a write at a chosen cycle against the verdicts, and the clear timing is given exactly for the stream counters only. |
+| Frame generation boundary checked inside the block | The generation boundary of each frame is checked on the descriptor channel, and at the ports only through the generations of the records. |
+| Retirement by SOF time after a taken mark | A waited-for tick whose mark a later tick of its port has taken (after a port reset, or 128 frames later while it still waits) is retired by SOF time instead of by its ring sequence number, so a coarse set of its replica that moves time back can reissue an order early, or release it late and lose its sample if the tick is reclaimed first. `corr_table` run `mark_taken` covers this with rising times only. |
+| DMA register edge rules bracketed at the ports | A register write lands at an unspecified edge of its AXI4-Lite span, so `top_dma` runs `clear_edge` and `enable_edge` bracket the CLEAR and ENABLE rules, and only the `dma` unit runs check the same-edge outcomes exactly. |
+| Lock change bound set by verification | The Interface Specification (Probes) bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, a figure set by verification. `top_probe` measures 22 to 38 cycles, but no run places a lock change during a commit barrier. |
+| LOCK_WINDOW or LOCK_THRESHOLD write within a window | The specification gives no outcome for such a write. |
+| Probe checker edge rules checked at the unit only | No top-level run places a LOCK_RUN, RESTART or CLEAR write at a chosen cycle against the verdicts, and the clear timing is given exactly for the stream counters only. |
