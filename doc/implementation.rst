@@ -1098,10 +1098,9 @@ Failed layouts
 --------------
 
 The ``gsb_dma`` layout routes with 0 DRC and meets setup, but after the
-flow's hold repair one hold path misses at BC. It ran with the earlier SDC,
-whose hold repair had no margin for the few picoseconds that the detailed
-route takes back, which is the probable cause. A second attempt has not been
-run.
+flow's hold repair one hold path misses by 2.2 ps at BC. It ran with the
+earlier SDC, whose hold repair had no margin. A second attempt with the
+present SDC has not been run.
 
 The ``gsb_cls_key`` layout stopped in clock-tree synthesis at the flow's
 limit of hold buffers. It ran with port delays counted from the clock

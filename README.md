@@ -152,7 +152,7 @@ The known issues are listed below, each with its reason.
 
 | Item | Reason |
 |---|---|
-| DMA layout misses hold by 2.2 ps | It ran with the earlier SDC, whose hold repair had no margin, which is the probable cause, and no second attempt has been run. |
+| DMA layout misses hold by 2.2 ps | It ran with the earlier SDC, whose hold repair had no margin, and no second attempt has been run. |
 | Histogram engine layout misses hold at its RAMs | After global routing the clock leaf nets to the 84 RAM clock pins carry up to 405 ps of wire delay, probably because legalization moved the clock buffers off the macros. |
 | Classifier key stage layout stopped in clock-tree synthesis | It ran with port delays counted from the clock source and has not been run with the present SDC. |
 | Units and sub-modules without a finished layout | `gsb_time_base`, `gsb_probe_chk`, the correlator bank and the classifier match stage, rule registers and exit have not been laid out to the end, for lack of machine time and memory. |
