@@ -177,22 +177,21 @@ Model checks
 ------------
 
 ``make model`` runs the two Murphi models of the correlator with one verifier
-thread per core. The results of its last run are given below.
+thread per core. The results of its run on commit 686699f are given below.
 
 ==================  ==============  =========  ============  ===============
 Model               States          Time (s)   Limit (s)     Result
 ==================  ==============  =========  ============  ===============
-``corr_protocol``   445,505         8          300           no error found
-``corr_pipeline``   2,080,362       24         300           no error found
+``corr_protocol``   445,505         6          300           no error found
+``corr_pipeline``   2,080,362       18         300           no error found
 ==================  ==============  =========  ============  ===============
 
 Further seeds and the full-size run
 -----------------------------------
 
 ``make seeds N=20`` ran on commit 51885d3, whose RTL is the present RTL, as
-one stream in 53 min of wall time. ``make full_long`` ran on an earlier RTL,
-before the last fixes of the time base, correlator, port, probe checker,
-control and router, on four cores with one compile job. The results are
+one stream in 53 min of wall time. ``make full_long`` ran on commit
+686699f, whose RTL is the present RTL, with one compile job. The results are
 given below.
 
 .. list-table::
@@ -213,10 +212,8 @@ given below.
        distinct ticks within one age limit, 35,712 frames, descriptors and
        verdicts, 13,315 samples and histogram requests and 1,024 bins
        checked, 0 table full, 0 ingress overruns, stash peak 0, bank use
-       0.319 to 0.325, 0 commits past 64 cycles. 2,759 s wall (build
-       1,820 s, ``worst_short`` 122 s, long run 815 s), 773 s CPU (build
-       485 s, ``worst_short`` 42 s, long run 246 s), 2.27 GB in the C++
-       compile and 0.13 GB in the simulator
+       0.319 to 0.325, 0 commits past 64 cycles. 789 s wall and 784 s CPU
+       for build and both runs, 2.32 GB at most
 
 Layout configuration
 --------------------

@@ -134,7 +134,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Commit write to generation boundary under full load | 64 core cycles | 35 cycles (register), 36 with a DMA ring full | `make test` (`top_sys`, `top_dma`) |
 | Eight ports of 64-byte frames at line rate, reduced size | nothing lost | 0 table full, 0 ingress overruns, bank use 0.31 to 0.33 | `make test` (`top_sys` run `worst`) |
 | Full-size table at full rate, 100 us age limit | about 30% load, nothing lost | 0.28 to 0.30 operations per cycle per bank, 0 table full | `make test` (`corr_full` run `stream`) |
-| Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns (earlier RTL) | `make full_long` |
+| Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 0 dropped, 31 bursts outstanding at peak | `make test` (`dma`, `top_dma`) |
 | Histograms recomputed from the DMA records with NumPy | exact | 0 differences | `make test` (`top_dma` run `basic`) |
 | RTL lines and branches | 90% | 99.2% and 98.2% | `make coverage` |
@@ -158,7 +158,7 @@ The known issues are listed below, each with its reason.
 | Units and sub-modules without a finished layout | `gsb_time_base`, `gsb_probe_chk`, the correlator bank and the classifier match stage, rule registers and exit have not been laid out to the end, for lack of machine time and memory. |
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
 | Sample router layout of an earlier RTL | One line of its register decode has changed since, and the change has not been laid out. |
-| Synthesis and full-size run of an earlier RTL | `make synth` and `make full_long` have not been repeated on the present RTL. |
+| Synthesis of an earlier RTL | `make synth` has not been repeated on the present RTL. |
 | CI past the half-hour aim | The last `.ci/run` took 4,628 s of wall time on four cores, 3,466 s of it in the test phase. |
 | Last CI run not repeated | The last `.ci/run` failed only `top_sys` run `unaligned`, whose register list has since been fixed and passes, and the whole run has not been repeated. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
