@@ -469,6 +469,13 @@ module corr_env
     return 0;
   endfunction
 
+  // A wait ends when the tick has left its ring or has gone stale
+  function automatic bit m_waits(bit [2:0] p, bit [7:0] t, bit [31:0] t16);
+    return m_in_ring(p, t, t16) && !passed(d64(32'(now16)), d64(t16) + 16'(2 * GUARD64));
+  endfunction
+
+  localparam int RETRY_SLOTS = 4;
+
   // Retire in order per port until nothing moves
   function automatic void m_retire();
     bit progress;
@@ -477,8 +484,8 @@ module corr_env
       for (int p = 0; p < NP; p++) begin
         // waiting order commits, oldest first
         for (int i = 0; i < retry_m[p].size(); i++) begin
-          if (!m_in_ring(retry_m[p][i].wait_port, retry_m[p][i].wait_tag,
-                         retry_m[p][i].wait_t16)) begin
+          if (!m_waits(retry_m[p][i].wait_port, retry_m[p][i].wait_tag,
+                       retry_m[p][i].wait_t16)) begin
             bit [2:0] wp;
             bit [7:0] wt;
             bit [31:0] wt16;
@@ -504,7 +511,8 @@ module corr_env
           end else if (f.verdict == 2) begin
             void'(ring_m[p].pop_front());
             progress = 1;
-          end else if (!(f.lk_wait && m_in_ring(f.lk_port, f.lk_tag, f.lk_t16))) begin
+          end else if (retry_m[p].size() < RETRY_SLOTS &&
+                       !(f.lk_wait && m_waits(f.lk_port, f.lk_tag, f.lk_t16))) begin
             bit [2:0] wp;
             bit [7:0] wt;
             bit [31:0] wt16;
@@ -892,7 +900,8 @@ module corr_env
     EV_IDLE,
     EV_TAG_GAP,
     EV_TAG_RESTART,
-    EV_SWEEP_SYNC
+    EV_SWEEP_SYNC,
+    EV_DRAIN
   } ev_kind_e;
 
   typedef struct {
@@ -1036,6 +1045,24 @@ module corr_env
     end
   endtask
 
+  // The retry slots of the port must all be taken, and once the time has
+  // moved on every ring must empty within the given number of core cycles
+  task automatic drain(int port, longint unsigned limit);
+    int waited;
+    case (port)
+      0: if (u_dut.g_ring[0].u_ring.slot_free) fail("retry slots of port 0 not all taken");
+      default: fail("drain: no slot probe for this port");
+    endcase
+    m_reclaim();
+    m_retire();
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!u_dut.all_idle && waited <= int'(limit));
+    if (!u_dut.all_idle) fail($sformatf("rings not drained %0d core cycles after the time moved", limit));
+  endtask
+
   // Run the queued events in time order. Per port, descriptors and verdicts
   // keep frame order because frames of one port do not overlap.
   task automatic run_events();
@@ -1066,6 +1093,7 @@ module corr_env
         EV_TAG_GAP: tag_next[events[i].id] += 8'(events[i].amount);
         // A port reset starts the port's tags again from 0
         EV_TAG_RESTART: tag_next[events[i].id] = 8'd0;
+        EV_DRAIN: drain(events[i].id, events[i].amount);
         default:  sweep_sync(events[i].key);
       endcase
     end
@@ -1079,7 +1107,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 34;
+  localparam int NUM_CASES = 35;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1116,7 +1144,8 @@ module corr_env
         "wait on a tick that reuses a cut tick's tag",
         "step back ahead of a waited-for tick",
         "step back behind a waited-for tick",
-        "wait on a tick whose mark was taken"
+        "wait on a tick whose mark was taken",
+        "step back with every retry slot taken"
     };
     return names[c];
   endfunction
@@ -1440,6 +1469,37 @@ module corr_env
         add_simple(EV_TAG_GAP, t0 + 300 * NS16, 0, 127);
         add_frame(0, 0, k3, 2, t0 + 400 * NS16, 64, 1);
         add_frame(1, 6, k1, 2, t0 + 500 * NS16, 64, 1);
+      end
+      // Port 0 holds its ring on the long bad tick of port 2 while four orders,
+      // a fifth order and a tick queue behind. The order of port 1 finds that
+      // tick PENDING and holds its ring. The replica of port 1 is then set
+      // back by 1.5 us, so its four ticks carry SOFs before the four orders
+      // of port 0. Once the long tick is retracted, the four orders take every
+      // retry slot of port 0 waiting on ticks behind the order of port 1, and
+      // the fifth order holds port 0. The four waits end when their ticks go
+      // stale, and both rings must then drain, with the samples of the fifth
+      // order and of the order of port 1.
+      34: begin
+        bit [63:0] k4, k5, k6;
+        timed = 1;
+        back_to_back = 1;
+        k4 = new_key();
+        k5 = new_key();
+        k6 = new_key();
+        add_frame(0, 3, k5, 2, t0, 64, 1);
+        add_frame(0, 2, k1, 2, t0 + 20 * NS16, 9000, 0);
+        add_frame(1, 0, k1, 2, t0 + 100 * NS16, 64, 1);
+        add_frame(1, 0, k2, 2, t0 + 200 * NS16, 64, 1);
+        add_frame(1, 0, k3, 2, t0 + 300 * NS16, 64, 1);
+        add_frame(1, 0, k4, 2, t0 + 400 * NS16, 64, 1);
+        add_frame(1, 0, k5, 2, t0 + 500 * NS16, 64, 1);
+        add_frame(0, 0, k6, 2, t0 + 600 * NS16, 64, 1);
+        add_frame(1, 1, k6, 2, t0 + 700 * NS16, 64, 1);
+        add_frame(0, 1, k1, 2, t0 + 800 * NS16, 64, 1, 0, 2'd0, 1'b0, 1500 * NS16);
+        add_frame(0, 1, k2, 2, t0 + 900 * NS16, 64, 1, 0, 2'd0, 1'b0, 1500 * NS16);
+        add_frame(0, 1, k3, 2, t0 + 1000 * NS16, 64, 1, 0, 2'd0, 1'b0, 1500 * NS16);
+        add_frame(0, 1, k4, 2, t0 + 1100 * NS16, 64, 1, 0, 2'd0, 1'b0, 1500 * NS16);
+        add_simple(EV_DRAIN, t0 + 8400 * NS16, 0, 1000);
       end
       13: random_traffic(frames_total);
       15: add_simple(EV_IDLE, now16 + 100 * NS16, 0, 300 * US16);
