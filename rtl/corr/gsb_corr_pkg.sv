@@ -94,7 +94,8 @@ package gsb_corr_pkg;
   } corr_tick_mark_t;
 
   // A waited-for tick as a ring records it: by its sequence number in the
-  // ring of its port when named is set, else by its tick time
+  // ring of its port when named is set, else by its tick time. A sequence
+  // number replaces only the low bits of the tick time.
   typedef struct packed {
     logic [PORT_W-1:0]       port;
     logic                    named;

@@ -10,8 +10,9 @@ module gsb_corr_ring
     parameter  int unsigned PORT_INDEX = 0,
     localparam int unsigned NP         = CFG.num_ports
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [DEADLINE_W-1:0] now64,
 
     // Descriptors
     input  logic                              push,
@@ -87,15 +88,24 @@ module gsb_corr_ring
   // the SOF times stand in for the order in the ring, which holds only while
   // the port's SOF times rise: the tick has left when the ring is empty or its
   // SOF is not after the last one retired. A sequence number fills only the
-  // low bits of the mark.
+  // low bits of the mark, above which the tick time is kept.
+  //
+  // A wait also ends once the tick has gone stale. After a coarse set moves a
+  // port's SOF times back, two rings can each hold their head on a tick
+  // behind the other's, and only the stale limit breaks that cycle. The tick
+  // time is taken in 256 ns units and rounded up, so the wait never ends
+  // before the table has stopped seeing the tick.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic retired(logic named, logic [ENTRY_TIME_W-1:0] mark,
-                                   logic [RING_SEQ_W-1:0] head_seq,
-                                   logic [ENTRY_TIME_W-1:0] last_time, logic empty);
+  function automatic logic retired(
+      logic named, logic [ENTRY_TIME_W-1:0] mark, logic [RING_SEQ_W-1:0] head_seq,
+      logic [ENTRY_TIME_W-1:0] last_time, logic empty, logic [DEADLINE_W-1:0] time_now);
     logic [  RING_SEQ_W-1:0] ahead;
     logic [ENTRY_TIME_W-1:0] behind;
-    ahead  = head_seq - mark[RING_SEQ_W-1:0] - 1'b1;
-    behind = last_time - mark;
+    logic [  DEADLINE_W-1:0] stale_at;
+    ahead    = head_seq - mark[RING_SEQ_W-1:0] - 1'b1;
+    behind   = last_time - mark;
+    stale_at = {mark[RING_SEQ_W+:DEADLINE_W-2], 2'b11} + DEADLINE_W'(STALE64);
+    if (passed64(time_now, stale_at)) return 1'b1;
     if (named) return !ahead[RING_SEQ_W-1];
     return empty || !behind[ENTRY_TIME_W-1];
   endfunction
@@ -385,7 +395,8 @@ module gsb_corr_ring
             slot_wait_q[s].mark,
             retired_seq[slot_wait_q[s].port],
             retired_time[slot_wait_q[s].port],
-            ring_empty[slot_wait_q[s].port]
+            ring_empty[slot_wait_q[s].port],
+            now64
         );
       end
       head_retired_q <= retired(
@@ -393,7 +404,8 @@ module gsb_corr_ring
           head_wait.mark,
           retired_seq[head_wait.port],
           retired_time[head_wait.port],
-          ring_empty[head_wait.port]
+          ring_empty[head_wait.port],
+          now64
       );
       head_checked_q <= head_state_q == HEAD_READY;
     end

@@ -258,6 +258,13 @@ module gsb_correlator
   logic           [  RING_SEQ_W-1:0] mark_seq      [NP];
   corr_rsp_t                         merged_rsp;
 
+  logic           [  DEADLINE_W-1:0] ring_now64;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ring_now64 <= '0;
+    else ring_now64 <= time64(time16(now.u));
+  end
+
   for (genvar p = 0; p < NP; p++) begin : g_ring
     gsb_corr_ring #(
         .CFG       (CFG),
@@ -265,6 +272,7 @@ module gsb_correlator
     ) u_ring (
         .clk             (clk),
         .rst_n           (rst_n),
+        .now64           (ring_now64),
         .push            (ring_push[p]),
         .push_entry      (desc_entry),
         .full            (ring_full[p]),
@@ -512,7 +520,7 @@ module gsb_correlator
     ring_rsp = result_pipe_q[1];
     if (mark_named[PW'(ring_rsp.tick.port)]) begin
       ring_rsp.tick.named = 1'b1;
-      ring_rsp.tick.mark  = ENTRY_TIME_W'(mark_seq[PW'(ring_rsp.tick.port)]);
+      ring_rsp.tick.mark[RING_SEQ_W-1:0] = mark_seq[PW'(ring_rsp.tick.port)];
     end
   end
 
