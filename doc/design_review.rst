@@ -228,9 +228,10 @@ resets and of its capture count, C28 from a reading of the counts that
 a port reset finds still waiting, C29 and C30 from top-level runs
 written from the time format and PPS rules of the time base registers, and
 C31 to C33 from a review of the probe checker against the probes chapter
-and its registers, and C34 from a reading of ring retirement after a coarse
-set of a port replica. Each fix of C1 to C3, C5, C6, C17 to C22 and C24 to
-C34 has a test that failed on the earlier design. C4 needed no fix, and for
+and its registers, C34 from a reading of ring retirement after a coarse
+set of a port replica, and C35 from an analysis of waits between rings
+after such a set. Each fix of C1 to C3, C5, C6, C17 to C22 and C24 to
+C35 has a test that failed on the earlier design. C4 needed no fix, and for
 C7 to C16 and C23 the test or run named covers the case in the present
 design. The cases are listed below.
 
@@ -689,6 +690,26 @@ design. The cases are listed below.
        more than the model in the tick's bank, and in the second case with
        no sample, the order counted unmatched and the tick expired. Run
        ``mark_taken`` covers a tick whose mark was taken.
+   * - C35
+     - A long bad tick of port 2 holds the ring of port 0, and five orders
+       and a tick of port 0 queue behind it. An order of port 1 finds that
+       tick PENDING and holds its ring. A coarse set then moves the replica
+       of port 1 back by 1.5 us, so its next four ticks carry SOFs before
+       the first four orders of port 0. Once the long tick is retracted,
+       those orders take every retry slot of port 0 waiting on the four
+       ticks, the fifth order waits for a slot, and neither ring retires
+       again.
+     - serious
+     - A wait at a ring head or in a retry slot also ends once the
+       waited-for tick is stale. The ring compares the tick time in 256 ns
+       units, rounded up, so the order commit issued then no longer finds
+       the tick. A named wait keeps the tick time above its sequence number
+       for the compare. The orders of the slots count as unmatched, and the
+       four ticks as stale and table full.
+     - Unit test ``corr_table`` (run ``slots_full``), which failed on the
+       earlier design with both rings still holding entries 1,000 core
+       cycles after the time passed the stale limit, and without the
+       samples of the fifth order and of the order of port 1.
 
 Specification review
 ====================

@@ -594,8 +594,9 @@ widths, so A is not after B when (B - A) modulo 2^n is below 2^(n-1).
   frees what other operations left.
 * A freed VALID entry whose matched flag is clear is counted as an expired
   tick. A PENDING entry whose tick time is more than twice the guard (128
-  units, 8.2 us) in the past is freed and counted as a stale PENDING error,
-  which never happens in correct operation.
+  units, 8.2 us) in the past is freed and counted as a stale PENDING error.
+  This happens only when a verdict is lost or after a coarse set of a replica
+  has broken a cycle of waits (section "Rings, waiting and flush tokens").
 
 Candidates, duplicates and generations
 --------------------------------------
@@ -745,14 +746,25 @@ one of four retry slots of its port, and later frames of the port go on
 retiring. When the tick's port has retired the tick, the order commit is
 issued again. When several retry slots of a port are ready, they are issued
 again in the order in which they were taken, and ahead of the ring head. When
-all four retry slots are taken, the ring waits. This cannot deadlock while the
-ports' SOF times rise, because a waited-for tick has a SOF not after the
-order's, and each port retires in SOF order, so a cycle of waits would need a
-SOF earlier than itself. A flush token retracts the port's frames that have a
-descriptor but no verdict, in order. An order of the reset port that already
-has a good verdict and waits for a PENDING tick of another port is not
-retracted and keeps waiting. An order of any port waiting on a retracted tick
-then searches again.
+all four retry slots are taken, the ring waits. A flush token retracts the
+port's frames that have a descriptor but no verdict, in order. An order of the
+reset port that already has a good verdict and waits for a PENDING tick of
+another port is not retracted and keeps waiting. An order of any port waiting
+on a retracted tick then searches again.
+
+While the ports' SOF times rise, the waits cannot form a cycle, because a
+waited-for tick has a SOF not after the order's and each port retires in SOF
+order. A coarse set that moves a replica back breaks that order, and two rings
+can then each hold their head on a tick queued behind the other's head. For
+example, four orders of port A take every retry slot, each waiting on a tick
+that port B took after such a step with a SOF before the order's. A fifth
+order then holds the ring of A, and the head of B is an order whose lookup
+found a tick of A PENDING behind that fifth order. A wait therefore also ends
+once the waited-for tick is stale (section "Times, deadlines and guard"), at
+most 256 ns after its PENDING entry went stale, because the ring compares the
+tick time in 256 ns units. The order commit issued then no longer finds the
+tick, and a tick commit issued after that finds no entry and counts as table
+full. Every wait thus ends, and the rings drain.
 
 A result names a waited-for tick by its port, tag and stored tick time. The
 tag alone does not name it, because a later tick of the port can take the same

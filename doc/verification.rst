@@ -1039,6 +1039,14 @@ corr_table/step_back      the replica of port 0 is set back by 2 us while an ord
                           must be released when the tick retires, so WAITS,
                           each bank's BANK_OPS less its sweeps, the samples and
                           the unmatched and expired counts equal the model's
+corr_table/slots_full     after the replica of port 1 is set back by 1.5 us, four
+                          orders of port 0 take every retry slot waiting on ticks
+                          of port 1 queued behind an order that waits on a tick of
+                          port 0. The run checks that the slots are all taken,
+                          that both rings drain within 1,000 core cycles once the
+                          time passes the stale limit of the four ticks, and that
+                          the samples and counters equal the model's, which
+                          holds a ring head while its four slots are taken
 ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
                           clear and their commit is accepted within 64 cycles
                           while the scanner is busy, a write of its own value to
