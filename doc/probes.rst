@@ -270,6 +270,24 @@ STATUS register and the PROBE_EVENT bit of IRQ_STATUS follow a gain or loss
 within 12 core cycles of the word that decides it, without waiting for the
 next word.
 
+LOCK_WINDOW and LOCK_THRESHOLD are applied word by word, with the values in
+force when the word is checked. A window ends after the locked word that
+brings its word count to LOCK_WINDOW or more, and the lane is unlocked after
+any locked word at which the errors of its window, that word included, exceed
+LOCK_THRESHOLD. A write in the middle of a window therefore neither restarts
+nor clears it. A LOCK_THRESHOLD lowered below the errors already in the
+window unlocks the lane at its next locked word, even when that word has no
+error. A LOCK_WINDOW lowered to the number of words already in the window or
+fewer ends the window after the next locked word. A raised value lets the
+current window run longer or hold more errors.
+
+A commit does not act on the lanes directly. Lock state, lock run, window
+and counters carry on across a generation change, and a new generation acts
+on a lane only through the stream settings that its frames read. When a
+stream is disabled for one generation, for example, its frames of that
+generation count as MISROUTED, and its next checked frame starts a new
+chain.
+
 At the ports, a lock change is placed by its deciding word on
 ``xgmii_rxd``. LOCKED, PROBE_EVENT and ``irq`` (while PROBE_EVENT is enabled)
 change no earlier than the port clock edge that samples the last valid byte
