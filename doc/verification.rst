@@ -700,8 +700,11 @@ around a third burst in word 178 of a 1,500-byte probe, which makes lane 1
 lose lock in one frame and relock in the next, 3.3 us later. The lane model
 names the payload word that decides each lock change, and the change is
 placed from the receive edge of that word's last valid byte to 64 core
-cycles later, as the probes section bounds it. A word received while a
-commit barrier is pending gets 130 more cycles for the assembler's wait.
+cycles later, as the probes section bounds it. A word received from 64
+cycles before a commit barrier to 600 cycles after it gets 130 more cycles
+for the assembler's wait (four barriers in a row). A wait leaves up to 106
+records in the record FIFO, and they drain at 0.186 per core cycle while a
+probe frame arrives, so a word that follows the wait can be late too.
 PROBE_EVENT must be set when a lock change lies wholly between the last write
 of 1 to the bit and the read, and clear when none can, and each point must see
 the changes it is placed for (gains only, losses only, both or none). LOCKED
@@ -730,6 +733,53 @@ change seen in one register must show in the other 12 core cycles later, as
 around the third burst of ``bit_errors``. ``irq`` is held to the model over
 the whole run. The long lock runs keep each relock well clear of its loss,
 so the two are told apart.
+
+The ``lock_commit`` run places lock changes inside commit barriers. Port 0
+sends 1,500-byte PRBS31 probes to port 1 every 3.3 us, port 1 sends 256-byte
+PRBS15 probes back every 625 ns, and LOCK_RUN (40 to 120 words) and
+LOCK_THRESHOLD (2 to 6 bits) are drawn once. Twelve rounds each flip one to
+four bits more than the threshold in one payload word of a frame, on the
+two links in turn, and write one to three commits in a row. The first
+commit write starts 10 to 100 ns per commit ahead of the loss, or in every
+fourth round ahead of the relock that follows it. Three of these rounds
+write a single map commit. Three more rounds disable a stream in the
+checker for one generation and enable it again with T_c 15 ns ahead of the
+receive SOF of a frame, which then starts a new chain and must lose lock at
+its first payload word. Every commit is timed from COMMIT_LATENCY, which
+must place the acceptance between the write and the COMMIT_COUNT read that
+shows it. A frame takes the generation of the last T_c at or before its
+receive SOF, and one within 5.7 ns of a T_c may take either. STATUS,
+COMMIT_STATUS and IRQ_STATUS are read in turn for the whole run,
+PROBE_EVENT is cleared as in ``lock_random``, and every read and ``irq``
+are held to the model as there. COMMIT_STATUS is also read back to back
+from each commit write until the barrier has completed. The stream and lane
+counters, the generation of every probe record, and the count and latency
+range of each histogram interval closed by a map commit are compared with
+the model. At least four losses and two gains must be decided inside a
+barrier, from a COMMIT write to the last read that still shows it.
+
+The ``lock_window`` run writes LOCK_WINDOW and LOCK_THRESHOLD between two
+frames of a chain, in the middle of a window, on each lane in turn
+(1,500-byte PRBS31 and 1,000-byte PRBS7 probes, LOCK_RUN 100). Its steps are
+listed below. Each sets up a window whose outcome under the new values
+differs from the outcome under the old ones, and the lane model, which
+judges each word with the values in force, must show the outcome given.
+The counters, LOCKED, PROBE_EVENT and ``irq`` are then checked as in
+``lock_random``.
+
+===========================  ===========================  ====================
+Write                        Errors in the next frame     Outcome
+===========================  ===========================  ====================
+LOCK_WINDOW 64 to 1,000      3 in the word that ends the  loss at the second
+                             old window, 2 three words    word
+                             later
+none (LOCK_THRESHOLD 4)      3 in the last full word      no loss
+LOCK_THRESHOLD 4 to 2        none                         loss at word 0
+LOCK_THRESHOLD 2 to 8, in a  6 in word 30                 no loss
+window without errors
+LOCK_WINDOW 1,000 to 100,    5 in word 40, 4 in word 95   loss at word 95
+more than 100 words counted
+===========================  ===========================  ====================
 
 Runs
 ----
@@ -768,6 +818,12 @@ top_probe/stray            a probe held back while 63, 64 and 80 later
                            late), and a stream delivered for 5 us to a port
                            it is not bound to, with exact MISROUTED, LOST and
                            RESEEDS
+top_probe/lock_commit      lock losses and relocks inside one to three
+                           commit barriers, map commits and a stream
+                           disabled for one generation, with the generation
+                           of every record and each histogram interval
+top_probe/lock_window      LOCK_WINDOW and LOCK_THRESHOLD raised and lowered
+                           in mid-window on both lanes
 top_dma/basic              four rings of 16 to 128 records, random ready and
                            latency, wraps and read index updates, NumPy
                            recomputation of every histogram
@@ -1262,8 +1318,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Units, probe checker
      - stream and lane counters, lock and relock, exact bit-error counts,
        LOCKED and PROBE_EVENT at each lock change
-     - top_probe/bit_errors, top_probe/lock_random, top_probe/seq_faults,
-       top_probe/stray
+     - top_probe/bit_errors, top_probe/lock_random, top_probe/lock_commit,
+       top_probe/lock_window, top_probe/seq_faults, top_probe/stray
    * - Units, sample router
      - source and generation of every record, threshold filter, router
        counters

@@ -266,6 +266,16 @@ module tb_top_probe (
   localparam int IRQ_CYCLES = 12;
   localparam int PROBE_EVENT = 7;
 
+  // A wait of the assembler leaves up to 106 records in the FIFO, which
+  // drain at 0.186 per core cycle while a probe frame arrives. Words taken
+  // up to BACKLOG_CYCLES after a barrier can therefore still be late.
+  localparam int BACKLOG_CYCLES = 600;
+
+  // A frame whose receive SOF lies this close to a commit time may carry
+  // either generation (one core cycle of handshake and the replica error)
+  localparam real TC_MARGIN = 2.0 * CORE_PERIOD + 1.5;
+  localparam int COMMIT_LEAD = 32;
+
   probe_read_t        probe_reads       [ $];
   span_t              irq_clears        [ $];
   lock_event_t        lock_events       [ $];
@@ -281,6 +291,59 @@ module tb_top_probe (
   realtime            clear_due = -1.0;
   realtime            slowest_old;
   realtime            slowest_new;
+
+  // Commits timed from COMMIT_LATENCY, and the generations they open
+  typedef struct {
+    int          gen;
+    realtime     write_done;
+    realtime     t_c;
+    bit [NP-1:0] streams_off;
+    bit          map;
+    bit          polled;
+  } commit_t;
+
+  typedef struct {
+    realtime     start;
+    realtime     stop;
+    logic [31:0] value;
+  } status_read_t;
+
+  typedef struct {
+    int stream;
+    int gen_early;
+    int gen_late;
+  } sample_gen_t;
+
+  typedef struct {
+    int     first_gen;
+    int     last_gen;
+    longint count [HISTS];
+    int     low   [HISTS];
+    int     high  [HISTS];
+  } interval_t;
+
+  typedef struct {
+    int source;
+    int index;
+    int word;  // -1 for a frame without a lock loss
+    bit locked;
+  } lock_expect_t;
+
+  bit                 time_commits;
+  int                 base_gen;
+  longint             commits_accepted;
+  int                 frozen_base;
+  commit_t            commits           [ $];
+  status_read_t       status_reads      [ $];
+  span_t              pending_spans     [ $];
+  bit                 watch_commits;
+  bit                 poll_stop;
+  bit      [  NP-1:0] checker_off;
+  sample_gen_t        sample_gens       [ $];
+  interval_t          intervals         [ $];
+  int                 map_gens          [ $];
+  int                 near_frames;
+  lock_expect_t       lock_expects      [ $];
 
   // irq at every core cycle. Sampled at the falling edge, so the change is
   // dated to the rising edge before it.
@@ -409,6 +472,36 @@ module tb_top_probe (
     endfunction
   endclass
 
+  // One burst round of the lock_commit run on a given link, aimed at the
+  // loss or at the relock after it: the burst and how far ahead of that
+  // lock change the commits start
+  class lock_round_item;
+    int unsigned      full_out;
+    int unsigned      full_back;
+    int unsigned      run_words;
+    int unsigned      source;
+    bit               relock;
+    bit               single;
+    rand int unsigned commits;
+    rand int unsigned extra;
+    rand int unsigned word;
+    rand int unsigned lead_ns;
+    constraint c_commits {
+      commits inside {[1 : 3]};
+      single -> commits == 1;
+    }
+    constraint c_extra {extra inside {[1 : 4]};}
+    constraint c_word {
+      word inside {[2 : 200]};
+      relock -> word + run_words + 8 < ((source == 0) ? full_out : full_back);
+      !relock -> word + 4 < ((source == 0) ? full_out : full_back);
+    }
+    constraint c_lead {
+      lead_ns >= 10;
+      lead_ns <= 100 * commits;
+    }
+  endclass
+
   class probe_test;
 
     // --------------------------------------------------------------------------
@@ -466,7 +559,7 @@ module tb_top_probe (
       bus.wr(base + 20'h28, {1'b1, 19'd0, 4'(profile), 4'(group), 2'd0, 2'(role)});
     endtask
 
-    task automatic commit();
+    task automatic commit(bit map = 0);
       logic [1:0] resp = '0;
       for (int i = 0; i < 1000; i++) begin
         bus.write(A_COMMIT, 32'h1, resp);
@@ -476,6 +569,73 @@ module tb_top_probe (
       if (resp != RESP_OKAY) fail("COMMIT write refused");
       generation   = (generation + 1) & 255;
       commit_start = $realtime;
+      if (time_commits) time_commit(map);
+    endtask
+
+    // T_c of the commit just written, from COMMIT_LATENCY once COMMIT_COUNT
+    // shows the acceptance and T_c has passed. The next commit must wait
+    // for this, because the register holds the last accepted commit only.
+    task automatic time_commit(bit map);
+      logic [31:0] value = '0;
+      realtime     done = bus.last_write_done;
+      realtime     accepted_by;
+      realtime     t_c;
+      int          gen = (commits.size() == 0) ? base_gen + 1 : commits[$].gen + 1;
+      commits_accepted++;
+      for (int i = 0; i < 4000; i++) begin
+        bus.rd(A_COMMIT_COUNT, value);
+        if (longint'(value) == commits_accepted) break;
+      end
+      accepted_by = $realtime;
+      if (longint'(value) != commits_accepted) begin
+        fail($sformatf("COMMIT_COUNT %0d, %0d commits written", value, commits_accepted));
+        commits_accepted = longint'(value);
+      end
+      while ($realtime < accepted_by + real'(COMMIT_LEAD + 2) * CORE_PERIOD)
+        if (watch_commits) read_commit_status(value);
+        else @(posedge clk_core);
+      bus.rd(A_COMMIT_LATENCY, value);
+      t_c = done + real'(value[15:0]) * CORE_PERIOD;
+      if (t_c < done + real'(COMMIT_LEAD) * CORE_PERIOD - 0.5 * CORE_PERIOD ||
+          t_c > accepted_by + real'(COMMIT_LEAD + 1) * CORE_PERIOD)
+        fail($sformatf(
+             "COMMIT_LATENCY %0d: T_c %0.1f ns, write done %0.1f ns, accepted by %0.1f ns",
+             value[15:0],
+             t_c,
+             done,
+             accepted_by
+             ));
+      commits.push_back('{gen, done, t_c, checker_off, map, watch_commits});
+      if (map) map_gens.push_back(gen);
+      $display("commit to generation %0d, map %0d: write done %0.1f ns, T_c %0.1f ns (%0d cycles)",
+               gen, map, done, t_c, value[15:0]);
+    endtask
+
+    task automatic read_commit_status(output logic [31:0] value);
+      realtime from = $realtime;
+      bus.rd(A_COMMIT_STATUS, value);
+      status_reads.push_back('{from, $realtime, value});
+    endtask
+
+    // COMMIT_STATUS until no commit is queued or in its barrier, so that
+    // the end of the barrier is known to a few cycles
+    task automatic watch_barrier();
+      logic [31:0] value = '0;
+      for (int i = 0; i < 400; i++) begin
+        read_commit_status(value);
+        if (!value[0] && !value[3]) return;
+      end
+      fail("commit barrier did not complete");
+    endtask
+
+    task automatic start_timing();
+      logic [31:0] value = '0;
+      time_commits = 1;
+      base_gen = generation;
+      bus.rd(A_COMMIT_COUNT, value);
+      commits_accepted = longint'(value);
+      bus.rd(A_HIST + 20'h00C, value);
+      frozen_base = int'(value[15:0]);
     endtask
 
     task automatic wait_barrier();
@@ -658,6 +818,9 @@ module tb_top_probe (
           gsb_probe_fields h;
           int              s;
           bit              good;
+          bit              bound;
+          int              early;
+          int              late;
           real             on_wire;
           foreach (rx_resets[r])
           if (rx_resets[r].port == q && lane_model[q] != null && rx_resets[r].start <= w.rx.sof_edge &&
@@ -678,10 +841,23 @@ module tb_top_probe (
             if (lock_settings[k].at < w.rx.sof_edge)
               lane_model[q].set_lock(lock_settings[k].run_words, lock_settings[k].window_words,
                                      lock_settings[k].error_bits);
-            lane_model[q].take_frame(w.data, links[s].enable && links[s].dest == q, w.code_error);
+          end
+          frame_gens(rx_start(w, q), early, late);
+          if (early != late) near_frames++;
+          bound = links[s].enable && links[s].dest == q && !stream_off(late, s);
+          if (links[s].enable && links[s].dest == q && stream_off(early, s) != stream_off(late, s))
+            fail($sformatf(
+                 "port %0d: frame %0d of port %0d starts within %0.1f ns of the commit that changes its stream",
+                 q,
+                 w.index,
+                 w.source,
+                 TC_MARGIN
+                 ));
+          if (lane_model[q] != null) begin
+            lane_model[q].take_frame(w.data, bound, w.code_error);
             note_lock(q, w);
           end
-          if (!(links[s].enable && links[s].dest == q)) continue;
+          if (!bound) continue;
           seq_model[s].take(h.seq, good);
           check_start(w, (i == 0) ? null : list[i-1]);
           if (!good) continue;
@@ -691,13 +867,71 @@ module tb_top_probe (
           if (samples[s] == 0 || on_wire < lat_min[s]) lat_min[s] = on_wire;
           if (samples[s] == 0 || on_wire > lat_max[s]) lat_max[s] = on_wire;
           samples[s]++;
+          sample_gens.push_back('{s, early, late});
         end
       end
     endfunction
 
-    function automatic bit in_barrier(realtime t);
-      foreach (barriers[i]) if (t >= barriers[i].start && t <= barriers[i].stop) return 1;
+    // The assembler may wait while a word of the frame is in the record
+    // FIFO, from LOCK_CYCLES before a barrier until its backlog has drained
+    function automatic bit near_barrier(realtime t);
+      foreach (barriers[i])
+      if (t >= barriers[i].start - LOCK_CYCLES * CORE_PERIOD &&
+          t <= barriers[i].stop + BACKLOG_CYCLES * CORE_PERIOD)
+        return 1;
       return 0;
+    endfunction
+
+    function automatic bit in_pending(realtime t);
+      foreach (pending_spans[i])
+      if (t >= pending_spans[i].start && t <= pending_spans[i].stop) return 1;
+      return 0;
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Generations
+    // --------------------------------------------------------------------------
+
+    // Generations of a frame received at t, taken a margin before and after
+    // it. They differ only near a commit time.
+    function automatic void frame_gens(realtime t, output int early, output int late);
+      early = base_gen;
+      late  = base_gen;
+      foreach (commits[i]) begin
+        if (commits[i].t_c <= t - TC_MARGIN) early = commits[i].gen;
+        if (commits[i].t_c <= t + TC_MARGIN) late = commits[i].gen;
+      end
+    endfunction
+
+    function automatic bit stream_off(int gen, int s);
+      foreach (commits[i]) if (commits[i].gen == gen) return commits[i].streams_off[s];
+      return 0;
+    endfunction
+
+    function automatic realtime rx_start(gsb_wire_frame w, int port);
+      return real'(w.rx.sof_edge) + real'(w.rx.lane) * port_period[port] / 8.0;
+    endfunction
+
+    // Each barrier from its COMMIT write to the first COMMIT_STATUS read
+    // with neither PENDING nor BARRIER set. It is certainly pending up to
+    // the start of the last read before that with either set.
+    function automatic void build_barriers();
+      foreach (commits[i]) begin
+        realtime stop = $realtime;
+        realtime sure = commits[i].write_done;
+        if (!commits[i].polled) continue;
+        foreach (status_reads[k]) begin
+          status_read_t r = status_reads[k];
+          if (r.start < commits[i].write_done + CORE_PERIOD) continue;
+          if (!r.value[0] && !r.value[3]) begin
+            stop = r.stop;
+            break;
+          end
+          sure = r.start;
+        end
+        barriers.push_back('{commits[i].write_done - CORE_PERIOD, stop});
+        pending_spans.push_back('{commits[i].write_done, sure});
+      end
     endfunction
 
     // Each lock change of a frame, from the receive edge of the last byte of
@@ -713,7 +947,7 @@ module tb_top_probe (
         lock_event_t e;
         if (last > w.data.size() - 5) last = w.data.size() - 5;
         sampled = w.rx.sof_edge + real'((w.rx.lane + 8 + last) / 8) * port_period[port];
-        if (in_barrier(sampled)) bound += BARRIER_CYCLES * CORE_PERIOD;
+        if (near_barrier(sampled)) bound += BARRIER_CYCLES * CORE_PERIOD;
         e = '{
             port,
             sampled,
@@ -726,8 +960,9 @@ module tb_top_probe (
             m.change_word[i]
         };
         lock_events.push_back(e);
-        $display("lane %0d: lock %s at word %0d of frame %0d of port %0d, %0.1f to %0.1f ns", port,
-                 gain ? "gained" : "lost", e.word, w.index, w.source, e.start, e.stop);
+        $display("lane %0d: lock %s at word %0d of frame %0d of port %0d, %0.1f to %0.1f ns%s",
+                 port, gain ? "gained" : "lost", e.word, w.index, w.source, e.start, e.stop,
+                 in_pending(sampled) ? ", inside a commit barrier" : "");
       end
     endfunction
 
@@ -866,6 +1101,7 @@ module tb_top_probe (
       end
       for (int h = 0; h < HISTS; h++) begin
         int  count_model = 0;
+        int  count_high = 0;
         int  moved = 0;
         real model_min = 1.0e9;
         real model_max = -1.0e9;
@@ -878,11 +1114,21 @@ module tb_top_probe (
           if (lat_max[s] > model_max) model_max = lat_max[s];
           delay = links[s].delay;
         end
+        count_high = count_model;
+
+        // Last interval only, from the last map commit
+        if (time_commits)
+          model_count(h, (map_gens.size() == 0) ? base_gen : map_gens[$], 1 << 30, count_model,
+                      count_high);
         bus.rd(A_HIST + 20'h1000 + 20'(h * 'h40), lo);
         bus.rd(A_HIST + 20'h1004 + 20'(h * 'h40), hi);
-        if ({hi[15:0], lo} != count_model)
+        if ({hi[15:0], lo} < count_model || {hi[15:0], lo} > count_high)
           fail($sformatf(
-               "histogram %0d: count %0d, model %0d probe samples", h, {hi[15:0], lo}, count_model
+               "histogram %0d: count %0d, model %0d to %0d probe samples",
+               h,
+               {hi[15:0], lo},
+               count_model,
+               count_high
                ));
         if (count_model == 0) continue;
         bus.rd(A_HIST + 20'h1008 + 20'(h * 'h40), vmin);
@@ -895,6 +1141,97 @@ module tb_top_probe (
         note_error(real'($signed(vmax)) / 16.0, delay, model_max, moved == 0);
       end
     endtask
+
+    // Probe samples of histogram h in generations first to last. The high
+    // count adds those whose frame lies near a commit time of the range.
+    function automatic void model_count(int h, int first, int last, output int low,
+                                        output int high);
+      low  = 0;
+      high = 0;
+      foreach (sample_gens[i]) begin
+        sample_gen_t g = sample_gens[i];
+        bit          early_in = g.gen_early >= first && g.gen_early <= last;
+        bit          late_in = g.gen_late >= first && g.gen_late <= last;
+        if (g.stream % HISTS != h) continue;
+        if (early_in && late_in) low++;
+        if (early_in || late_in) high++;
+      end
+    endfunction
+
+    // The frozen bank of the interval that the last map commit closed, once
+    // its old generations have drained and the scan has finished
+    task automatic read_interval();
+      logic [31:0] status = '0;
+      logic [31:0] frozen = '0;
+      logic [31:0] value = '0;
+      interval_t   interval;
+      int          want = frozen_base + intervals.size() + 1;
+      for (int i = 0; i < 2000; i++) begin
+        bus.rd(A_HIST, status);
+        bus.rd(A_HIST + 20'h00C, frozen);
+        if (status[1] && status[5] && !status[3] && int'(frozen[15:0]) == want) break;
+        repeat (20) @(posedge clk_core);
+      end
+      interval.first_gen = (intervals.size() == 0) ? base_gen : intervals[$].last_gen + 1;
+      interval.last_gen  = map_gens[intervals.size()] - 1;
+      if (!(status[1] && status[5] && !status[3] && int'(frozen[15:0]) == want)) begin
+        fail($sformatf("interval %0d never frozen and scanned (FROZEN_INTERVAL %0d)", want,
+                       frozen[15:0]));
+        for (int h = 0; h < HISTS; h++) interval.count[h] = -1;
+        intervals.push_back(interval);
+        return;
+      end
+      for (int h = 0; h < HISTS; h++) begin
+        bus.rd(A_HIST + 20'h1000 + 20'(h * 'h40), value);
+        interval.count[h] = longint'(value);
+        bus.rd(A_HIST + 20'h1004 + 20'(h * 'h40), value);
+        interval.count[h] += longint'(value[15:0]) << 32;
+        bus.rd(A_HIST + 20'h1008 + 20'(h * 'h40), value);
+        interval.low[h] = int'($signed(value));
+        bus.rd(A_HIST + 20'h100C + 20'(h * 'h40), value);
+        interval.high[h] = int'($signed(value));
+      end
+      intervals.push_back(interval);
+    endtask
+
+    // Every closed interval against the samples of its generations
+    function automatic void check_intervals();
+      foreach (intervals[i]) begin
+        interval_t v = intervals[i];
+        for (int h = 0; h < HISTS; h++) begin
+          int  low;
+          int  high;
+          real delay = links[h].delay;
+          if (v.count[h] < 0) continue;
+          model_count(h, v.first_gen, v.last_gen, low, high);
+          if (v.count[h] < low || v.count[h] > high)
+            fail($sformatf(
+                 "interval of generations %0d to %0d, histogram %0d: count %0d, model %0d to %0d",
+                 v.first_gen,
+                 v.last_gen,
+                 h,
+                 v.count[h],
+                 low,
+                 high
+                 ));
+          else
+            $display("interval of generations %0d to %0d, histogram %0d: %0d samples, model %0d",
+                     v.first_gen, v.last_gen, h, v.count[h], low);
+          if (v.count[h] == 0) continue;
+          if (absolute(real'(v.low[h]) / 16.0 - delay) > 1.0 ||
+              absolute(real'(v.high[h]) / 16.0 - delay) > 1.0)
+            fail($sformatf(
+                 "interval of generations %0d to %0d, histogram %0d: latency %0.3f to %0.3f ns, delay %0.3f ns",
+                 v.first_gen,
+                 v.last_gen,
+                 h,
+                 real'(v.low[h]) / 16.0,
+                 real'(v.high[h]) / 16.0,
+                 delay
+                 ));
+        end
+      end
+    endfunction
 
     // Frames held, duplicated or queued behind those by the cross-connect are
     // checked against their on-wire time only
@@ -953,6 +1290,19 @@ module tb_top_probe (
             rec.start_tag() != 0 || rec.gen() != rec.start_gen() || rec.step() ||
             !rec.spare_bits_zero())
           fail($sformatf("record %0d fields: %s", i, rec.image()));
+        if (time_commits) begin
+          int early;
+          int late;
+          frame_gens(rx_start(match, links[s].dest), early, late);
+          if (rec.gen() != (early & 255) && rec.gen() != (late & 255))
+            fail($sformatf(
+                 "record %0d: generation %0d, frame received in generation %0d: %s",
+                 i,
+                 rec.gen(),
+                 late & 255,
+                 rec.image()
+                 ));
+        end
         if (!rec.start_locked() && !is_relocking(links[s].port, match.sof_time))
           fail($sformatf("record %0d: transmit replica unlocked: %s", i, rec.image()));
         if (!rec.end_locked() && !is_relocking(
@@ -1032,9 +1382,10 @@ module tb_top_probe (
       realtime     stop = $realtime + ns;
       realtime     start;
       logic [31:0] value = '0;
-      while ($realtime < stop) begin
+      while ($realtime < stop && !poll_stop) begin
         start = $realtime;
         read_probe("poll", EXPECT_NONE, 1'b1, value);
+        if (watch_commits) read_commit_status(value);
         read_probe("poll", EXPECT_NONE, 1'b0, value);
         if (value[PROBE_EVENT] && clear_due < 0) clear_due = $realtime + LOCK_CYCLES * CORE_PERIOD;
         if (clear_due >= 0 && $realtime > clear_due) begin
@@ -1816,6 +2167,350 @@ module tb_top_probe (
       $display("held frames: %0d late, %0d reordered; %0d frames of stream 2 on port 4",
                seq_model[0].late, seq_model[0].reordered, lane_model[4].misrouted);
     endtask
+
+    // --------------------------------------------------------------------------
+    // Commit barriers and lock settings in mid-window
+    // --------------------------------------------------------------------------
+
+    // Returns at the transmit SOF of a frame
+    task automatic wait_tx(int source, int index, output gsb_wire_frame frame);
+      int port = xc.dest[source];
+      frame = null;
+      while (frame == null) begin
+        @(posedge clk_core);
+        foreach (xc.delivered[port][i])
+        if (xc.delivered[port][i].source == source && xc.delivered[port][i].index == index)
+          frame = xc.delivered[port][i];
+      end
+    endtask
+
+    // Polls until a frame has passed its lock change tolerance, then until
+    // the links are quiet
+    task automatic poll_past(int source, int index);
+      gsb_wire_frame frame = null;
+      int            port = xc.dest[source];
+      while (frame == null || !frame.rx.sent || frame.rx.eof_time == 0 ||
+             $realtime <= frame.rx.eof_time + LOCK_CYCLES * CORE_PERIOD) begin
+        poll_for(100.0);
+        if (frame == null)
+          foreach (xc.delivered[port][i])
+          if (xc.delivered[port][i].source == source && xc.delivered[port][i].index == index)
+            frame = xc.delivered[port][i];
+      end
+      poll_for(20000.0, 1'b1);
+    endtask
+
+    // A receive SOF due within guard of t. Frames not yet sent start at
+    // least the link delay from now.
+    function automatic bit sof_near(realtime t, realtime guard);
+      for (int s = 0; s < NP; s++) begin
+        int port;
+        if (!links[s].enable) continue;
+        port = links[s].dest;
+        foreach (xc.delivered[port][i]) begin
+          gsb_wire_frame w = xc.delivered[port][i];
+          realtime due = ((w.send_time > 0) ? w.send_time : w.sof_time) + xc.delay[w.source];
+          if (due > t - guard && due < t + guard) return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // A commit whose T_c, about 37 core cycles after the write starts, falls
+    // clear of every receive SOF
+    task automatic clear_commit(bit map);
+      for (int i = 0; i < 500 && sof_near($realtime + 37.0 * CORE_PERIOD, 25.0); i++)
+        @(posedge clk_core);
+      commit(map);
+    endtask
+
+    task automatic stream_write(int s, bit enable);
+      checker_off[s] = !enable;
+      bus.wr(A_PCHK + C_STREAM + 20'(4 * s), {
+             22'd0, 2'(kind_code(links[s].kind)), 1'b0, 3'(links[s].dest), 3'd0, enable});
+    endtask
+
+    // Lane model over the frames a port has received so far
+    function automatic gsb_prbs_lane_model replay(int q);
+      gsb_prbs_lane_model m = new(lane_model[q].kind);
+      gsb_wire_frame      list[$];
+      foreach (xc.delivered[q][i])
+      if (xc.delivered[q][i].rx.sent && xc.delivered[q][i].rx.eof_time != 0)
+        list.push_back(xc.delivered[q][i]);
+      list.sort(w) with (w.rx.sof_edge);
+      foreach (list[i]) begin
+        gsb_wire_frame   w = list[i];
+        gsb_probe_fields h;
+        int              s;
+        if (w.data.size() < 20) continue;
+        h = new(w.data);
+        s = h.stream();
+        foreach (lock_settings[k])
+        if (lock_settings[k].at < w.rx.sof_edge)
+          m.set_lock(lock_settings[k].run_words, lock_settings[k].window_words,
+                     lock_settings[k].error_bits);
+        m.take_frame(w.data, links[s].enable && links[s].dest == q, w.code_error);
+      end
+      return m;
+    endfunction
+
+    // The lock changes that a scenario places, found in the model
+    function automatic void check_expects();
+      foreach (lock_expects[i]) begin
+        lock_expect_t x = lock_expects[i];
+        int           found = 0;
+        int           losses = 0;
+        foreach (lock_events[k]) begin
+          if (lock_events[k].source != x.source || lock_events[k].index != x.index) continue;
+          if (lock_events[k].word == x.word && lock_events[k].locked == x.locked) found++;
+          if (!lock_events[k].locked) losses++;
+        end
+        if (x.word >= 0 && found == 0)
+          fail($sformatf(
+               "frame %0d of port %0d: the model has no lock %s at word %0d",
+               x.index,
+               x.source,
+               x.locked ? "gain" : "loss",
+               x.word
+               ));
+        if (x.word < 0 && losses != 0)
+          fail($sformatf(
+               "frame %0d of port %0d: the model has %0d lock losses, none placed",
+               x.index,
+               x.source,
+               losses
+               ));
+      end
+      $display("%0d placed lock outcomes found in the model", lock_expects.size());
+    endfunction
+
+    // Burst in one payload word of the frame after next, with the commits
+    // started lead_ns ahead of the loss it decides or of the relock after it
+    task automatic burst_round(lock_round_item item, int threshold, bit map);
+      int            s = int'(item.source);
+      int            port = links[s].port;
+      int            index = xc.tx_frames[port] + 1;
+      int            positions[$];
+      gsb_wire_frame frame;
+      realtime       decide;
+      realtime       lane_ns = port_period[links[s].dest];
+      for (int e = 0; e < threshold + int'(item.extra); e++)
+        positions.push_back(gsb_xconnect::payload_bit(int'(item.word), (7 * e + 3) % 64));
+      xc.plan_errors(port, 1, positions);
+      if (map) begin
+        if (intervals.size() < map_gens.size()) read_interval();
+        bus.wr(A_HIST + 20'h8000, {19'd0, 5'd0, 7'd0, 1'b1});
+      end
+      wait_tx(port, index, frame);
+      decide = frame.sof_time + links[s].delay + real'(8 + 39 + 8 * item.word) / 8.0 * lane_ns;
+      if (item.relock) decide += real'(item.run_words + 1) * lane_ns;
+      $display("round: link %0d frame %0d, %0d errors in word %0d, %0d commits %0d ns ahead of the %s",
+               s, index, positions.size(), item.word, map ? 1 : item.commits, item.lead_ns,
+               item.relock ? "relock" : "loss");
+      while ($realtime < decide - real'(item.lead_ns)) @(posedge clk_core);
+      if (map) clear_commit(1'b1);
+      else for (int c = 0; c < int'(item.commits); c++) commit();
+      watch_barrier();
+      wait_past(port, index);
+      run_for(3500.0);
+    endtask
+
+    // Stream s disabled in the checker for one generation and enabled again
+    // by a commit whose T_c falls just ahead of the receive SOF of a frame,
+    // which then starts a new chain
+    task automatic stream_round(int s);
+      int            port = links[s].port;
+      int            index;
+      gsb_wire_frame frame;
+      realtime       target;
+      stream_write(s, 1'b0);
+      clear_commit(1'b0);
+      index = xc.tx_frames[port];
+      wait_tx(port, index, frame);
+      stream_write(s, 1'b1);
+      wait_tx(port, index + 1, frame);
+      target = frame.sof_time + links[s].delay - 15.0;
+      $display("round: stream %0d off for frame %0d, on again 15 ns ahead of frame %0d", s, index,
+               index + 1);
+      while ($realtime < target - 37.0 * CORE_PERIOD) @(posedge clk_core);
+      commit();
+      watch_barrier();
+      lock_expects.push_back('{port, index + 1, 0, 1'b0});
+      wait_past(port, index + 1);
+      run_for(3500.0);
+    endtask
+
+    // Lock losses and relocks placed inside commit barriers, commits of
+    // maps and of stream settings among them, with every probe event read
+    // and cleared in the background
+    task automatic scenario_lock_commit();
+      lock_round_item item;
+      int             run_words = $urandom_range(120, 40);
+      int             threshold = $urandom_range(6, 2);
+      int             losses = 0;
+      int             gains = 0;
+      int             bursts = 0;
+      bring_up();
+      link(0, 0, 1, 31, 1500, 1600, 200.0);
+      link(1, 1, 0, 15, 256, 300, 200.0);
+      set_lock(run_words, 64, threshold);
+      enable_probe_event("enabled", 1'b1);
+      pin_from = $realtime;
+      start_timing();
+      start_lanes();
+      watch_commits = 1;
+      fork
+        poll_for(1.0e9);
+      join_none
+      run_for(8000.0);
+
+      for (int round = 0; round < 15; round++) begin
+        if (round % 5 == 4) begin
+          stream_round((round / 5) % 2);
+          continue;
+        end
+        item = new();
+        item.full_out  = (links[0].length - 36) / 8;
+        item.full_back = (links[1].length - 36) / 8;
+        item.run_words = run_words;
+        item.source    = bursts % 2;
+        item.relock    = bursts % 4 == 2;
+        item.single    = round % 5 == 2;
+        if (!item.randomize()) fail("round item did not randomize");
+        burst_round(item, threshold, item.single);
+        bursts++;
+      end
+      run_for(4000.0);
+      poll_stop = 1;
+      watch_commits = 0;
+      run_for(500.0);
+      while (intervals.size() < map_gens.size()) read_interval();
+      build_barriers();
+
+      check_all();
+      check_intervals();
+      check_probe_events();
+      check_brackets();
+      check_pin_trace($realtime);
+      check_expects();
+
+      // The premise: lock changes inside barriers, from the model
+      foreach (lock_events[i])
+      if (in_pending(lock_events[i].start)) begin
+        if (lock_events[i].locked) gains++;
+        else losses++;
+      end
+      $display("%0d lock losses and %0d gains decided inside a commit barrier, %0d commits",
+               losses, gains, commits.size());
+      $display("%0d frames within %0.1f ns of a commit time", near_frames, TC_MARGIN);
+      if (losses < 4 || gains < 2)
+        fail($sformatf("only %0d losses and %0d gains inside a commit barrier", losses, gains));
+    endtask
+
+    // Writes of LOCK_WINDOW and LOCK_THRESHOLD between two frames of a
+    // chain, on the lane that stream s reaches. Each step sets up a window
+    // whose outcome differs between the written values and the old ones.
+    task automatic window_steps(int s);
+      int                 port = links[s].port;
+      int                 lane = links[s].dest;
+      int                 full = (links[s].length - 36) / 8;
+      int                 index;
+      int                 boundary;
+      gsb_prbs_lane_model m;
+      int                 positions[$];
+
+      // Window raised in mid-window, errors on both sides of the old end
+      poll_for(20000.0, 1'b1);
+      m = replay(lane);
+      if (!m.locked || m.lock_window != 64)
+        fail($sformatf("lane %0d: locked %0d, window %0d before the steps", lane, m.locked,
+                       m.lock_window));
+      boundary = m.lock_window - m.window_words - 1;
+      set_lock(100, 1000, 4);
+      index = xc.tx_frames[port];
+      positions.delete();
+      for (int e = 0; e < 3; e++) positions.push_back(gsb_xconnect::payload_bit(boundary, 10 + e));
+      for (int e = 0; e < 2; e++)
+        positions.push_back(gsb_xconnect::payload_bit(boundary + 3, 20 + e));
+      xc.plan_errors(port, 0, positions);
+      lock_expects.push_back('{port, index, boundary + 3, 1'b0});
+      $display("lane %0d: %0d words in the window, LOCK_WINDOW 64 to 1000 before frame %0d", lane,
+               m.window_words, index);
+      poll_past(port, index);
+
+      // Three errors at the end of a frame, below the threshold
+      index = xc.tx_frames[port];
+      positions.delete();
+      for (int e = 0; e < 3; e++) positions.push_back(gsb_xconnect::payload_bit(full - 1, 5 + e));
+      xc.plan_errors(port, 0, positions);
+      lock_expects.push_back('{port, index, -1, 1'b0});
+      poll_past(port, index);
+
+      // Threshold lowered below those errors: the next word unlocks
+      m = replay(lane);
+      if (!m.locked || m.window_errors != 3)
+        fail($sformatf("lane %0d: locked %0d with %0d window errors before LOCK_THRESHOLD 2",
+                       lane, m.locked, m.window_errors));
+      set_lock(100, 1000, 2);
+      index = xc.tx_frames[port];
+      lock_expects.push_back('{port, index, 0, 1'b0});
+      poll_past(port, index);
+
+      // Threshold raised in a clean window, then errors between the two
+      m = replay(lane);
+      if (!m.locked || m.window_errors != 0)
+        fail($sformatf("lane %0d: locked %0d with %0d window errors before LOCK_THRESHOLD 8",
+                       lane, m.locked, m.window_errors));
+      set_lock(100, 1000, 8);
+      index = xc.tx_frames[port];
+      positions.delete();
+      for (int e = 0; e < 6; e++) positions.push_back(gsb_xconnect::payload_bit(30, 3 * e));
+      xc.plan_errors(port, 0, positions);
+      lock_expects.push_back('{port, index, -1, 1'b0});
+      poll_past(port, index);
+
+      // Window lowered below the words already counted: it ends at the next
+      // word, and the new window of 100 words then fails on its own errors
+      m = replay(lane);
+      if (!m.locked || m.window_errors != 6 || m.window_words <= 100)
+        fail($sformatf(
+             "lane %0d: locked %0d, %0d errors in %0d words before LOCK_WINDOW 100",
+             lane,
+             m.locked,
+             m.window_errors,
+             m.window_words
+             ));
+      set_lock(100, 100, 8);
+      index = xc.tx_frames[port];
+      positions.delete();
+      for (int e = 0; e < 5; e++) positions.push_back(gsb_xconnect::payload_bit(40, 2 * e));
+      for (int e = 0; e < 4; e++) positions.push_back(gsb_xconnect::payload_bit(95, 40 + e));
+      xc.plan_errors(port, 0, positions);
+      lock_expects.push_back('{port, index, 95, 1'b0});
+      poll_past(port, index);
+
+      set_lock(100, 64, 4);
+      poll_for(8000.0);
+    endtask
+
+    task automatic scenario_lock_window();
+      bring_up();
+      link(0, 0, 1, 31, 1500, 1600, 200.0);
+      link(1, 1, 0, 7, 1000, 1600, 200.0);
+      set_lock(100, 64, 4);
+      enable_probe_event("enabled", 1'b1);
+      pin_from = $realtime;
+      start_lanes();
+      poll_for(8000.0);
+      window_steps(0);
+      window_steps(1);
+      poll_for(4000.0);
+      check_all();
+      check_probe_events();
+      check_brackets();
+      check_pin_trace($realtime);
+      check_expects();
+    endtask
   endclass
 
   // --------------------------------------------------------------------------
@@ -1875,6 +2570,8 @@ module tb_top_probe (
       "commit_lane": test.scenario_commit_lane();
       "port_reset":  test.scenario_port_reset();
       "stray":       test.scenario_stray();
+      "lock_commit": test.scenario_lock_commit();
+      "lock_window": test.scenario_lock_window();
       default:       $fatal(1, "unknown test %s", test_name);
     endcase
     test.finish();
