@@ -191,7 +191,7 @@ Further seeds and the full-size run
 
 ``make seeds N=20`` ran on commit 51885d3, whose RTL is the present RTL, as
 one stream in 53 min of wall time. ``make full_long`` ran on commit
-686699f, whose RTL is the present RTL, with one compile job. The results are
+920aa9d, whose RTL is the present RTL, with one compile job. The results are
 given below.
 
 .. list-table::
@@ -212,7 +212,7 @@ given below.
        distinct ticks within one age limit, 35,712 frames, descriptors and
        verdicts, 13,315 samples and histogram requests and 1,024 bins
        checked, 0 table full, 0 ingress overruns, stash peak 0, bank use
-       0.319 to 0.325, 0 commits past 64 cycles. 789 s wall and 784 s CPU
+       0.319 to 0.325, 0 commits past 64 cycles. 760 s wall and 753 s CPU
        for build and both runs, 2.32 GB at most
 
 Layout configuration
@@ -445,9 +445,9 @@ target, and for ``gsb_top`` the flagged crossings are also listed in
 ``boundary.txt``. Only the worst path to each endpoint is classified, so a
 second path to an endpoint that already has a worse one is not checked.
 
-The synthesis figures are of an earlier RTL. The whole-design run predates
-the last fixes, and the unit rows also predate the register alignment and
-probe checker status changes.
+The synthesis figures below are of commit 920aa9d, whose RTL is the present
+RTL. Each unit was timed alone by ``make synth UNIT=<unit>`` on the netlist
+that the whole-design run synthesized.
 
 Units
 -----
@@ -470,108 +470,108 @@ it by less than 0.5% in cells.
      - RAM macros
      - Worst setup slack (ps)
    * - gsb_port (one of eight)
-     - 84,974
-     - 13,069
-     - 17,875
+     - 84,983
+     - 13,062
+     - 17,894
      - 2 fakeregfile_128x64
-     - core +735, port clock +1,282
+     - core +773, port clock +1,299
    * - gsb_time_base
-     - 37,946
-     - 5,876
-     - 8,389
+     - 39,704
+     - 6,247
+     - 9,102
      - none
-     - +583
+     - +553
    * - gsb_classifier
-     - 832,049
-     - 130,250
+     - 830,993
+     - 130,175
      - 200,646
      - 10 fakeregfile_128x64
      - +501
    * - gsb_correlator
-     - 426,525
-     - 67,169
-     - 97,901
-     - 64 fakeram7_256x256, 40 fakeregfile_128x64
-     - +496
+     - 456,569
+     - 70,493
+     - 99,614
+     - 64 fakeram7_256x256, 48 fakeregfile_128x64
+     - +534
    * - gsb_control
-     - 2,459
-     - 352
+     - 2,603
+     - 363
      - 380
      - none
-     - +762
+     - +763
    * - gsb_sample_router
-     - 42,000
-     - 6,440
+     - 41,253
+     - 6,401
      - 9,067
      - none
-     - +476
+     - +481
    * - gsb_hist
-     - 84,124
-     - 11,595
+     - 83,842
+     - 11,583
      - 11,977
      - 266 fakeregfile_128x64
-     - +654
+     - +613
    * - gsb_probe_gen
-     - 53,300
-     - 7,790
+     - 53,425
+     - 7,800
      - 8,913
      - none
-     - +453
+     - +471
    * - gsb_probe_chk
-     - 121,704
-     - 17,885
-     - 22,598
+     - 122,830
+     - 17,992
+     - 22,791
      - none
-     - +514
+     - +520
    * - gsb_dma
-     - 25,076
+     - 25,097
      - 3,922
      - 5,473
      - 8 fakeregfile_128x64
-     - +604
+     - +624
    * - gsb_top, assembled
-     - 2,300,088
-     - 355,539
-     - 508,364
-     - 64 fakeram7_256x256, 340 fakeregfile_128x64
-     - core +523, port clocks +1,250, crossings +1,066
+     - 2,336,746
+     - 359,513
+     - 511,131
+     - 64 fakeram7_256x256, 348 fakeregfile_128x64
+     - core +534, port clocks +1,240, crossings +1,003
 
 Each port was also timed alone for its clock-domain crossings (``make synth
 UNIT=gsb_port`` and ``UNIT=gsb_port_1`` to ``gsb_port_7``). The worst
-crossing slack is +1,066 ps in port 0 and +1,103 to +1,147 ps in ports 1 to
-7, each from the time/control FIFO storage to the port's generation register.
+crossing slack is +1,003 ps in port 0 and +1,006 to +1,196 ps in ports 1 to
+7, each from the time/control FIFO storage to a register of the port clock
+(the record FIFO storage or the generation register).
 Each port has 4,207 crossing endpoints, and none is flagged.
 
 Whole design
 ------------
 
 The figures of ``make synth UNIT=gsb_top`` are given below against a target
-of no negative slack. The correlator, control, router, histogram, probe
-generator, probe checker and DMA netlists were synthesized again for this run
-and have 425,168, 2,483, 41,253, 83,842, 53,425, 119,298 and 25,113 cells,
-within 3% of the unit rows above. The classifier, port and time base
-netlists were reused from sources that differ from those of this run only in
-values of the layout configuration, which these full-size units do not read.
+of no negative slack. Every unit netlist was synthesized for this run, the
+classifier on commit 686699f, whose classifier RTL is the present one,
+because the first Yosys run of it stopped in a heap fault of the tool and
+was repeated.
 
 ==============================  ===============================================
 Quantity                        Measured
 ==============================  ===============================================
-worst setup slack in a unit     +523 ps, in the correlator (bank stash write to
+worst setup slack in a unit     +534 ps, in the correlator (bank stash write to
                                 the event counters)
-worst setup slack between       +710 ps, at ``ptx_ready`` of port 0
+worst setup slack between       +716 ps, at ``ptx_ready`` of port 0
 units
-port clocks                     +1,250 ps
-worst crossing slack            +1,066 ps, from the time/control FIFO storage
-                                of port 0 to its generation register, 0
+port clocks                     +1,240 ps
+worst crossing slack            +1,003 ps, from the time/control FIFO storage
+                                of port 0 to its record FIFO storage, 0
                                 crossings flagged
-unit buses with logic at the    224 of 287 (ASAP7 flops have no enable pin, so
+unit buses with logic at the    226 of 289 (ASAP7 flops have no enable pin, so
 boundary                        an input that reaches a flop through its
                                 enable multiplexer counts as logic)
-peak memory                     9.0 GiB in the OpenSTA run, 3.0 GiB in the
+peak memory                     9.1 GiB in the OpenSTA run, 3.0 GiB in the
                                 largest Yosys run (classifier)
-run time                        OpenSTA 7 min 24 s. Yosys 63 min for the
-                                classifier, 30 min for the correlator, 3.6 min
-                                for a port and under 13 min for each other unit
+run time                        OpenSTA 10 min. Yosys 17 min for the
+                                classifier, 12 min for the correlator, 1.5 min
+                                for a port and under 3 min for each other unit,
+                                one Yosys run at a time
 ==============================  ===============================================
 
 Every array over 4,096 bits is in macros except the classifier's rule tables
@@ -1007,16 +1007,16 @@ that of the core.
      - pass
    * - gsb_corr_ring
      - layout (correlator sub-module, port 0, with its 6 macros)
-     - 4
+     - 3
      - own flop, 15 ps margin
-     - 11,577
-     - 6,795
+     - 12,035
+     - 6,884
      - 47%
-     - +482.4 (WC)
+     - +438.2 (WC)
      - 0
-     - +7.2 (BC)
+     - +12.7 (BC)
      - 0
-     - 42
+     - 50
      - pass
    * - gsb_hist
      - layout (4 histograms, 42 macros), own clock-tree arguments
@@ -1032,6 +1032,19 @@ that of the core.
      - 69
      - fail: hold at the statistics RAMs' write data after global routing,
        stopped before detailed routing
+   * - gsb_cls_exit
+     - layout (classifier sub-module, with its 10 macros)
+     - 3
+     - own flop, 15 ps margin
+     - 27,194
+     - 13,180
+     - 48%
+     - +431.5 (WC)
+     - 0
+     - +15.9 (BC)
+     - 0
+     - 124
+     - pass
    * - gsb_corr_regs
      - layout (correlator sub-module)
      - 2
@@ -1078,14 +1091,18 @@ RTL of its unit. The runs were recorded as follows:
   in 1 h 59 min, 18 min, 24 min and 32 min and 9.5, 3.9, 2.9 and 3.6 GB.
 * The ``gsb_port_rx_admit`` layout ran on commit f92fe1a, with two cores, in
   17 min and 2.0 GB.
-* The ``gsb_corr_ring`` layout ran on commit 46d250c, with four cores, in
-  44 min and 5.2 GB.
+* The ``gsb_corr_ring`` layout ran on commit 0f35177, with three cores, in
+  52 min and 6.1 GB.
 * The ``gsb_hist`` layout ran on commit 29ec9b1, with four cores, and was
   stopped after 69 min.
 * The ``gsb_corr_regs`` layout ran on commit 29ec9b1, with two cores, in
   1 h 14 min and 6.8 GB.
 * The ``gsb_port_asm`` layout ran on commit 29ec9b1, with two cores, in
   1 h 21 min and 5.0 GB.
+* The ``gsb_cls_exit`` layout ran on commit 46d250c, whose classifier RTL
+  is the present one, with four cores up to global routing and three cores
+  in detailed routing, which was resumed from the saved global route. Detailed
+  routing took 1 h 46 min and 10.2 GB.
 
 Detailed routing set the peak memory of the ``gsb_dma``,
 ``gsb_sample_router``, ``gsb_port_rx``, ``gsb_port_tx`` and
@@ -1424,10 +1441,6 @@ layout stopped unfinished is not counted as an attempt.
    * - gsb_classifier
      - layout, as 5 sub-modules
      - 132,691
-     - ``gsb_cls_parse`` passes, and ``gsb_cls_key`` stopped in clock-tree
-       synthesis (section 8.3). A ``gsb_cls_exit`` layout on commit 46d250c,
-       with four cores, met setup (+448.2 ps at WC) and hold (+16.4 ps)
-       after global routing, on 6,266 um2 at 48%, and was stopped in its
-       third detailed-routing pass with 1,331 DRC violations left, 1 h 31
-       min after it started, for lack of machine time. The match stage and
+     - ``gsb_cls_parse`` and ``gsb_cls_exit`` pass, and ``gsb_cls_key``
+       stopped in clock-tree synthesis (section 8.3). The match stage and
        rule registers have not been laid out, for lack of machine time.
