@@ -272,42 +272,37 @@ does not kill it.
 Last run
 --------
 
-The last ``.ci/run`` ran on commit 24ab3d8, from a clean clone with an empty
-HOME, on four cores. Lint, elaboration and the proofs run beside the tests.
-Its phases are listed below.
+The last ``.ci/run`` ran on commit 0f35177, from a clean clone with an empty
+HOME, on four cores (``taskset``) of the 8-core machine. Lint, elaboration
+and the proofs run beside the tests. Its phases are listed below.
 
 ==========  ==========  ========  =============================================
 Phase       Wall (s)    CPU (s)   Result
 ==========  ==========  ========  =============================================
-lint        98          68        clean
-elab        238         195       clean
-formal      339         552       every proof passes
-test        3,466       7,536     251 of 252 runs passed, builds 3,840 s and
-                                  runs 2,961 s of CPU
-coverage                          failed for the missing data of the failed
-                                  run
-mutants     1,159       2,759     47 of 47 killed
-total       4,628       11,115    failed
+lint        106         79        clean
+elab        263         222       clean
+formal      491         738       every proof passes
+test        3,314       8,000     253 of 253 runs passed, builds 3,938 s and
+                                  runs 3,250 s of CPU
+coverage    7           7         every target met
+mutants     1,138       2,885     47 of 47 killed
+total       4,462       11,935    pass
 ==========  ==========  ========  =============================================
 
-The failed run was ``top_sys`` run ``unaligned``. Its list of registers that
-hold still without traffic read the router maps of 24 sources, but the
-reduced build has 20 (16 ports and 4 probe streams), and the read of source
-20 rightly answered SLVERR. The list now follows the build's stream count and
-the run passes, but the whole ``.ci/run`` has not been repeated since.
+The ``top_probe`` runs ``lock_commit`` and ``lock_window`` were added after
+this run, and each passes when run alone.
 
 Coverage
 --------
 
-``make coverage`` over the 252 runs of the last ``.ci/run``, with the data of
-``unaligned`` taken from its rerun, meets every target. Its figures are given
-below.
+``make coverage`` over the 253 runs of the last ``.ci/run`` meets every
+target. Its figures are given below.
 
 =========================  ==========  ====================================
 Quantity                   Target      Measured
 =========================  ==========  ====================================
 RTL lines                  90%         99.2%, every unit at least 98.6%
-RTL branches               90%         98.2%, every unit at least 93.6%
+RTL branches               90%         98.1%, every unit at least 93.6%
 test-plan cover points     every bin   143 of 143 bins
 =========================  ==========  ====================================
 

@@ -137,7 +137,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 0 dropped, 31 bursts outstanding at peak | `make test` (`dma`, `top_dma`) |
 | Histograms recomputed from the DMA records with NumPy | exact | 0 differences | `make test` (`top_dma` run `basic`) |
-| RTL lines and branches | 90% | 99.2% and 98.2% | `make coverage` |
+| RTL lines and branches | 90% | 99.2% and 98.1% | `make coverage` |
 | Test-plan cover points | every bin | 143 of 143 | `make coverage` |
 | One-line RTL faults | every one killed or waived | 47 of 47 killed | `make mutants` |
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
@@ -158,8 +158,7 @@ The known issues are listed below, each with its reason.
 | Units and sub-modules without a finished layout | `gsb_time_base`, `gsb_probe_chk`, the correlator bank and the classifier match stage and rule registers have not been laid out to the end, for lack of machine time and memory. |
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
 | Sample router layout of an earlier RTL | One line of its register decode has changed since, and the change has not been laid out. |
-| CI past the half-hour aim | The last `.ci/run` took 4,628 s of wall time on four cores, 3,466 s of it in the test phase. |
-| Last CI run not repeated | The last `.ci/run` failed only `top_sys` run `unaligned`, whose register list has since been fixed and passes, and the whole run has not been repeated. |
+| CI past the half-hour aim | The last `.ci/run` took 4,462 s of wall time on four cores, 3,314 s of it in the test phase. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 and 33 cycles, and sweeps are checked only in simulation. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router, and longer sequences are checked only in simulation. |
