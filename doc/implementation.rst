@@ -1027,6 +1027,19 @@ that of the core.
      - 69
      - fail: hold at the statistics RAMs' write data after global routing,
        stopped before detailed routing
+   * - gsb_probe_chk
+     - layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples)
+     - 4
+     - own flop, 15 ps margin
+     - 41,770
+     - 12,106
+     - 47%
+     - +402.7 (WC)
+     - 0
+     - +21.4 (BC)
+     - 0
+     - 93
+     - pass
    * - gsb_cls_exit
      - layout (classifier sub-module, with its 10 macros)
      - 3
@@ -1094,6 +1107,10 @@ RTL of its unit. The runs were recorded as follows:
   1 h 14 min and 6.8 GB.
 * The ``gsb_port_asm`` layout ran on commit 29ec9b1, with two cores, in
   1 h 21 min and 5.0 GB.
+* The ``gsb_probe_chk`` layout ran on commit 686699f, whose probe checker
+  RTL is the present one, with four cores. Its detailed routing was stopped
+  once for memory and resumed from the saved global route, and then took
+  1 h 4 min and 12.8 GB.
 * The ``gsb_cls_exit`` layout ran on commit 46d250c, whose classifier RTL
   is the present one, with four cores up to global routing and three cores
   in detailed routing, which was resumed from the saved global route. Detailed
@@ -1391,16 +1408,6 @@ layout stopped unfinished is not counted as an attempt.
      - Configuration
      - Cells
      - Reason
-   * - gsb_probe_chk
-     - layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples)
-     - 34,836 (measured with 2 pending frames per port)
-     - Not run for lack of machine time. The pending depth stays at 4,
-       because with a depth of 2 six unit runs deadlock. Their source offers
-       the verdicts of all ports in one order, which the classifier never
-       does (Interface Specification, Probes, Open frames of one port), and
-       the ``open_frames`` runs, whose source keeps the classifier's order,
-       pass. The 30 counters at full width take 11,441 cells in the register
-       block.
    * - gsb_dma
      - full
      - 28,513
