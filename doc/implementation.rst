@@ -629,12 +629,13 @@ from X in Icarus keeps all five platform model files.
 Results
 -------
 
-The rows below come from three invocations of ``make netlist_test``, each on
-an RTL whose logic in the units it ran is that of the present RTL. The
-invocation on commit 8d4acb9 ran the reset check from X and the control,
-sample router, probe checker and correlator rows (``NETLIST_STEPS``) with two
-compile jobs, and passed in 1 h 43 min of wall time, 7,921 s of CPU and
-7.7 GB at most (the Icarus build of the whole netlist). The invocation on
+The rows below come from four invocations of ``make netlist_test``. The
+invocation on commit 920aa9d ran the correlator row (``NETLIST_STEPS``) with
+one compile job, in 1 h 4 min and 4.5 GB. The invocation on commit 8d4acb9
+ran the reset check from X, whose correlator netlist predates the ring's end
+of a wait at the stale limit, and the control, sample router and probe
+checker rows with two compile jobs, and passed in 1 h 43 min of wall time,
+7,921 s of CPU and 7.7 GB at most (the Icarus build of the whole netlist). The invocation on
 commit 29ec9b1 ran the time base, port and classifier rows. The DMA,
 histogram engine and probe generator rows come from an earlier invocation of
 every step with four compile jobs (3 h 38 min, 17,130 s of CPU), and those
@@ -734,9 +735,9 @@ every other unit in RTL, and one run.
    * - gsb_correlator
      - ``GSB_CFG_GATE``
      - system ``basic``
-     - 215,176
-     - 2,785 s, 4.26 GB
-     - 54 s, 0.03 GB
+     - 215,460
+     - 3,232 s, 4.27 GB
+     - 63 s, 0.03 GB
      - pass
 
 The reset checks from X are listed below. The target is that every control

@@ -144,7 +144,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Further seeds of the random run | every seed passes | 20 of 20 | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +534 ps, ports +1,240 ps, crossings +1,003 ps (estimate) | `make synth UNIT=gsb_top` |
 | Layouts routed with 0 DRC and no negative slack | every unit | 15 pass on the present RTL (11 of them with the present SDC) and `gsb_sample_router` on an earlier RTL, `gsb_dma` and `gsb_hist` miss hold, `gsb_cls_key` stopped in clock-tree synthesis, the rest unfinished or not run | `make pnr` |
-| Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass, all known | `make netlist_test` |
+| Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass on the present RTL, all known (the reset check on a correlator netlist before the ring's stale-limit change) | `make netlist_test` |
 
 ## 5. Known issues
 
