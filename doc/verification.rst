@@ -91,6 +91,14 @@ port_reset       each port reset alone in mid-frame, a STATUS read in the
                  first core cycle after it and a start character in the first
                  port cycle after it, which is ignored
 flush            port reset inside a long tick that an order waits for
+backstep         the core clock held for 1.25 us while orders of one port
+                 wait on long ticks of two others, so that every replica is
+                 set back. An order taken during the hold waits in a retry
+                 slot for a tick with an earlier SOF taken after the set, and
+                 the next order of its ring carries an earlier SOF than it.
+                 The correlator counters must match exactly, LOCKED must be
+                 clear on every port, and the frozen histogram is read back,
+                 all within a 100,000-cycle watchdog
 core_reset       core reset alone in mid-traffic, an ID read in the first core
                  cycle after it and a start character right after it, which is
                  ignored, then GENERATION, COMMIT_COUNT, COMMIT_LATENCY_MAX,
@@ -1309,7 +1317,7 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Units, port time replica
      - probe latency at +100 and -100 ppm, LOCKED in every port's STATUS,
        timestamps after a rate change, LOCK_CHANGE
-     - top_probe/latency, rate, irq_sources
+     - top_probe/latency, rate, irq_sources, backstep
    * - Units, classifier
      - histogram read-back of frames on every header shape, classifier
        counters
@@ -1318,7 +1326,7 @@ by testbench and run, and ``top_sys`` is left out of the names.
      - UNMATCHED, EXPIRED, TABLE_FULL, STASH_PEAK, DUPLICATES, REPEATS,
        RETRACTS and SAMPLES, histogram read-back
      - basic, expiry, review, flush, table_full, sweep_race, sweep_wide,
-       sweep_hold
+       sweep_hold, backstep
    * - Units, probe generator
      - every transmitted probe frame on ``xgmii_txd`` (length, EtherType,
        sequence, timestamp, PRBS, FCS), generator counters

@@ -36,6 +36,12 @@ module gsb_tb_harness
     forever begin
       clk_core = ~clk_core;
       #(CORE_HALF_FS * 1fs);
+
+      // Held low in whole periods, so U stops while every port clock runs
+      while (!clk_core && ctl.core_hold) begin
+        #(2 * CORE_HALF_FS * 1fs);
+        ctl.core_held_cycles++;
+      end
     end
   end
 
@@ -272,7 +278,7 @@ module gsb_tb_harness
   // --------------------------------------------------------------------------
 
   gsb_env         env;
-  gsb_status_test test;
+  gsb_backstep_test test;
   string          test_name;
   string          dump_path;
   int             seed;

@@ -43,6 +43,8 @@ interface gsb_ctl_if (
   logic         pps_out;
   logic         irq;
   longint       master_activity;
+  logic         core_hold = 1'b0;
+  longint       core_held_cycles = 0;
 endinterface
 
 interface gsb_chan_if (

@@ -26,5 +26,6 @@ package gsb_top_env_pkg;
   `include "gsb_tb_regmap.sv"
   `include "gsb_tb_reset.sv"
   `include "gsb_tb_status.sv"
+  `include "gsb_tb_backstep.sv"
 
 endpackage
