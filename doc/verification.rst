@@ -175,6 +175,17 @@ no_map_swap      commits of ring thresholds and quantile fractions alone, one
                  then a MAP written with its own value swaps the banks
 ===============  =============================================================
 
+The ``backstep`` run sets the replicas back by holding ``clk_core`` low for
+600 cycles. A replica is set back only when it leads U by 256 ns or more at a
+sample, and while the core clock runs a sample arrives every 64 core cycles,
+so a replica that leads by that much is set back within 64 core cycles. Note
+that all eight replicas are set back, not one. The record clock-crossing FIFO
+of a port is not drained during the hold, so each port takes at most one
+64-byte frame in it. The cycle of waits between two rings described in the
+section "Rings, waiting and flush tokens" of the interface specification
+needs four orders of one port taken ahead of the set, so it is placed only by
+the unit run ``corr_table/slots_full``.
+
 The ``table_full`` run uses the key hash being linear over GF(2). The
 testbench finds the numbers whose keys agree with a base key in bits [21:0]
 by elimination on the hash of each single bit, so every tick of the run has

@@ -149,6 +149,9 @@ class gsb_backstep_test extends gsb_status_test;
           continue;
         found++;
         used[s] = 1;
+        if (env.mon.samples[s].t < tick.frame.eof_time)
+          env.fail($sformatf("order port %0d tag %0d: sample before the end of its tick",
+                             order.frame.port, order.frame.hw_tag));
         if (int'(sm.start_port) != tick.frame.port || int'(sm.start_tag) != tick.frame.hw_tag)
           env.fail($sformatf("order port %0d tag %0d: sample from port %0d tag %0d, expected %0d %0d",
                              order.frame.port, order.frame.hw_tag, sm.start_port, sm.start_tag,
@@ -170,9 +173,13 @@ class gsb_backstep_test extends gsb_status_test;
                          env.mon.samples[s].s.end_port, env.mon.samples[s].s.end_tag));
   endfunction
 
-  task automatic check_counts(int unmatched, int repeats, int retracts);
-    corr_counts_t c = '{default: 0};
+  task automatic check_counts(int unmatched, int repeats, int retracts, int waits);
+    corr_counts_t        c = '{default: 0};
+    logic         [31:0] waits_read = '0;
     env.read_corr(c);
+    env.bus.rd(reg_addr(GSB_BLK_CORR, GSB_CORR_WAITS), waits_read);
+    if (waits_read != 32'(waits))
+      env.fail($sformatf("WAITS %0d, model %0d", waits_read, waits));
     $display("correlator: samples %0d unmatched %0d repeats %0d retracts %0d duplicates %0d",
              c.samples, c.unmatched, c.repeats, c.retracts, c.duplicates);
     $display("correlator: stale %0d table full %0d expired %0d", c.stale, c.table_full,
@@ -194,11 +201,26 @@ class gsb_backstep_test extends gsb_status_test;
   // Scenario
   // --------------------------------------------------------------------------
 
-  // Orders of port 4 wait on ticks of other ports while the core clock is
-  // held, and every replica is set back by about 1.25 us. Order O3 is taken
-  // during the hold with a SOF after that of O4, which follows it in the same
-  // ring, and it waits in a retry slot for tick T3 taken after the set with an
-  // earlier SOF. Port 0 holds its ring on a long tick of port 4.
+  // Time of the sample of a planned order, 0 when it has none
+  function automatic realtime sample_time(int order);
+    foreach (env.mon.samples[s])
+    if (int'(env.mon.samples[s].s.end_port) == plan[order].frame.port &&
+        int'(env.mon.samples[s].s.end_tag) == plan[order].frame.hw_tag)
+      return env.mon.samples[s].t;
+    return 0;
+  endfunction
+
+  // Orders of port 4 wait on long ticks of ports 0 and 1 while the core clock
+  // is held, and every replica is then set back by the held time. O3, taken
+  // during the hold, waits in a retry slot for T3, which is taken after the
+  // set with an earlier SOF, and O4 behind it in the ring has an earlier SOF
+  // than O3. Port 0 then holds its ring on a long tick of port 4.
+  //
+  // The order of port 5 takes the first-match tick of port 1 first, so the
+  // second order of port 4 counts a repeat, and the order of port 7 has no
+  // tick. Four lookups (the first two orders of port 4 and the orders of
+  // ports 5 and 0) and the first commit of O3 find a PENDING candidate, which
+  // makes five WAITS.
   task automatic scenario_backstep();
     int          t1;
     int          t2;
@@ -206,6 +228,8 @@ class gsb_backstep_test extends gsb_status_test;
     int          t4;
     int          t5;
     int          t6;
+    int          o3;
+    int          o4;
     int          n;
     logic [31:0] status = '0;
     logic [31:0] count_lo = '0;
@@ -231,16 +255,15 @@ class gsb_backstep_test extends gsb_status_test;
     void'(place(4, "order_v4", n + 2, 350.0, 0));
 
     // During the hold, one frame per port at most
-    begin
-      int o3 = place(4, "order_v4", n + 3, 1400.0, 0);
-      void'(place(7, "order_v4", n + 6, 1450.0, 0));
+    o3 = place(4, "order_v4", n + 3, 1400.0, 0);
+    void'(place(7, "order_v4", n + 6, 1450.0, 0));
 
-      // After the set
-      t3 = place(2, "tick_v4", n + 3, 2050.0, 1, 4000);
-      t4 = place(3, "tick_v4", n + 4, 2050.0, 1);
-      pairs.push_back('{t3, o3});
-    end
-    pairs.push_back('{t4, place(4, "order_v4", n + 4, 2400.0, 1)});
+    // After the set
+    t3 = place(2, "tick_v4", n + 3, 2050.0, 1, 4000);
+    t4 = place(3, "tick_v4", n + 4, 2050.0, 1);
+    o4 = place(4, "order_v4", n + 4, 2400.0, 1);
+    pairs.push_back('{t3, o3});
+    pairs.push_back('{t4, o4});
     t5 = place(4, "tick_v4", n + 5, 2460.0, 1, 1500);
     void'(place(3, "tick_v4", n + 8, 2600.0, 1, 0, ERR_FCS));
     pairs.push_back('{t5, place(0, "order_v4", n + 5, 2800.0, 1)});
@@ -258,7 +281,15 @@ class gsb_backstep_test extends gsb_status_test;
 
     check_descriptors_and_verdicts();
     check_samples_of_pairs();
-    check_counts(1, 1, 1);
+    check_counts(1, 1, 1, 5);
+
+    // O3 follows O4 out of SOF order and gives its sample after it
+    $display("O3 SOF %.3f ns, O4 SOF %.3f ns, samples at %.1f and %.1f ns",
+             plan[o3].frame.hw_ts, plan[o4].frame.hw_ts, sample_time(o3), sample_time(o4));
+    if (plan[o3].frame.hw_ts <= plan[o4].frame.hw_ts)
+      env.fail("the order taken during the hold does not carry the later SOF");
+    if (sample_time(o3) <= sample_time(o4))
+      env.fail("the order in the retry slot gave its sample before the next order of its ring");
 
     // Every sample reaches histogram 0, read back from the frozen bank
     sb.check_hist_stream();
