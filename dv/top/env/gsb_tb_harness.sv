@@ -277,11 +277,11 @@ module gsb_tb_harness
   // Main
   // --------------------------------------------------------------------------
 
-  gsb_env         env;
+  gsb_env           env;
   gsb_backstep_test test;
-  string          test_name;
-  string          dump_path;
-  int             seed;
+  string            test_name;
+  string            dump_path;
+  int               seed;
 
   initial begin
     wait (enable);
