@@ -91,6 +91,14 @@ port_reset       each port reset alone in mid-frame, a STATUS read in the
                  first core cycle after it and a start character in the first
                  port cycle after it, which is ignored
 flush            port reset inside a long tick that an order waits for
+backstep         the core clock held for 1.25 us while orders of one port
+                 wait on long ticks of two others, so that every replica is
+                 set back. An order taken during the hold waits in a retry
+                 slot for a tick with an earlier SOF taken after the set, and
+                 the next order of its ring carries an earlier SOF than it.
+                 The correlator counters must match exactly, LOCKED must be
+                 clear on every port, and the frozen histogram is read back,
+                 all within a 100,000-cycle watchdog
 core_reset       core reset alone in mid-traffic, an ID read in the first core
                  cycle after it and a start character right after it, which is
                  ignored, then GENERATION, COMMIT_COUNT, COMMIT_LATENCY_MAX,
@@ -166,6 +174,17 @@ no_map_swap      commits of ring thresholds and quantile fractions alone, one
                  of them during a scan, keep the interval and are not held,
                  then a MAP written with its own value swaps the banks
 ===============  =============================================================
+
+The ``backstep`` run sets the replicas back by holding ``clk_core`` low for
+600 cycles. A replica is set back only when it leads U by 256 ns or more at a
+sample, and while the core clock runs a sample arrives every 64 core cycles,
+so a replica that leads by that much is set back within 64 core cycles. Note
+that all eight replicas are set back, not one. The record clock-crossing FIFO
+of a port is not drained during the hold, so each port takes at most one
+64-byte frame in it. The cycle of waits between two rings described in the
+section "Rings, waiting and flush tokens" of the interface specification
+needs four orders of one port taken ahead of the set, so it is placed only by
+the unit run ``corr_table/slots_full``.
 
 The ``table_full`` run uses the key hash being linear over GF(2). The
 testbench finds the numbers whose keys agree with a base key in bits [21:0]
@@ -1309,7 +1328,7 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Units, port time replica
      - probe latency at +100 and -100 ppm, LOCKED in every port's STATUS,
        timestamps after a rate change, LOCK_CHANGE
-     - top_probe/latency, rate, irq_sources
+     - top_probe/latency, rate, irq_sources, backstep
    * - Units, classifier
      - histogram read-back of frames on every header shape, classifier
        counters
@@ -1318,7 +1337,7 @@ by testbench and run, and ``top_sys`` is left out of the names.
      - UNMATCHED, EXPIRED, TABLE_FULL, STASH_PEAK, DUPLICATES, REPEATS,
        RETRACTS and SAMPLES, histogram read-back
      - basic, expiry, review, flush, table_full, sweep_race, sweep_wide,
-       sweep_hold
+       sweep_hold, backstep
    * - Units, probe generator
      - every transmitted probe frame on ``xgmii_txd`` (length, EtherType,
        sequence, timestamp, PRBS, FCS), generator counters
