@@ -170,7 +170,7 @@ The known issues are listed below, each with its reason.
 | Port-domain overruns at a port reset not exercised | A port reset discards every count not yet added to the port's counters, which `port_reset` run `reset_carry` checks for gap errors, but a waiting ingress overrun needs a clock-crossing FIFO short of room, which only a fault causes. |
 | Late apply in the replicas of a change armed close to its time | A change armed with its time past or too close applies in each replica only when its announcement arrives, and samples across the two epochs get the step flag. |
 | Frame generation boundary checked inside the block | The generation boundary of each frame is checked on the descriptor channel, and at the ports only through the generations of the records. |
-| Rings wait on each other after a backward coarse set | After a coarse set moves a port's times back, two correlator rings can wait on each other until the waited-for ticks go stale (about 8.2 us). The orders involved count as unmatched and their ticks as stale and table full (`corr_table` run `slots_full`). |
+| Rings wait on each other after a backward coarse set | After a coarse set moves a port's times back, two correlator rings can wait on each other until the waited-for ticks go stale (about 8.2 us). The orders involved count as unmatched and their ticks as stale and table full (`corr_table` run `slots_full`). At the ports, `top_sys` run `backstep` checks ring waits across a backward set of every replica (core clock held 1.25 us), but cannot place the cycle, because a port takes only one frame while the core clock is held. |
 | Retirement by SOF time after a taken mark | A waited-for tick whose mark a later tick of its port has taken (after a port reset, or 128 frames later while it still waits) is retired by SOF time instead of by its ring sequence number, so a coarse set of its replica that moves time back can reissue an order early, or release it late and lose its sample if the tick is reclaimed first. `corr_table` run `mark_taken` covers this with rising times only. |
 | DMA register edge rules bracketed at the ports | A register write lands at an unspecified edge of its AXI4-Lite span, so `top_dma` runs `clear_edge` and `enable_edge` bracket the CLEAR and ENABLE rules, and only the `dma` unit runs check the same-edge outcomes exactly. |
 | Lock change bound set by verification | The Interface Specification (Probes) bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, plus an assembler wait, a figure set by verification. `top_probe` measures 22 to 53 cycles, also inside commit barriers (`lock_commit`), but commits come at least 34 cycles apart, so four barriers in a row are never reached. |
