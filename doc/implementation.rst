@@ -289,8 +289,10 @@ mutants     1,138       2,885     47 of 47 killed
 total       4,462       11,935    pass
 ==========  ==========  ========  =============================================
 
-The ``top_probe`` runs ``lock_commit`` and ``lock_window`` were added after
-this run, and each passes when run alone.
+The ``top_probe`` runs ``lock_commit`` and ``lock_window`` and the
+``top_sys`` run ``backstep`` were added after this run. On commit e9d1b64
+every run of ``top_sys``, ``top_dma``, ``top_probe`` and ``top_full`` was
+repeated with three jobs on its RTL and testbench, and all 75 pass.
 
 Coverage
 --------
