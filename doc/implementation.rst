@@ -189,8 +189,10 @@ Model               States          Time (s)   Limit (s)     Result
 Further seeds and the full-size run
 -----------------------------------
 
-``make seeds N=20`` ran on commit 51885d3, whose RTL is the present RTL, as
-one stream in 53 min of wall time. ``make full_long`` ran on commit
+The 20 seeds of ``make seeds N=20`` (1000 to 1019) ran on the RTL and
+testbench of commit e9d1b64, split into seven streams of
+``dv/top/seeds.sh`` with a first seed each, from one build, in 10 min of wall
+time. ``make full_long`` ran on commit
 920aa9d, whose RTL is the present RTL, with one compile job. The results are
 given below.
 
