@@ -190,11 +190,10 @@ Further seeds and the full-size run
 -----------------------------------
 
 The 20 seeds of ``make seeds N=20`` (1000 to 1019) ran on the RTL and
-testbench of commit e9d1b64, split into seven streams of
-``dv/top/seeds.sh`` with a first seed each, from one build, in 10 min of wall
-time. ``make full_long`` ran on commit
-920aa9d, whose RTL is the present RTL, with one compile job. The results are
-given below.
+testbench of commit e9d1b64, split into seven streams of ``dv/top/seeds.sh``
+with a first seed each, from one build, in 10 min of wall time. ``make
+full_long`` ran on commit 920aa9d, whose RTL is the present RTL, with one
+compile job. The results are given below.
 
 .. list-table::
    :header-rows: 1
