@@ -91,11 +91,22 @@ export GDS_ALLOW_EMPTY = fake.*
 PNR_UTIL_gsb_control       = 30
 PNR_UTIL_gsb_corr_regs     = 40
 PNR_UTIL_gsb_cls_parse     = 16
-PNR_UTIL_gsb_pnr_cls_match = 2
+PNR_UTIL_gsb_pnr_cls_match = 25
 PNR_UTIL_gsb_cls_key       = 25
 PNR_UTIL_gsb_cls_regs      = 9
 PNR_UTIL_gsb_port_asm      = 35
 export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),45)
+
+# The detailed router's memory grows with the core area, about half a GB per
+# 1,000 um2, so a die sized for its pins on one layer pair outgrows the
+# machine. The units with the most pins place them on two layer pairs, one
+# track apart, which gives about 36 slots per micron of edge.
+PNR_WIDE_PINS = gsb_pnr_cls_match
+ifneq ($(filter $(UNIT),$(PNR_WIDE_PINS)),)
+  export IO_PLACER_H     = M4 M6
+  export IO_PLACER_V     = M5 M7
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = $(or $(PNR_DENSITY_$(UNIT)),0.60)
