@@ -1122,6 +1122,20 @@ corr_table/slots_full     after the replica of port 1 is set back by 1.5 us, fou
                           time passes the stale limit of the four ticks, and that
                           the samples and counters equal the model's, which
                           holds a ring head while its four slots are taken
+corr_table/mark_ahead     an order of port 0 retires, the replica of port 0 is set
+                          back by 1 us, and a tick of port 0 held in its ring
+                          loses its mark to a later tick. An order of port 6
+                          waits on it, and the rule by SOF ends the wait while
+                          the tick is PENDING. WAITS must exceed the model's
+                          count by at least one and by at most the core cycles
+                          of that interval divided by P + 3, and the bank's
+                          BANK_OPS less its sweeps by the same number
+corr_table/mark_behind    an order of port 6 waits on a tick of port 0 (1 us age
+                          limit) whose mark was taken, and reaches its ring head
+                          after the tick retired and port 0, set back again,
+                          took a long tick with an earlier SOF. The order must
+                          count as unmatched and the tick as expired, with the
+                          samples and counters of the model of the marks
 ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
                           clear and their commit is accepted within 64 cycles
                           while the scanner is busy, a write of its own value to

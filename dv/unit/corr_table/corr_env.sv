@@ -185,6 +185,9 @@ module corr_env
     bit [7:0]        fvg;
     bit              first;
     bit [15:0]       deadline;
+    bit              lk_named;
+    int              lk_seq;
+    bit              late;      // held after its tick left the ring
   } m_frame_t;
 
   typedef struct {
@@ -192,7 +195,28 @@ module corr_env
     bit [2:0]  wait_port;
     bit [7:0]  wait_tag;
     bit [31:0] wait_t16;
+    bit        named;
+    int        seq;
+    bit        spin;
+    bit        late;
   } m_retry_t;
+
+  // Ring sequence numbers, tick marks and the SOF of the last retired frame
+  // per port. Waits are judged by them only while marks_modeled is set, and
+  // otherwise by the waited-for tick's presence in its ring.
+  typedef struct {
+    bit        valid;
+    bit [7:0]  tag;
+    bit [31:0] t16;
+    int        seq;
+  } m_mark_t;
+
+  m_mark_t         mark_m         [NP] [128];
+  int              pushed_m       [NP];
+  int              retired_m      [NP];
+  bit       [30:0] last_m         [NP];
+
+  bit              marks_modeled = 0;
 
   m_frame_t        ring_m         [NP] [ $];
   m_retry_t        retry_m        [NP] [ $];
@@ -214,8 +238,24 @@ module corr_env
   // Table operations issued per bank, sweeps not included
   int unsigned m_ops[NB];
 
+  // Lookups that wait, and orders held after their tick retired that then
+  // count as unmatched
+  int unsigned c_lookup_wait, c_lost;
+
+  // An order whose wait the rules end while its tick is still PENDING is
+  // issued again for as long as that lasts. The model counts its first such
+  // commit, and the repeats are bounded by the core cycles of the interval
+  // over the shortest round trip of an order commit.
+  int unsigned     spin_count;
+  int              spin_bank;
+  longint unsigned spin_cycles;
+  longint unsigned spin_from16;
+  longint          spin_extra;
+
   function automatic void zero_counts();
     {c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_wait, c_samples} = '0;
+    {c_lookup_wait, c_lost, spin_count, spin_cycles} = '0;
+    spin_bank = -1;
     for (int b = 0; b < NB; b++) m_ops[b] = 0;
   endfunction
 
@@ -469,12 +509,76 @@ module corr_env
     return 0;
   endfunction
 
-  // A wait ends when the tick has left its ring or has gone stale
-  function automatic bit m_waits(bit [2:0] p, bit [7:0] t, bit [31:0] t16);
-    return m_in_ring(p, t, t16) && !passed(d64(32'(now16)), d64(t16) + 16'(2 * GUARD64));
+  // A waited-for tick keeps its sequence number while the mark of its seven
+  // low tag bits still holds its tag and SOF
+  function automatic bit m_named(bit [2:0] p, bit [7:0] t, bit [31:0] t16, output int seq);
+    m_mark_t m;
+    m   = mark_m[p][t[6:0]];
+    seq = m.seq;
+    return m.valid && m.tag == t && m.t16[30:0] == t16[30:0];
+  endfunction
+
+  // A wait ends when the tick has gone stale, and otherwise when it has left
+  // its ring. Under the marks, a named tick has left once its ring retired
+  // its sequence number, and any other tick once its ring is empty or its SOF
+  // is not after that of the last frame the ring retired.
+  function automatic bit m_waits(bit [2:0] p, bit [7:0] t, bit [31:0] t16, bit named, int seq);
+    bit [30:0] ahead;
+    if (passed(d64(32'(now16)), d64(t16) + 16'(2 * GUARD64))) return 0;
+    if (!marks_modeled) return m_in_ring(p, t, t16);
+    if (named) return retired_m[p] <= seq;
+    ahead = t16[30:0] - last_m[p];
+    return ring_m[p].size() != 0 && ahead != 0 && !ahead[30];
+  endfunction
+
+  // A wait that ends while its tick is still in its ring issues the order
+  // early, and a wait that holds after the tick left makes it late
+  function automatic void m_judge_wait(bit [2:0] p, bit [7:0] t, bit [31:0] t16, bit named,
+                                       int seq, inout bit late, output bit early);
+    bit in_ring;
+    in_ring = m_in_ring(p, t, t16);
+    early   = in_ring && !m_waits(p, t, t16, named, seq);
+    if (!in_ring && m_waits(p, t, t16, named, seq)) late = 1;
+  endfunction
+
+  // Order commit of a released order. Returns 1 when the order waits again,
+  // with its retry record. An order held after its tick retired that counts
+  // as unmatched has lost its sample.
+  function automatic bit m_release(m_frame_t f, bit late, inout m_retry_t r);
+    bit [2:0] wp;
+    bit [7:0] wt;
+    bit [31:0] wt16;
+    int unsigned unmatched;
+    bit early;
+    unmatched = c_unmatched;
+    if (!m_order_commit(f, wp, wt, wt16)) begin
+      if (late && c_unmatched != unmatched) c_lost++;
+      return 0;
+    end
+    r.frame     = f;
+    r.wait_port = wp;
+    r.wait_tag  = wt;
+    r.wait_t16  = wt16;
+    r.named     = m_named(wp, wt, wt16, r.seq);
+    r.late      = 0;
+    m_judge_wait(wp, wt, wt16, r.named, r.seq, r.late, early);
+    r.spin = early && marks_modeled;
+    if (r.spin) begin
+      spin_count++;
+      spin_bank   = int'(f.key[1:0]);
+      spin_from16 = now16;
+    end
+    return 1;
   endfunction
 
   localparam int RETRY_SLOTS = 4;
+
+  function automatic void m_pop_ring(int p);
+    m_frame_t f;
+    f = ring_m[p].pop_front();
+    retired_m[p]++;
+    last_m[p] = f.t16[30:0];
+  endfunction
 
   // Retire in order per port until nothing moves
   function automatic void m_retire();
@@ -482,44 +586,50 @@ module corr_env
     do begin
       progress = 0;
       for (int p = 0; p < NP; p++) begin
-        // waiting order commits, oldest first
+        // Waiting order commits, oldest first. A spinning one is issued again
+        // until its tick has left the ring, and only its first issue counts.
         for (int i = 0; i < retry_m[p].size(); i++) begin
-          if (!m_waits(retry_m[p][i].wait_port, retry_m[p][i].wait_tag,
-                       retry_m[p][i].wait_t16)) begin
-            bit [2:0] wp;
-            bit [7:0] wt;
-            bit [31:0] wt16;
-            if (m_order_commit(retry_m[p][i].frame, wp, wt, wt16)) begin
-              retry_m[p][i].wait_port = wp;
-              retry_m[p][i].wait_tag  = wt;
-              retry_m[p][i].wait_t16  = wt16;
-            end else begin
-              retry_m[p].delete(i);
-            end
+          m_retry_t r;
+          bit early;
+          r = retry_m[p][i];
+          if (r.spin) begin
+            if (m_in_ring(r.wait_port, r.wait_tag, r.wait_t16)) continue;
+            retry_m[p][i].spin = 0;
+            spin_cycles += core_cycles(now16 - spin_from16) + 64;
+          end
+          m_judge_wait(r.wait_port, r.wait_tag, r.wait_t16, r.named, r.seq, retry_m[p][i].late,
+                       early);
+          if (!m_waits(r.wait_port, r.wait_tag, r.wait_t16, r.named, r.seq)) begin
+            if (!m_release(r.frame, retry_m[p][i].late, retry_m[p][i])) retry_m[p].delete(i);
             progress = 1;
             break;
           end
         end
         if (ring_m[p].size() > 0 && ring_m[p][0].verdict != 0) begin
           m_frame_t f;
+          bit early;
           f = ring_m[p][0];
           if (!f.is_order) begin
             if (f.verdict == 1) m_tick_commit(f);
             else m_retract(f);
-            void'(ring_m[p].pop_front());
+            m_pop_ring(p);
             progress = 1;
           end else if (f.verdict == 2) begin
-            void'(ring_m[p].pop_front());
+            m_pop_ring(p);
             progress = 1;
-          end else if (retry_m[p].size() < RETRY_SLOTS &&
-                       !(f.lk_wait && m_waits(f.lk_port, f.lk_tag, f.lk_t16))) begin
-            bit [2:0] wp;
-            bit [7:0] wt;
-            bit [31:0] wt16;
-            if (m_order_commit(f, wp, wt, wt16))
-              retry_m[p].push_back('{frame: f, wait_port: wp, wait_tag: wt, wait_t16: wt16});
-            void'(ring_m[p].pop_front());
-            progress = 1;
+          end else begin
+            if (f.lk_wait) begin
+              m_judge_wait(f.lk_port, f.lk_tag, f.lk_t16, f.lk_named, f.lk_seq, ring_m[p][0].late,
+                           early);
+              f.late = ring_m[p][0].late;
+            end
+            if (retry_m[p].size() < RETRY_SLOTS &&
+                !(f.lk_wait && m_waits(f.lk_port, f.lk_tag, f.lk_t16, f.lk_named, f.lk_seq))) begin
+              m_retry_t r;
+              if (m_release(f, f.late, r)) retry_m[p].push_back(r);
+              m_pop_ring(p);
+              progress = 1;
+            end
           end
         end
       end
@@ -657,15 +767,19 @@ module corr_env
       int c;
       c = m_earliest(f, 0);
       if (c >= 0 && table_m[c].state == M_PENDING) begin
-        f.lk_wait = 1;
-        f.lk_port = table_m[c].port;
-        f.lk_tag  = table_m[c].tag;
-        f.lk_t16  = table_m[c].t16;
+        f.lk_wait  = 1;
+        f.lk_port  = table_m[c].port;
+        f.lk_tag   = table_m[c].tag;
+        f.lk_t16   = table_m[c].t16;
+        f.lk_named = m_named(f.lk_port, f.lk_tag, f.lk_t16, f.lk_seq);
         c_wait++;
+        c_lookup_wait++;
       end
     end else begin
       m_insert(f);
+      mark_m[port][tag[6:0]] = '{valid: 1, tag: tag, t16: f.t16, seq: pushed_m[port]};
     end
+    pushed_m[port]++;
     ring_m[port].push_back(f);
     return f;
   endfunction
@@ -836,17 +950,38 @@ module corr_env
     check_samples(where);
     // one sweep pass, so that reclaim has caught up with the model
     repeat (BPH * 64 + 200) @(posedge clk);
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 7; i++) begin
       reg_read(R_UNMATCHED + 16'(4 * i), v);
       if (v != want[i])
         fail($sformatf("%s: counter %s = %0d, model %0d", where, names[i], v, want[i]));
     end
     reg_read(R_SAMPLES, v);
     if (v != c_samples) fail($sformatf("%s: samples = %0d, model %0d", where, v, c_samples));
+
+    // Every repeat of a spinning order commit finds its tick PENDING again
+    reg_read(R_UNMATCHED + 16'(4 * 7), v);
+    spin_extra = longint'(v) - longint'(c_wait);
+    if (spin_count == 0 && spin_extra != 0) begin
+      fail($sformatf("%s: counter waits = %0d, model %0d", where, v, c_wait));
+    end else if (spin_count != 0 && (spin_extra < spin_count || spin_extra > spin_limit())) begin
+      fail($sformatf("%s: counter waits = %0d, model %0d plus %0d to %0d repeats", where, v, c_wait,
+                     spin_count, spin_limit()));
+    end
     $display(
         "%s: unmatched %0d expired %0d full %0d dup %0d repeat %0d retract %0d stale %0d samples %0d",
         where, c_unmatched, c_expired, c_full, c_dup, c_repeat, c_retract, c_stale, c_samples);
+    if (marks_modeled) begin
+      $display("%s: order commits issued again %0d, unmatched orders %0d, lost samples %0d", where,
+               longint'(v) - longint'(c_lookup_wait), c_unmatched, c_lost);
+    end
   endtask
+
+  // Core cycles from issuing an order commit to issuing it again are at
+  // least P + 3: P stages to its write-back, one to the merge and two to the
+  // ring. Any fewer repeats than the bound is possible.
+  function automatic longint spin_limit();
+    return longint'(spin_cycles / longint'(pipeline_stages() + 3)) + longint'(spin_count);
+  endfunction
 
   // Each bank issues one sweep per 64 core cycles besides its table
   // operations, so every bank's count less the model's is the same number of
@@ -859,6 +994,8 @@ module corr_env
     do @(posedge clk); while (int'(u_dut.g_bank[0].u_bank.sweep_timer_q) != 1);
     for (int b = 0; b < NB; b++) reg_read(R_OPS + 16'(8 * b), ops[b]);
     reg_read(R_CYCLES, cycles);
+    // The repeats of a spinning order commit are operations of its bank
+    if (spin_count != 0) m_ops[spin_bank] += 32'(spin_extra);
     sweeps = longint'(ops[0]) - longint'(m_ops[0]);
     for (int b = 0; b < NB; b++) begin
       $display("%s: bank %0d issued %0d operations, model %0d table operations and %0d sweeps",
@@ -1107,7 +1244,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 35;
+  localparam int NUM_CASES = 37;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1145,7 +1282,9 @@ module corr_env
         "step back ahead of a waited-for tick",
         "step back behind a waited-for tick",
         "wait on a tick whose mark was taken",
-        "step back with every retry slot taken"
+        "step back with every retry slot taken",
+        "step back ahead of a tick whose mark was taken",
+        "step back behind a tick whose mark was taken"
     };
     return names[c];
   endfunction
@@ -1501,6 +1640,62 @@ module corr_env
         add_frame(0, 1, k4, 2, t0 + 1100 * NS16, 64, 1, 0, 2'd0, 1'b0, 1500 * NS16);
         add_simple(EV_DRAIN, t0 + 8400 * NS16, 0, 1000);
       end
+      // An order of port 0 retires with a SOF 700 ns after that of a tick of
+      // port 0 held in the ring behind a second order, which waits on the
+      // long tick of port 2. The replica of port 0 was set back by 1 us
+      // between the two orders. 127 frames of port 0 then take tags outside
+      // the correlator, so the next tick of port 0 takes the mark of the held
+      // tick. The order of port 6 finds that tick PENDING, and the SOF rule
+      // ends its wait at once, so its order commit is issued again while the
+      // tick stays PENDING, until the long tick of port 2 retires.
+      35: begin
+        bit [63:0] k4;
+        timed = 1;
+        back_to_back = 1;
+        ops_checked = 1;
+        marks_modeled = 1;
+        k4 = new_key();
+        add_frame(0, 1, k2, 2, t0, 1500, 1);
+        add_frame(1, 0, k2, 2, t0 + 100 * NS16, 64, 1);
+        add_frame(0, 2, k3, 2, t0 + 250 * NS16, 9000, 1, 0, 2'd0, 1'b0, US16);
+        add_frame(1, 0, k3, 2, t0 + 300 * NS16, 64, 1, 0, 2'd0, 1'b0, US16);
+        add_frame(0, 0, k1, 2, t0 + 400 * NS16, 64, 1, 0, 2'd0, 1'b0, US16);
+        add_simple(EV_TAG_GAP, t0 + 500 * NS16, 0, 127);
+        add_frame(0, 0, k4, 2, t0 + 600 * NS16, 64, 1, 0, 2'd0, 1'b0, US16);
+        add_frame(1, 6, k1, 2, t0 + 700 * NS16, 64, 1);
+      end
+      // Ports 0, 1, 2 and 6 are set back by 1.4 us. The order of port 0 holds
+      // its ring on the tick of port 1 with a short tick of port 0 (1 us age
+      // limit) behind it, and 127 frames of port 0 later the next tick takes
+      // the short tick's mark. The order of port 6 finds the short tick PENDING
+      // but waits behind an order on the long tick of port 2. Port 0 then
+      // retires everything, is set back by another 2.6 us and takes a short
+      // and a long tick, both with SOFs before the short tick's. When the
+      // order of port 6 reaches its head, the SOF rule holds it until the long
+      // tick retires, after the short tick has become reclaimable, so it counts
+      // as unmatched and the short tick expires.
+      36: begin
+        bit [63:0] k4, k5, k6;
+        longint unsigned back;
+        timed = 1;
+        back_to_back = 1;
+        ops_checked = 1;
+        marks_modeled = 1;
+        k4 = new_key();
+        k5 = new_key();
+        k6 = new_key();
+        back = 1400 * NS16;
+        add_frame(0, 1, k2, 2, t0, 3000, 1, 0, 2'd0, 1'b0, back);
+        add_frame(1, 0, k2, 2, t0 + 100 * NS16, 64, 1, 0, 2'd0, 1'b0, back);
+        add_frame(0, 0, k1, 3, t0 + 200 * NS16, 64, 1, 0, 2'd0, 1'b0, back);
+        add_simple(EV_TAG_GAP, t0 + 300 * NS16, 0, 127);
+        add_frame(0, 0, k3, 2, t0 + 400 * NS16, 64, 1, 0, 2'd0, 1'b0, back);
+        add_frame(0, 2, k4, 2, t0 + 450 * NS16, 9000, 1, 0, 2'd0, 1'b0, back);
+        add_frame(1, 6, k4, 2, t0 + 500 * NS16, 64, 1, 0, 2'd0, 1'b0, back);
+        add_frame(1, 6, k1, 3, t0 + 600 * NS16, 64, 1, 0, 2'd0, 1'b0, back);
+        add_frame(0, 0, k5, 2, t0 + 1500 * NS16, 64, 1, 0, 2'd0, 1'b0, 4 * US16);
+        add_frame(0, 0, k6, 2, t0 + 1700 * NS16, 9000, 1, 0, 2'd0, 1'b0, 4 * US16);
+      end
       13: random_traffic(frames_total);
       15: add_simple(EV_IDLE, now16 + 100 * NS16, 0, 300 * US16);
       default: ;
@@ -1836,7 +2031,7 @@ module corr_env
 
   // Result queue depth of a bank, D = P + 2 + (B - 1) with P = L + 4, where L
   // is the number of levels of a four-input tree over 2W + S slots
-  function automatic int result_depth();
+  function automatic int pipeline_stages();
     int slots;
     int levels;
     slots  = 2 * WAYS + NS;
@@ -1845,7 +2040,11 @@ module corr_env
       slots = (slots + 3) / 4;
       levels++;
     end
-    return levels + 4 + 2 + NB - 1;
+    return levels + 4;
+  endfunction
+
+  function automatic int result_depth();
+    return pipeline_stages() + 2 + NB - 1;
   endfunction
 
   // One tick, then all-match orders on its key with the sample output held
@@ -2003,6 +2202,10 @@ module corr_env
     for (int p = 0; p < NP; p++) begin
       ring_m[p].delete();
       retry_m[p].delete();
+      pushed_m[p]  = 0;
+      retired_m[p] = 0;
+      last_m[p]    = '0;
+      for (int m = 0; m < 128; m++) mark_m[p][m] = '{valid: 0, tag: 0, t16: 0, seq: 0};
     end
     expected.delete();
     expected_count = 0;
@@ -2182,7 +2385,8 @@ module corr_env
       end
       check_counters(case_name(c));
       if (ops_checked) check_bank_ops(case_name(c));
-      ops_checked = 0;
+      ops_checked   = 0;
+      marks_modeled = 0;
     end
 
     if (busy_slot != '0) fail("busy_slot set at the end");

@@ -171,7 +171,7 @@ The known issues are listed below, each with its reason.
 | Late apply in the replicas of a change armed close to its time | A change armed with its time past or too close applies in each replica only when its announcement arrives, and samples across the two epochs get the step flag. |
 | Frame generation boundary checked inside the block | The generation boundary of each frame is checked on the descriptor channel, and at the ports only through the generations of the records. |
 | Rings wait on each other after a backward coarse set | After a coarse set moves a port's times back, two correlator rings can wait on each other until the waited-for ticks go stale (about 8.2 us). The orders involved count as unmatched and their ticks as stale and table full (`corr_table` run `slots_full`). At the ports, `top_sys` run `backstep` checks ring waits across a backward set of every replica (core clock held 1.25 us), but cannot place the cycle, because a port takes only one frame while the core clock is held. |
-| Retirement by SOF time after a taken mark | A waited-for tick whose mark a later tick of its port has taken (after a port reset, or 128 frames later while it still waits) is retired by SOF time instead of by its ring sequence number, so a coarse set of its replica that moves time back can reissue an order early, or release it late and lose its sample if the tick is reclaimed first. `corr_table` run `mark_taken` covers this with rising times only. |
+| Retirement by SOF time after a taken mark | A waited-for tick whose mark a later tick of its port has taken (after a port reset, or 128 frames later while it still waits) is retired by SOF time instead of by its ring sequence number, so a coarse set of its replica that moves time back can reissue an order early, or release it late and lose its sample if the tick is reclaimed first. `corr_table` run `mark_taken` covers this with rising times, and runs `mark_ahead` and `mark_behind` with a backward set. In `mark_ahead` the order commit finds its tick PENDING 87 times in about 2.4 us, one bank cycle each, and in `mark_behind` the order counts as unmatched and its sample is lost. |
 | DMA register edge rules bracketed at the ports | A register write lands at an unspecified edge of its AXI4-Lite span, so `top_dma` runs `clear_edge` and `enable_edge` bracket the CLEAR and ENABLE rules, and only the `dma` unit runs check the same-edge outcomes exactly. |
 | Lock change bound set by verification | The Interface Specification (Probes) bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, plus an assembler wait, a figure set by verification. `top_probe` measures 22 to 53 cycles, also inside commit barriers (`lock_commit`), but commits come at least 34 cycles apart, so four barriers in a row are never reached. |
 | Mid-window lock settings tested between frames | `top_probe` run `lock_window` writes LOCK_WINDOW and LOCK_THRESHOLD in mid-window between frames only, not while a frame arrives. |
