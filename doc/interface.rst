@@ -783,16 +783,17 @@ takes the result two core cycles later. The tick has then retired as follows.
 * Otherwise a later tick of the port has taken the mark (after a port reset,
   or 128 frames of the port later while the tick is still in its ring), and
   the tick has retired when its port's ring is empty or its tick time is not
-  after that of the last frame the ring retired.
+  after the ring's retired time. The retired time is the latest SOF the ring
+  has retired since it last took a frame while empty, and a frame taken into
+  an empty ring sets it to just before its own SOF.
 
 The second rule is exact only while the port's SOF times rise. A coarse set of
 a replica that moves its time back (time register section, port replica) makes
 later frames of the port carry earlier SOF times. An order whose tick has lost
 its mark can then be issued again while the tick is still in the ring, where
 it finds the tick PENDING and waits again. It can also wait after the tick has
-retired, until the tick's ring is next empty or retires a frame whose SOF is
-not before the tick's, and it counts as unmatched if the tick is reclaimed
-first.
+retired, until the tick's ring is next empty or its retired time reaches the
+tick time, and it counts as unmatched if the tick is reclaimed first.
 
 Verdicts and flush tokens are taken from the verdict lane into a queue of
 eight per port and applied to the ring in order. A verdict waits there until
@@ -851,7 +852,10 @@ Collisions on one way
 An operation and a reclaim that meet on one way in one cycle are applied in
 issue order. A reclaimed way cannot be a candidate for any order still in
 flight, because the guard is longer than the delay from an order's SOF to its
-last table operation. Two operations on one bucket never overlap in the
+last table operation. The exception follows a coarse set that moves a replica
+back, after which an order can wait past the guard (section "Rings, waiting
+and flush tokens") and count as unmatched when it reaches the table after its
+tick is reclaimed. Two operations on one bucket never overlap in the
 pipeline with a stale view, because the later one sees the earlier one's
 write-back.
 
