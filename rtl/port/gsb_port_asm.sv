@@ -91,6 +91,7 @@ module gsb_port_asm
   logic             [  MARKS_W-1:0] marks_done_q;
   logic             [  MARKS_W-1:0] start_marks;
   logic             [    GEN_W-1:0] marker_gen;
+  logic                             marks_counted;
   logic                             flush_pending_q;
 
   logic                             vrd_push;
@@ -120,8 +121,11 @@ module gsb_port_asm
     rec_pop = 1'b0;
     accept_entry = rec_valid && !flush_pending_q && !port_reset;
     start_marks = rec_data.data[MARK_LSB+:MARKS_W];
-    // A START that advances several generations brings their markers in order
-    marker_gen     = (rec_data.kind == FREC_START) ?
+    // A START that advances several generations brings their markers in
+    // order, and so does the MARKER left by a START refused for room
+    marks_counted = rec_data.kind == FREC_START ||
+                    (rec_data.kind == FREC_MARKER && start_marks != '0);
+    marker_gen     = marks_counted ?
                      rec_data.start.gen - GEN_W'(start_marks) + GEN_W'(marks_done_q) + 1'b1 :
                      rec_data.start.gen;
     word_in_window = frame_window_q && frame_index_q < INDEX_W'(WIN_WORDS);
@@ -129,7 +133,7 @@ module gsb_port_asm
       unique case (rec_data.kind)
         FREC_MARKER: begin
           do_marker = fill_free;
-          rec_pop   = fill_free;
+          rec_pop   = fill_free && (!marks_counted || marks_done_q + 1'b1 == start_marks);
         end
         FREC_START: begin
           if (marks_done_q != start_marks) begin
@@ -194,8 +198,8 @@ module gsb_port_asm
       if (do_marker) begin
         buf_state_q[fill_ptr_q] <= BUF_READY;
         fill_ptr_q              <= !fill_ptr_q;
-        if (rec_data.kind == FREC_START) begin
-          marks_done_q <= marks_done_q + 1'b1;
+        if (marks_counted) begin
+          marks_done_q <= rec_pop ? '0 : marks_done_q + 1'b1;
         end
       end
 

@@ -193,6 +193,15 @@ module gsb_port_rx_admit
           admit_start = free >= LEVEL_W'(START_ROOM) && !cut_start_held;
           drop_start  = !admit_start;
           write       = admit_start;
+          // The markers due ahead of a refused frame still go in, as one
+          // MARKER entry that keeps their count
+          if (drop_start && in_q.data[MARK_LSB+:MARKS_W] != '0) begin
+            write                              = 1'b1;
+            write_frec                         = '0;
+            write_frec.kind                    = FREC_MARKER;
+            write_frec.start.gen               = in_q.start.gen;
+            write_frec.data[MARK_LSB+:MARKS_W] = in_q.data[MARK_LSB+:MARKS_W];
+          end
         end
         default: begin
           if (state_q == ADMIT_FRAME) begin
@@ -375,6 +384,12 @@ module gsb_port_rx_admit
 
   a_one_cut_start :
   assert property (@(posedge clk) disable iff (!rst_n || clear) cut_start_held |-> !admit_start);
+
+  a_start_markers_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      in_valid_q && in_q.kind == FREC_START && in_q.data[MARK_LSB+:MARKS_W] != '0 |->
+      write && write_frec.data[MARK_LSB+:MARKS_W] == in_q.data[MARK_LSB+:MARKS_W] &&
+      write_frec.start.gen == in_q.start.gen);
 
   a_carried_marker_kept :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

@@ -156,6 +156,48 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Frame lengths around the window end
+  // --------------------------------------------------------------------------
+  // Every length from 119 to 137 bytes in every start lane, at the minimum
+  // gap, so the frame ends in each byte of the last window word and of the
+  // word after it, with good and bad FCS and as probe frames.
+  task automatic run_window_edge();
+    sync_port(8'd6);
+    for (int lane = 0; lane < 8; lane++) begin
+      for (int length = 119; length <= 137; length++) begin
+        align_to(lane);
+        send_frame(length, pick_type(40), $urandom_range(3, 0) != 0);
+      end
+    end
+    finish_run();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Frame right behind a preamble cut by a terminate
+  // --------------------------------------------------------------------------
+  // The first frame starts and ends in one word, so it is received as an
+  // empty frame with a bad preamble. The next word starts a whole frame,
+  // which must be received as well.
+  task automatic run_preamble_cut_b2b();
+    sync_port(8'd4);
+    for (int round = 0; round < 4; round++) begin
+      for (int lane = 0; lane < 7; lane++) begin
+        int preamble_bytes;
+        preamble_bytes = $urandom_range(6 - lane, 0);
+        align_to(lane);
+        put_ctrl(XGMII_START);
+        repeat (preamble_bytes) put_data(PREAMBLE);
+        put_ctrl(XGMII_TERM);
+        align_to(0);
+        align_to($urandom_range(7, 0));
+        send_frame($urandom_range(100, 64), pick_type(30));
+        put_idle($urandom_range(16, 0));
+      end
+    end
+    finish_run();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Line rate with minimum gap
   // --------------------------------------------------------------------------
   task automatic run_linerate(int first, int last, int copies, int probe_pct, bit long_frames);
@@ -773,6 +815,109 @@
       fail($sformatf("INGRESS_TRUNCATED %0d, %0d cut verdicts, expected %0d", truncated,
                      stall_truncated, rounds));
     if (error_events == 0) fail("no error event for the losses");
+    if (busy_slot != 0) fail($sformatf("busy_slot %b with nothing in flight", busy_slot));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Marker ahead of a frame refused for room
+  // --------------------------------------------------------------------------
+  // The window lane is held while minimum frames arrive back to back, so the
+  // record FIFO refuses their STARTs for room. T_c falls inside the stream,
+  // and the first frame at or after it brings the marker. The frame may be
+  // dropped, but its marker must reach the window lane once the lane moves,
+  // ahead of every window of the new generation. Later rounds place two T_c
+  // a few nanoseconds apart, so one refused START brings two markers.
+  int         refused_with_markers = 0;
+  int         refused_markers_most = 0;
+  bit         refused_watch = 0;
+  logic [7:0] refused_next_gen;
+  logic [7:0] refused_last_gen;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && refused_watch) begin
+      if (u_dut.u_admit.in_valid_q && u_dut.u_admit.in_q.kind == FREC_START &&
+          u_dut.u_admit.drop_start && u_dut.u_admit.in_q.data[3:1] != '0) begin
+        refused_with_markers++;
+        if (int'(u_dut.u_admit.in_q.data[3:1]) > refused_markers_most)
+          refused_markers_most = int'(u_dut.u_admit.in_q.data[3:1]);
+      end
+      if (win_valid && win_ready) begin
+        if (win.marker) begin
+          if (win.gen != refused_next_gen)
+            fail($sformatf("marker of generation %0d, expected %0d", win.gen, refused_next_gen));
+          refused_next_gen = win.gen + 8'd1;
+        end else if (win.gen != refused_next_gen - 8'd1) begin
+          fail($sformatf("window of generation %0d after the marker of %0d", win.gen,
+                         refused_next_gen - 8'd1));
+        end
+      end
+    end
+  end
+
+  task automatic run_marker_refused_start();
+    int          rounds = 6;
+    int          sent = 0;
+    int          guard;
+    logic [31:0] frames;
+    logic [31:0] overruns;
+    logic [ 7:0] gen = 8'd90;
+
+    sync_port(gen);
+    set_max_length(MAX_FRAME);
+    checking = 0;
+    refused_next_gen = gen + 8'd1;
+    refused_watch = 1;
+    for (int round = 0; round < rounds; round++) begin
+      int        room_drops = refused_for_room;
+      int        carried = refused_with_markers;
+      gsb_time_t time_c;
+      win_ready_pct = 0;
+      for (int i = 0; i < 150; i++) begin
+        send_frame(64, ETH_IPV4);
+        sent++;
+      end
+      guard = 0;
+      while (refused_for_room == room_drops && guard < 20000) begin
+        @(posedge clk_core);
+        guard++;
+      end
+      if (refused_for_room == room_drops)
+        fail($sformatf("round %0d: no start was refused for room", round));
+      repeat ($urandom_range(40, 0)) @(posedge clk_port);
+
+      time_c = replica_now.u + (TIME_W'(60 + 7 * round) << TIME_FRAC_W);
+      for (int k = 0; k < ((round < 3) ? 1 : 2); k++) begin
+        gen++;
+        send_commit_at(gen, time_c);
+        void'(marker_expect_q.pop_back());
+        time_c = time_c + (TIME_W'(2) << TIME_FRAC_W);
+      end
+      refused_last_gen = gen;
+      while (stim.q.size() != 0) @(posedge clk_port);
+      repeat (100) @(posedge clk_port);
+      if (refused_with_markers == carried)
+        fail($sformatf("round %0d: no marker rode on a refused START", round));
+      win_ready_pct = 100;
+      guard = 0;
+      while (refused_next_gen != refused_last_gen + 8'd1 && guard < 20000) begin
+        @(posedge clk_core);
+        guard++;
+      end
+      if (refused_next_gen != refused_last_gen + 8'd1)
+        fail($sformatf("round %0d: markers up to generation %0d arrived, expected up to %0d",
+                       round, refused_next_gen - 8'd1, refused_last_gen));
+      repeat (2000) @(posedge clk_core);
+    end
+
+    reg_read(R_FRAMES_LO, frames);
+    reg_read(R_OVERRUNS, overruns);
+    $display("marker on a refused START: %0d frames sent, %0d delivered, %0d overruns",
+             sent, frames, overruns);
+    $display("marker on a refused START: %0d refused STARTs with markers, up to %0d on one",
+             refused_with_markers, refused_markers_most);
+    if (refused_markers_most < 2) fail("no refused START brought two markers");
+    if (frames + overruns != sent)
+      fail($sformatf("FRAMES %0d + INGRESS_OVERRUNS %0d, %0d frames sent", frames, overruns, sent));
     if (busy_slot != 0) fail($sformatf("busy_slot %b with nothing in flight", busy_slot));
   endtask
 
@@ -1586,6 +1731,9 @@
       "reset_carry":         run_reset_carry();
       "rx_enable_traffic":   run_rx_enable_traffic();
       "regs":                run_regs();
+      "window_edge":         run_window_edge();
+      "preamble_cut_b2b":    run_preamble_cut_b2b();
+      "marker_refused_start": run_marker_refused_start();
       default:               fail({"unknown scenario ", name});
     endcase
   endtask
