@@ -1086,6 +1086,19 @@ token must be offered within 5 core clock edges of the release. The run
 which must be received and counted with a good verdict, then sends frames
 that must be refused without a window, a count or a gap error.
 
+The run ``port_overrun/marker_refused_start`` holds the window lane while
+minimum frames arrive back to back, so the record FIFO refuses their STARTs
+for room, and places a T_c inside the stream (two T_c 2 ns apart in the later
+rounds). Every marker brought by a refused START must reach the window lane
+in order and ahead of each window of its generation, and the run fails unless
+one refused START brought two markers. The run ``port_reset/reset_status``
+reads STATUS at the first core edge after ``rst_port_n`` rises, where
+IN_RESET must be set and SYNCED and LOCKED clear, and again once the FIFOs
+accept. The run ``port_rx/window_edge`` sends every length from 119 to 137
+bytes in every start lane, and ``port_rx/preamble_cut_b2b`` sends a frame in
+the word after a preamble that a terminate cuts in its own start word (a
+known failure).
+
 The run ``port_sys/release_commit`` issues a commit in the first core cycle
 after ``port_in_reset`` of port 0 falls, before the port has its SYNC, and
 requires the commit barrier and the SYNC to complete within 4,000 core

@@ -760,7 +760,7 @@
   // A cut START can be in the FIFO only from its cut to its bad verdict
   always @(posedge clk_core) begin
     if (rst_core_n && u_dut.u_admit.in_valid_q && u_dut.u_admit.in_q.kind == FREC_START &&
-        !u_dut.u_admit.write) begin
+        u_dut.u_admit.drop_start) begin
       if (int'(u_dut.u_admit.free) < START_ROOM_ENTRIES) refused_for_room++;
       else if (cut_open) refused_behind_cut++;
       else fail($sformatf("start refused with %0d free entries and no cut frame",
@@ -1648,6 +1648,65 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Status in the first core cycle after a port reset
+  // --------------------------------------------------------------------------
+  // A read accepted at the first core edge after rst_port_n rises must show
+  // the port in reset, not synchronized and not locked, and the counters as
+  // they were. IN_RESET clears once the FIFOs accept, and SYNCED and LOCKED
+  // return with the next SYNC.
+  task automatic run_reset_status();
+    logic [31:0] saved[COUNTER_WORDS];
+    logic [31:0] value;
+    logic        error;
+    bit          arrived;
+    int          guard;
+    sync_port(8'd44);
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 10; i++) send_frame($urandom_range(300, 64), pick_type(20));
+      wait_drained();
+      check_accounting();
+      expect_reg(R_STATUS, 32'h5);
+      read_counters(saved);
+
+      model_hold = 1'b1;
+      @(posedge clk_port);
+      rst_port_n <= 1'b0;
+      flush_expected = 1;
+      @(posedge clk_port);
+      model_reset();
+      retract_windows  = exp_win_q.size();
+      retract_verdicts = exp_vrd_q.size();
+      retract_pwords   = exp_pword_q.size();
+      model_hold = 1'b0;
+      repeat ($urandom_range(20, 2)) @(posedge clk_port);
+      repeat (round) @(posedge clk_core);
+      @(posedge clk_core);
+      rst_port_n <= 1'b1;
+      reg_access(0, R_STATUS, 0, value, error);
+      if (error || value != 32'h2)
+        fail($sformatf("round %0d: STATUS %h error %0d in the first cycle after the release",
+                       round, value, error));
+      m_gap_dont_care = 1;
+
+      guard = 0;
+      while (port_in_reset && guard < 200) begin
+        @(posedge clk_core);
+        guard++;
+      end
+      repeat (2) @(posedge clk_core);
+      expect_reg(R_STATUS, 32'h0);
+      wait_flush(round + 1, arrived);
+      expect_counters(saved, "a port reset");
+      check_accounting();
+      sync_port(8'(45 + round));
+      repeat (20) @(posedge clk_core);
+      expect_reg(R_STATUS, 32'h5);
+    end
+    for (int i = 0; i < 10; i++) send_frame($urandom_range(300, 64), pick_type(20));
+    finish_run(0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Registers: reset values, errors, limits, clear and lock status
   // --------------------------------------------------------------------------
   int lock_changes = 0;
@@ -1680,6 +1739,13 @@
     reg_write(R_CONTROL, 32'h0);
     reg_write(R_MAX_LENGTH, 32'd20000);
     expect_reg(R_MAX_LENGTH, 32'd9216);
+    // Bits above the field count in the limit
+    reg_write(R_MAX_LENGTH, 32'h0001_0005);
+    expect_reg(R_MAX_LENGTH, 32'd9216);
+    reg_write(R_MAX_LENGTH, 32'd9217);
+    expect_reg(R_MAX_LENGTH, 32'd9216);
+    reg_write(R_MAX_LENGTH, 32'd9215);
+    expect_reg(R_MAX_LENGTH, 32'd9215);
     reg_write(R_MAX_LENGTH, 32'd1518);
     reg_write(R_PROBE_TYPE, 32'h1234);
     expect_reg(R_PROBE_TYPE, 32'h1234);
@@ -1734,6 +1800,7 @@
       "window_edge":         run_window_edge();
       "preamble_cut_b2b":    run_preamble_cut_b2b();
       "marker_refused_start": run_marker_refused_start();
+      "reset_status":        run_reset_status();
       default:               fail({"unknown scenario ", name});
     endcase
   endtask
