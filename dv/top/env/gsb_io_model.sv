@@ -283,6 +283,15 @@ class gsb_prbs_lane_model;
   int           last_stream;
   longint       last_seq;
 
+  // Lock settings written while the next frame arrives, by first payload word
+  typedef struct {
+    int word;
+    int run_words;
+    int window_words;
+    int error_bits;
+  } lock_step_t;
+  lock_step_t   steps         [$];
+
   // Lock changes of the last frame, by payload word
   int           change_word   [$];
   bit           change_locked [$];
@@ -400,6 +409,10 @@ class gsb_prbs_lane_model;
     last_stream = h.stream();
     last_seq    = h.seq;
     for (int w = 0; w < h.words; w++) begin
+      while (steps.size() != 0 && steps[0].word <= w) begin
+        set_lock(steps[0].run_words, steps[0].window_words, steps[0].error_bits);
+        void'(steps.pop_front());
+      end
       word       = gsb_probe_fields::word(d, w, valid);
       word_index = w;
       take_word(word, valid);

@@ -250,12 +250,33 @@ module tb_top_probe (
     bit      value;
   } pin_change_t;
 
+  // A setting written between frames applies to the frames that start
+  // after at. One written in mid-frame applies from a payload word chosen
+  // within its write span, from at to stop.
   typedef struct {
     realtime at;
+    realtime stop;
     int      run_words;
     int      window_words;
     int      error_bits;
+    bit      mid_frame;
   } lock_setting_t;
+
+  typedef struct {
+    int      setting;
+    int      port;
+    realtime sof;
+    int      word;
+  } lock_choice_t;
+
+  typedef struct {
+    longint checked;
+    longint errors;
+    longint unlocked;
+    longint gains;
+    longint losses;
+    bit     locked;
+  } lane_counts_t;
 
   // A lock change shows at the ports from the port clock edge that samples
   // the last byte of its deciding word until LOCK_CYCLES core cycles later.
@@ -285,6 +306,8 @@ module tb_top_probe (
   pin_change_t        irq_changes       [ $];
   span_t              barriers          [ $];
   lock_setting_t      lock_settings     [ $];
+  lock_choice_t       lock_choices      [ $];
+  span_t              full_spans        [ $];  // three barriers certainly pending
   realtime            commit_start;
   realtime            pin_from;
   realtime            poll_gap;
@@ -292,11 +315,14 @@ module tb_top_probe (
   realtime            slowest_old;
   realtime            slowest_new;
 
-  // Commits timed from COMMIT_LATENCY, and the generations they open
+  // Commits timed from COMMIT_LATENCY or bracketed by the COMMIT writes
+  // around them, and the generations they open. T_c lies from t_c to
+  // t_c_late.
   typedef struct {
     int          gen;
     realtime     write_done;
     realtime     t_c;
+    realtime     t_c_late;
     bit [NP-1:0] streams_off;
     bit          map;
     bit          polled;
@@ -502,6 +528,29 @@ module tb_top_probe (
     }
   endclass
 
+  // One round of the lock_barriers run on a given link: the burst, the
+  // length of the commit train and how far ahead of the lock change the
+  // train starts
+  class commit_train_item;
+    int unsigned      full_out;
+    int unsigned      full_back;
+    int unsigned      run_words;
+    int unsigned      source;
+    bit               relock;
+    rand int unsigned commits;
+    rand int unsigned extra;
+    rand int unsigned word;
+    rand int unsigned lead_ns;
+    constraint c_commits {commits inside {[4 : 6]};}
+    constraint c_extra {extra inside {[1 : 4]};}
+    constraint c_word {
+      word inside {[2 : 200]};
+      relock -> word + run_words + 8 < ((source == 0) ? full_out : full_back);
+      !relock -> word + 4 < ((source == 0) ? full_out : full_back);
+    }
+    constraint c_lead {lead_ns inside {[40 : 56]};}
+  endclass
+
   class probe_test;
 
     // --------------------------------------------------------------------------
@@ -605,7 +654,7 @@ module tb_top_probe (
              done,
              accepted_by
              ));
-      commits.push_back('{gen, done, t_c, checker_off, map, watch_commits});
+      commits.push_back('{gen, done, t_c, t_c, checker_off, map, watch_commits});
       if (map) map_gens.push_back(gen);
       $display("commit to generation %0d, map %0d: write done %0.1f ns, T_c %0.1f ns (%0d cycles)",
                gen, map, done, t_c, value[15:0]);
@@ -836,12 +885,9 @@ module tb_top_probe (
             slack_bits[q] += 8 * (w.data.size() - 36);
             continue;
           end
-          if (lane_model[q] != null) begin
-            foreach (lock_settings[k])
-            if (lock_settings[k].at < w.rx.sof_edge)
-              lane_model[q].set_lock(lock_settings[k].run_words, lock_settings[k].window_words,
-                                     lock_settings[k].error_bits);
-          end
+          if (lane_model[q] != null && !apply_settings(lane_model[q], w, q))
+            fail($sformatf("port %0d: frame %0d of port %0d meets a lock setting not yet placed", q,
+                           w.index, w.source));
           frame_gens(rx_start(w, q), early, late);
           if (early != late) near_frames++;
           bound = links[s].enable && links[s].dest == q && !stream_off(late, s);
@@ -898,7 +944,7 @@ module tb_top_probe (
       early = base_gen;
       late  = base_gen;
       foreach (commits[i]) begin
-        if (commits[i].t_c <= t - TC_MARGIN) early = commits[i].gen;
+        if (commits[i].t_c_late <= t - TC_MARGIN) early = commits[i].gen;
         if (commits[i].t_c <= t + TC_MARGIN) late = commits[i].gen;
       end
     endfunction
@@ -934,19 +980,28 @@ module tb_top_probe (
       end
     endfunction
 
+    // Receive edge of the last valid byte of payload word j. Data byte k is
+    // XGMII byte lane + 8 + k of the frame, counted from the word that
+    // carries the start character.
+    function automatic realtime word_edge(gsb_wire_frame w, int port, int j);
+      int last = 39 + 8 * j;
+      if (last > w.data.size() - 5) last = w.data.size() - 5;
+      return w.rx.sof_edge + real'((w.rx.lane + 8 + last) / 8) * port_period[port];
+    endfunction
+
+    function automatic int payload_words(gsb_wire_frame w);
+      return (w.data.size() <= 36) ? 0 : (w.data.size() - 36 + 7) / 8;
+    endfunction
+
     // Each lock change of a frame, from the receive edge of the last byte of
-    // its deciding word. Data byte k is XGMII byte lane + 8 + k of the frame,
-    // counted from the word that carries the start character.
+    // its deciding word
     function automatic void note_lock(int port, gsb_wire_frame w);
       gsb_prbs_lane_model m = lane_model[port];
       foreach (m.change_word[i]) begin
-        int          last = 39 + 8 * m.change_word[i];
-        realtime     sampled;
+        realtime     sampled = word_edge(w, port, m.change_word[i]);
         realtime     bound = LOCK_CYCLES * CORE_PERIOD;
         bit          gain = m.change_locked[i];
         lock_event_t e;
-        if (last > w.data.size() - 5) last = w.data.size() - 5;
-        sampled = w.rx.sof_edge + real'((w.rx.lane + 8 + last) / 8) * port_period[port];
         if (near_barrier(sampled)) bound += BARRIER_CYCLES * CORE_PERIOD;
         e = '{
             port,
@@ -1294,7 +1349,7 @@ module tb_top_probe (
           int early;
           int late;
           frame_gens(rx_start(match, links[s].dest), early, late);
-          if (rec.gen() != (early & 255) && rec.gen() != (late & 255))
+          if (((int'(rec.gen()) - early) & 255) > late - early)
             fail($sformatf(
                  "record %0d: generation %0d, frame received in generation %0d: %s",
                  i,
@@ -1408,7 +1463,7 @@ module tb_top_probe (
       bus.wr(A_PCHK + C_LOCK_RUN, 32'(run_words));
       bus.wr(A_PCHK + C_LOCK_WINDOW, 32'(window_words));
       bus.wr(A_PCHK + C_LOCK_THRESHOLD, 32'(error_bits));
-      lock_settings.push_back('{start, run_words, window_words, error_bits});
+      lock_settings.push_back('{start, $realtime, run_words, window_words, error_bits, 1'b0});
       $display("lock settings: LOCK_RUN %0d, LOCK_WINDOW %0d, LOCK_THRESHOLD %0d", run_words,
                window_words, error_bits);
       if ($realtime > start + 150.0) fail("lock settings took longer than the quiet link allows");
@@ -2230,14 +2285,20 @@ module tb_top_probe (
              22'd0, 2'(kind_code(links[s].kind)), 1'b0, 3'(links[s].dest), 3'd0, enable});
     endtask
 
-    // Lane model over the frames a port has received so far
-    function automatic gsb_prbs_lane_model replay(int q);
-      gsb_prbs_lane_model m = new(lane_model[q].kind);
-      gsb_wire_frame      list[$];
+    // Frames a port has received in full so far, in order
+    function automatic void lane_frames(int q, ref gsb_wire_frame list[$]);
+      list.delete();
       foreach (xc.delivered[q][i])
       if (xc.delivered[q][i].rx.sent && xc.delivered[q][i].rx.eof_time != 0)
         list.push_back(xc.delivered[q][i]);
       list.sort(w) with (w.rx.sof_edge);
+    endfunction
+
+    // Lane model over the frames a port has received so far
+    function automatic gsb_prbs_lane_model replay(int q);
+      gsb_prbs_lane_model m = new(lane_model[q].kind);
+      gsb_wire_frame      list[$];
+      lane_frames(q, list);
       foreach (list[i]) begin
         gsb_wire_frame   w = list[i];
         gsb_probe_fields h;
@@ -2245,14 +2306,246 @@ module tb_top_probe (
         if (w.data.size() < 20) continue;
         h = new(w.data);
         s = h.stream();
-        foreach (lock_settings[k])
-        if (lock_settings[k].at < w.rx.sof_edge)
-          m.set_lock(lock_settings[k].run_words, lock_settings[k].window_words,
-                     lock_settings[k].error_bits);
+        if (!apply_settings(m, w, q))
+          fail($sformatf("port %0d: frame %0d of port %0d meets a lock setting not yet placed", q,
+                         w.index, w.source));
         m.take_frame(w.data, links[s].enable && links[s].dest == q, w.code_error);
       end
       return m;
     endfunction
+
+    // --------------------------------------------------------------------------
+    // Lock settings written in mid-frame
+    // --------------------------------------------------------------------------
+
+    // Side of write i on which a word sampled at edge t is checked: 0 before
+    // the write, 1 after it, -1 either. The word is checked from its edge
+    // until its lock change bound.
+    function automatic int word_side(int i, realtime t);
+      realtime latest = t + LOCK_CYCLES * CORE_PERIOD;
+      if (near_barrier(t)) latest += BARRIER_CYCLES * CORE_PERIOD;
+      if (t > lock_settings[i].stop) return 1;
+      if (latest < lock_settings[i].at) return 0;
+      return -1;
+    endfunction
+
+    // First payload word of a frame that takes setting i: 0 when the whole
+    // frame does, the word count when none does, -1 when the write may fall
+    // inside the frame and no word has been placed for it
+    function automatic int first_new_word(int i, gsb_wire_frame w, int port);
+      lock_setting_t x = lock_settings[i];
+      int            words = payload_words(w);
+      if (!x.mid_frame) return (x.at < w.rx.sof_edge) ? 0 : words;
+      foreach (lock_choices[c])
+      if (lock_choices[c].setting == i && lock_choices[c].port == port) begin
+        if (w.rx.sof_edge == lock_choices[c].sof) return lock_choices[c].word;
+        return (w.rx.sof_edge < lock_choices[c].sof) ? words : 0;
+      end
+      if (words == 0 || word_side(i, word_edge(w, port, 0)) == 1) return 0;
+      if (word_side(i, word_edge(w, port, words - 1)) == 0) return words;
+      return -1;
+    endfunction
+
+    // Lock settings of a lane model for one frame, some of them from a word
+    // inside it
+    function automatic bit apply_settings(gsb_prbs_lane_model m, gsb_wire_frame w, int port);
+      int words = payload_words(w);
+      m.steps.delete();
+      foreach (lock_settings[i]) begin
+        lock_setting_t x = lock_settings[i];
+        int            first = first_new_word(i, w, port);
+        if (first < 0) return 0;
+        if (first == 0) m.set_lock(x.run_words, x.window_words, x.error_bits);
+        else if (first < words)
+          m.steps.push_back('{first, x.run_words, x.window_words, x.error_bits});
+      end
+      return 1;
+    endfunction
+
+    function automatic lane_counts_t model_counts(gsb_prbs_lane_model m);
+      return '{m.checked_bits, m.error_bits, m.unlocked_bits, m.lock_gains, m.lock_losses,
+               m.locked};
+    endfunction
+
+    function automatic bit same_counts(lane_counts_t a, lane_counts_t b);
+      return a.checked == b.checked && a.errors == b.errors && a.unlocked == b.unlocked &&
+          a.gains == b.gains && a.losses == b.losses && a.locked == b.locked;
+    endfunction
+
+    // Lane state that later outcomes depend on. The words counted in the
+    // window are left out, because a step that lowers LOCK_WINDOW leaves them
+    // to the word it lands at, and every later step raises LOCK_WINDOW
+    // beyond any count the run reaches.
+    function automatic bit same_state(gsb_prbs_lane_model a, gsb_prbs_lane_model b);
+      return a.locked == b.locked && a.run == b.run && a.match_run == b.match_run &&
+          a.window_errors == b.window_errors;
+    endfunction
+
+    function automatic string counts_image(lane_counts_t c);
+      return $sformatf("checked %0d, errors %0d, unlocked %0d, gains %0d, losses %0d, locked %0d",
+                       c.checked, c.errors, c.unlocked, c.gains, c.losses, c.locked);
+    endfunction
+
+    // Lane counters and LOCKED while no probe word is on its way to a lane
+    task automatic read_counts(int q, output lane_counts_t c);
+      logic [19:0] base = A_PCHK + C_LANE_COUNT + 20'(q * 'h40);
+      logic [31:0] status = '0;
+      for (int attempt = 0; attempt < 10; attempt++) begin
+        wait_quiet();
+        read48(base + 20'h00, c.checked);
+        read48(base + 20'h08, c.errors);
+        read48(base + 20'h10, c.unlocked);
+        read48(base + 20'h18, c.gains);
+        read48(base + 20'h20, c.losses);
+        bus.rd(A_PCHK + C_STATUS, status);
+        c.locked = status[q];
+        if (quiet()) return;
+      end
+      fail($sformatf("lane %0d: the links were never quiet through a counter read", q));
+    endtask
+
+    task automatic wait_quiet();
+      while (!quiet()) @(posedge clk_core);
+    endtask
+
+    // Writes one lock register while payload word j of a frame of stream s
+    // reaches its lane
+    task automatic write_in_frame(int s, int index, int j, logic [19:0] addr, logic [31:0] value,
+                                  output int setting);
+      gsb_wire_frame frame;
+      lock_setting_t x = lock_settings[$];
+      realtime       aim;
+      logic    [1:0] resp = '0;
+      wait_tx(links[s].port, index, frame);
+      aim = frame.sof_time + links[s].delay +
+          real'(8 + 39 + 8 * j) / 8.0 * port_period[links[s].dest];
+      while ($realtime < aim) @(posedge clk_core);
+      bus.write(addr, value, resp);
+      x.at        = bus.last_write_done;
+      x.stop      = bus.last_write_response;
+      x.mid_frame = 1'b1;
+      case (addr)
+        A_PCHK + C_LOCK_RUN:    x.run_words = int'(value);
+        A_PCHK + C_LOCK_WINDOW: x.window_words = int'(value);
+        default:                x.error_bits = int'(value);
+      endcase
+      if (resp != RESP_OKAY) fail($sformatf("lock register 0x%05h write: response %0d", addr, resp));
+      lock_settings.push_back(x);
+      setting = lock_settings.size() - 1;
+      $display("lock settings in frame %0d of port %0d at word %0d: LOCK_RUN %0d, LOCK_WINDOW %0d, LOCK_THRESHOLD %0d",
+               index, links[s].port, j, x.run_words, x.window_words, x.error_bits);
+    endtask
+
+    // Places write i on every lane at the first payload word whose outcome
+    // the lane counters show, among the words its span allows. On the lane
+    // of stream s the write must fall inside the given frame, and a write
+    // held over to the next frame must give another outcome.
+    task automatic resolve_write(int i, int s, int index, output int first);
+      first = -1;
+      for (int q = 0; q < NP; q++) begin
+        gsb_wire_frame      list      [$];
+        gsb_wire_frame      frames    [$];
+        int                 words     [$];
+        lane_counts_t       outcomes  [$];
+        gsb_prbs_lane_model states    [$];
+        lane_counts_t       seen;
+        gsb_prbs_lane_model m;
+        int                 match = -1;
+        bit                 target = q == links[s].dest;
+        bit                 in_frame = 1;
+        if (lane_model[q] == null) continue;
+        wait_quiet();
+        lane_frames(q, list);
+        foreach (list[f]) begin
+          int n = payload_words(list[f]);
+          int low = -1;
+          int high = n;
+          if (list[f].data.size() < 20) continue;
+          for (int j = 0; j < n; j++) begin
+            int side = word_side(i, word_edge(list[f], q, j));
+            if (side != 0 && low < 0) low = j;
+            if (side == 1) begin
+              high = j;
+              break;
+            end
+          end
+          if (low < 0 || high == 0) continue;
+          for (int k = low; k <= high; k++) begin
+            frames.push_back(list[f]);
+            words.push_back(k);
+            if (!target || list[f].source != links[s].port || list[f].index != index || k == 0 ||
+                k == n)
+              in_frame = 0;
+          end
+        end
+        if (target && (frames.size() == 0 || !in_frame))
+          fail($sformatf(
+               "lane %0d: lock write %0d does not fall inside frame %0d of port %0d",
+               q,
+               i,
+               index,
+               links[s].port
+               ));
+        if (frames.size() == 0) continue;
+
+        // Outcome of every allowed word against the counters
+        read_counts(q, seen);
+        foreach (frames[c]) begin
+          lock_choices.push_back('{i, q, frames[c].rx.sof_edge, words[c]});
+          m = replay(q);
+          void'(lock_choices.pop_back());
+          outcomes.push_back(model_counts(m));
+          states.push_back(m);
+          if (same_counts(outcomes[c], seen)) begin
+            if (match < 0) match = c;
+            else if (!same_state(states[match], m))
+              fail($sformatf("lane %0d: lock write %0d, words %0d and %0d give the same counters",
+                             q, i, words[match], words[c]));
+          end
+        end
+        if (match < 0) begin
+          fail($sformatf(
+               "lane %0d: lock write %0d, counters %s, model for word %0d to %0d of frame %0d of port %0d: %s to %s",
+               q,
+               i,
+               counts_image(seen),
+               words[0],
+               words[$],
+               frames[0].index,
+               frames[0].source,
+               counts_image(outcomes[0]),
+               counts_image(outcomes[$])
+               ));
+          match = 0;
+        end
+        lock_choices.push_back('{i, q, frames[match].rx.sof_edge, words[match]});
+        $display("lane %0d: lock write %0d allowed from word %0d to %0d of frame %0d of port %0d, counters show word %0d",
+                 q, i, words[0], words[$], frames[0].index, frames[0].source, words[match]);
+        if (!target) continue;
+        first = words[match];
+
+        // The premise: a write held over to the next frame is told apart
+        lock_choices[lock_choices.size() - 1].word = payload_words(frames[0]);
+        m = replay(q);
+        lock_choices[lock_choices.size() - 1].word = words[match];
+        foreach (outcomes[c])
+        if (same_counts(outcomes[c], model_counts(m)))
+          fail($sformatf("lane %0d: lock write %0d at word %0d gives the outcome of one held over",
+                         q, i, words[c]));
+      end
+    endtask
+
+    // Waits for a quiet link until the model has the lane of stream s locked
+    task automatic settle_lane(int s, output gsb_prbs_lane_model m);
+      for (int i = 0; i < 8; i++) begin
+        wait_quiet();
+        m = replay(links[s].dest);
+        if (m.locked) return;
+        wait_past(links[s].port, xc.tx_frames[links[s].port]);
+      end
+      fail($sformatf("lane %0d never locked in the model", links[s].dest));
+    endtask
+
 
     // The lock changes that a scenario places, found in the model
     function automatic void check_expects();
@@ -2511,6 +2804,316 @@ module tb_top_probe (
       check_pin_trace($realtime);
       check_expects();
     endtask
+
+    // Writes of LOCK_WINDOW and LOCK_THRESHOLD while a frame of stream s
+    // reaches its lane. Errors lie clear of the words that the write span
+    // leaves open, so each step tells a write at a word from one that
+    // restarts the window or waits for the next frame or window.
+    task automatic frame_steps(int s);
+      int                 port = links[s].port;
+      int                 index;
+      int                 old_end;
+      int                 setting;
+      int                 first;
+      gsb_prbs_lane_model m;
+      int                 positions[$];
+
+      // Window raised in mid-window, errors on both sides of its old end
+      settle_lane(s, m);
+      if (m.lock_window != 100)
+        fail($sformatf("lane %0d: LOCK_WINDOW %0d before the steps", links[s].dest,
+                       m.lock_window));
+      old_end = m.lock_window - 1 - m.window_words;
+      while (old_end < 100) old_end += m.lock_window;
+      index = xc.tx_frames[port];
+      positions.delete();
+      for (int e = 0; e < 3; e++) positions.push_back(gsb_xconnect::payload_bit(old_end - 90, 10 + e));
+      for (int e = 0; e < 2; e++) positions.push_back(gsb_xconnect::payload_bit(old_end + 3, 20 + e));
+      xc.plan_errors(port, 0, positions);
+      write_in_frame(s, index, old_end - 20, A_PCHK + C_LOCK_WINDOW, 32'd1000, setting);
+      resolve_write(setting, s, index, first);
+      lock_expects.push_back('{port, index, old_end + 3, 1'b0});
+
+      // Threshold lowered below the errors already in the window: the first
+      // word that takes it unlocks the lane, without an error of its own.
+      // The long lock run keeps the relock out of the frame, so the counters
+      // show the word.
+      settle_lane(s, m);
+      set_lock(200, 65535, 4);
+      settle_lane(s, m);
+      if (m.window_errors != 0)
+        fail($sformatf("lane %0d: %0d window errors before LOCK_THRESHOLD 2", links[s].dest,
+                       m.window_errors));
+      index = xc.tx_frames[port];
+      positions.delete();
+      for (int e = 0; e < 3; e++) positions.push_back(gsb_xconnect::payload_bit(20, 30 + e));
+      xc.plan_errors(port, 0, positions);
+      write_in_frame(s, index, 130, A_PCHK + C_LOCK_THRESHOLD, 32'd2, setting);
+      resolve_write(setting, s, index, first);
+      if (first >= 0) lock_expects.push_back('{port, index, first, 1'b0});
+
+      // Window lowered below the words already counted: it ends after the
+      // first word that takes it, so the errors on both sides fall in
+      // different windows
+      settle_lane(s, m);
+      set_lock(100, 65535, 4);
+      settle_lane(s, m);
+      if (m.window_errors != 0)
+        fail($sformatf("lane %0d: %0d window errors before LOCK_WINDOW 20", links[s].dest,
+                       m.window_errors));
+      index = xc.tx_frames[port];
+      positions.delete();
+      for (int e = 0; e < 3; e++) positions.push_back(gsb_xconnect::payload_bit(10, 40 + e));
+      for (int e = 0; e < 3; e++) positions.push_back(gsb_xconnect::payload_bit(160, 50 + e));
+      xc.plan_errors(port, 0, positions);
+      write_in_frame(s, index, 100, A_PCHK + C_LOCK_WINDOW, 32'd20, setting);
+      resolve_write(setting, s, index, first);
+      lock_expects.push_back('{port, index, -1, 1'b0});
+
+      // Threshold raised in mid-window, errors on both sides of the write
+      settle_lane(s, m);
+      set_lock(100, 65535, 4);
+      settle_lane(s, m);
+      if (m.window_errors != 0)
+        fail($sformatf("lane %0d: %0d window errors before LOCK_THRESHOLD 8", links[s].dest,
+                       m.window_errors));
+      index = xc.tx_frames[port];
+      positions.delete();
+      for (int e = 0; e < 3; e++) positions.push_back(gsb_xconnect::payload_bit(10, 5 + e));
+      for (int e = 0; e < 4; e++) positions.push_back(gsb_xconnect::payload_bit(160, 15 + e));
+      xc.plan_errors(port, 0, positions);
+      write_in_frame(s, index, 100, A_PCHK + C_LOCK_THRESHOLD, 32'd8, setting);
+      resolve_write(setting, s, index, first);
+      lock_expects.push_back('{port, index, -1, 1'b0});
+      settle_lane(s, m);
+    endtask
+
+    // The links one at a time, each with its lock settings written while
+    // its frames reach the lane, and LOCKED, PROBE_EVENT and irq followed in
+    // the background
+    task automatic scenario_lock_in_frame();
+      bring_up();
+      link(0, 0, 1, 31, 2000, 1600, 200.0);
+      link(1, 1, 0, 7, 1700, 1600, 200.0);
+      enable_probe_event("enabled", 1'b1);
+      pin_from = $realtime;
+      fork
+        poll_for(1.0e9);
+      join_none
+      for (int s = 0; s < 2; s++) begin
+        wait_quiet();
+        set_lock(100, 100, 4);
+        for (int k = 0; k < 2; k++) lane_write(k, k == s);
+        commit();
+        wait_barrier();
+        frame_steps(s);
+      end
+      run_for(2000.0);
+      poll_stop = 1;
+      run_for(500.0);
+      check_all();
+      check_probe_events();
+      check_brackets();
+      check_pin_trace($realtime);
+      check_expects();
+      if (lane_model[0].lock_losses < 2 || lane_model[1].lock_losses < 2)
+        fail($sformatf("the model has %0d and %0d lock losses on lanes 0 and 1",
+                       lane_model[0].lock_losses, lane_model[1].lock_losses));
+    endtask
+
+    // --------------------------------------------------------------------------
+    // Commit trains
+    // --------------------------------------------------------------------------
+
+    // Commits written back to back, each one again at once while the one
+    // before is still queued. A refused write shows that commit still queued
+    // at the write's handshake, and an accepted one shows it accepted by the
+    // write's response, which brackets every acceptance and so every T_c.
+    task automatic commit_train(int count);
+      realtime     low      [$];
+      realtime     high     [$];
+      realtime     done     [$];
+      logic    [1:0] resp = '0;
+      logic   [31:0] value = '0;
+      realtime     lead = real'(COMMIT_LEAD) * CORE_PERIOD;
+      int          refused = 0;
+      int          gen;
+      realtime     start = $realtime;
+      for (int c = 0; c < count; c++) begin
+        for (int attempt = 0; attempt < 2000; attempt++) begin
+          bus.write(A_COMMIT, 32'h1, resp);
+          if (resp == RESP_OKAY || c == 0) break;
+          refused++;
+          low[c-1] = bus.last_write_done;
+        end
+        if (resp != RESP_OKAY) begin
+          fail($sformatf("COMMIT %0d of a train refused", c));
+          return;
+        end
+        if (c > 0) high[c-1] = bus.last_write_response;
+        done.push_back(bus.last_write_done);
+        low.push_back(bus.last_write_done);
+        high.push_back(0.0);
+      end
+      for (int i = 0; i < 2000; i++) begin
+        realtime from = $realtime;
+        read_commit_status(value);
+        if (!value[0]) begin
+          high[count-1] = $realtime;
+          break;
+        end
+        if (from > low[count-1]) low[count-1] = from;
+      end
+      if (high[count-1] == 0.0) fail("the last commit of a train was never accepted");
+
+      // Generations, T_c and the limit of three pending barriers
+      for (int c = 0; c < count; c++) begin
+        gen = (commits.size() == 0) ? base_gen + 1 : commits[$].gen + 1;
+        commits.push_back('{gen, done[c], low[c] + lead, high[c] + lead, checker_off, 1'b0, 1'b1});
+        if (c >= 3 && high[c] < low[c-3] + lead)
+          fail($sformatf(
+               "commit to generation %0d accepted by %0.1f ns, before T_c of generation %0d (%0.1f ns at the earliest)",
+               gen,
+               high[c],
+               gen - 3,
+               low[c-3] + lead
+               ));
+        if (c + 2 < count && high[c+2] < low[c] + lead) begin
+          full_spans.push_back('{high[c+2], low[c] + lead});
+          $display("three barriers pending from %0.1f to %0.1f ns after the train start",
+                   high[c+2] - start, low[c] + lead - start);
+        end
+      end
+      generation = (generation + count) & 255;
+      commits_accepted += count;
+      $display("train of %0d commits to generation %0d: accepted from %0.1f ns to %0.1f ns, %0d writes refused",
+               count, gen, high[0], high[count-1], refused);
+
+      bus.rd(A_COMMIT_COUNT, value);
+      if (longint'(value) != commits_accepted)
+        fail($sformatf("COMMIT_COUNT %0d, %0d commits accepted", value, commits_accepted));
+      bus.rd(A_GENERATION, value);
+      if (int'(value[7:0]) != generation)
+        fail($sformatf("GENERATION %0d, model %0d", value[7:0], generation));
+    endtask
+
+    // Every COMMIT_STATUS read against the commits that were certainly in
+    // their barrier through it, accepted before it and short of their T_c
+    function automatic void check_barrier_reads();
+      int most = 0;
+      int reads = 0;
+      foreach (status_reads[i]) begin
+        status_read_t r = status_reads[i];
+        int           sure = 0;
+        foreach (commits[c])
+        if (commits[c].t_c_late - real'(COMMIT_LEAD) * CORE_PERIOD <= r.start &&
+            commits[c].t_c > r.stop)
+          sure++;
+        if (r.value[3] != (r.value[6:5] != 0))
+          fail($sformatf("COMMIT_STATUS 0x%02h at %0.1f ns: BARRIER and BARRIERS disagree",
+                         r.value[7:0], r.start));
+        if (int'(r.value[6:5]) < sure)
+          fail($sformatf(
+               "COMMIT_STATUS at %0.1f ns: BARRIERS %0d, %0d commits certainly in their barrier",
+               r.start,
+               r.value[6:5],
+               sure
+               ));
+        if (sure > most) most = sure;
+        reads++;
+      end
+      $display("%0d COMMIT_STATUS reads, at most %0d barriers certainly pending at one", reads, most);
+      if (most < 3) fail("no COMMIT_STATUS read fell where three barriers were certainly pending");
+    endfunction
+
+    function automatic bit in_full_span(realtime t);
+      foreach (full_spans[i]) if (t >= full_spans[i].start && t <= full_spans[i].stop) return 1;
+      return 0;
+    endfunction
+
+    // Burst in one payload word of the frame after next, and a train of
+    // commits started so that three barriers are pending at the loss it
+    // decides or at the relock after it
+    task automatic train_round(commit_train_item item, int threshold);
+      int            s = int'(item.source);
+      int            port = links[s].port;
+      int            index = xc.tx_frames[port] + 1;
+      int            positions[$];
+      gsb_wire_frame frame;
+      realtime       decide;
+      realtime       lane_ns = port_period[links[s].dest];
+      for (int e = 0; e < threshold + int'(item.extra); e++)
+        positions.push_back(gsb_xconnect::payload_bit(int'(item.word), (7 * e + 3) % 64));
+      xc.plan_errors(port, 1, positions);
+      wait_tx(port, index, frame);
+      decide = frame.sof_time + links[s].delay + real'(8 + 39 + 8 * item.word) / 8.0 * lane_ns;
+      if (item.relock) decide += real'(item.run_words + 1) * lane_ns;
+      $display("round: link %0d frame %0d, %0d errors in word %0d, %0d commits from %0d ns ahead of the %s",
+               s, index, positions.size(), item.word, item.commits, item.lead_ns,
+               item.relock ? "relock" : "loss");
+      while ($realtime < decide - real'(item.lead_ns)) @(posedge clk_core);
+      commit_train(int'(item.commits));
+      lock_expects.push_back('{port, index, int'(item.word), 1'b0});
+      wait_past(port, index);
+      run_for(3500.0);
+    endtask
+
+    // Lock losses and relocks while trains of commits keep three barriers
+    // pending, with every probe event read and cleared in the background
+    task automatic scenario_lock_barriers();
+      commit_train_item item;
+      int               run_words = $urandom_range(120, 40);
+      int               threshold = $urandom_range(6, 2);
+      int               losses = 0;
+      int               gains = 0;
+      bring_up();
+      link(0, 0, 1, 31, 1500, 1600, 200.0);
+      link(1, 1, 0, 15, 256, 300, 200.0);
+      set_lock(run_words, 64, threshold);
+      enable_probe_event("enabled", 1'b1);
+      pin_from = $realtime;
+      start_timing();
+      start_lanes();
+      watch_commits = 1;
+      fork
+        poll_for(1.0e9);
+      join_none
+      run_for(8000.0);
+
+      for (int round = 0; round < 20; round++) begin
+        item = new();
+        item.full_out  = (links[0].length - 36) / 8;
+        item.full_back = (links[1].length - 36) / 8;
+        item.run_words = run_words;
+        item.source    = round % 2;
+        item.relock    = round % 4 == 2;
+        if (!item.randomize()) fail("train item did not randomize");
+        train_round(item, threshold);
+      end
+      run_for(4000.0);
+      poll_stop = 1;
+      watch_commits = 0;
+      run_for(500.0);
+      build_barriers();
+
+      check_all();
+      check_probe_events();
+      check_brackets();
+      check_pin_trace($realtime);
+      check_expects();
+      check_barrier_reads();
+
+      // The premise: lock changes decided while three barriers are pending
+      foreach (lock_events[i])
+      if (in_full_span(lock_events[i].start)) begin
+        if (lock_events[i].locked) gains++;
+        else losses++;
+      end
+      $display("%0d lock losses and %0d gains decided with three barriers pending, %0d commits",
+               losses, gains, commits.size());
+      if (losses < 4 || gains < 2)
+        fail($sformatf("only %0d losses and %0d gains with three barriers pending", losses, gains));
+    endtask
   endclass
 
   // --------------------------------------------------------------------------
@@ -2561,18 +3164,20 @@ module tb_top_probe (
     join_none
 
     case (test_name)
-      "latency":     test.scenario_latency();
-      "bit_errors":  test.scenario_bit_errors();
-      "lock_random": test.scenario_lock_random();
-      "seq_faults":  test.scenario_seq_faults();
-      "first_word":  test.scenario_first_word();
-      "mixed":       test.scenario_mixed();
-      "commit_lane": test.scenario_commit_lane();
-      "port_reset":  test.scenario_port_reset();
-      "stray":       test.scenario_stray();
-      "lock_commit": test.scenario_lock_commit();
-      "lock_window": test.scenario_lock_window();
-      default:       $fatal(1, "unknown test %s", test_name);
+      "latency":       test.scenario_latency();
+      "bit_errors":    test.scenario_bit_errors();
+      "lock_random":   test.scenario_lock_random();
+      "seq_faults":    test.scenario_seq_faults();
+      "first_word":    test.scenario_first_word();
+      "mixed":         test.scenario_mixed();
+      "commit_lane":   test.scenario_commit_lane();
+      "port_reset":    test.scenario_port_reset();
+      "stray":         test.scenario_stray();
+      "lock_commit":   test.scenario_lock_commit();
+      "lock_window":   test.scenario_lock_window();
+      "lock_in_frame": test.scenario_lock_in_frame();
+      "lock_barriers": test.scenario_lock_barriers();
+      default:         $fatal(1, "unknown test %s", test_name);
     endcase
     test.finish();
   end
