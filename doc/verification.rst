@@ -800,6 +800,63 @@ LOCK_WINDOW 1,000 to 100,    5 in word 40, 4 in word 95   loss at word 95
 more than 100 words counted
 ===========================  ===========================  ====================
 
+The ``lock_in_frame`` run writes LOCK_WINDOW and LOCK_THRESHOLD while a
+probe frame reaches the lane, with one link sending at a time (2,000-byte
+PRBS31 probes from port 0, then 1,700-byte PRBS7 probes from port 1). A
+register write takes effect at an edge of its span, from the edge that
+completes both handshakes to the edge of its response, and a payload word is
+checked between the receive edge of its last valid byte and its lock change
+bound. The first word that takes the new value can therefore be any word
+from the first whose bound reaches the write span to the first received
+after the response, about 57 words. The lane model is run once for each of
+them, with the new value from that word on. The lane counters and LOCKED,
+read once the link is quiet, must equal the outcome of one of these words,
+and that word then stands for the rest of the run, including the timing of
+its lock changes. The write must fall inside the frame, and a write held
+over to the next frame must give an outcome that differs from every allowed
+one. The steps are listed below. LOCK_RUN is 100, except in the second step,
+where 200 keeps the relock out of the frame so that the counters show the
+word.
+
+===========================  ===========================  ====================
+Write                        Errors in the frame          Outcome
+===========================  ===========================  ====================
+LOCK_WINDOW 100 to 1,000,    3 in the word 90 words       loss at the second
+20 words before the old      before the old end, 2 three  word
+window end                   words after it
+LOCK_THRESHOLD 4 to 2, at    3 in word 20                 loss at the first
+word 130                                                  word that takes the
+                                                          write
+LOCK_WINDOW 65,535 to 20,    3 in word 10, 3 in word 160  no loss
+at word 100
+LOCK_THRESHOLD 4 to 8, at    3 in word 10, 4 in word 160  no loss
+word 100
+===========================  ===========================  ====================
+
+The ``lock_barriers`` run reaches the limit of three pending barriers while
+the lanes lose and gain lock. Its links and drawn lock settings are those of
+``lock_commit``. Each of twenty rounds flips one to four bits more than the
+threshold in one payload word and, 40 to 56 ns ahead of the loss or, in
+every fourth round, of the relock after it, writes a train of four to six
+commits back to back. A COMMIT write refused with SLVERR is repeated at
+once. A refused write shows the previous commit still queued at its
+handshake, and an accepted one shows it accepted by its response, which
+brackets every acceptance and so every T_c. A barrier cannot complete before
+its T_c, so three barriers are certainly pending from the latest acceptance
+of the third commit of a train to the earliest T_c of the first. A commit
+accepted before the earliest T_c of the commit three places before it
+breaks the limit. Every COMMIT_STATUS read must show BARRIER set exactly
+when BARRIERS is not 0, and BARRIERS no lower than the number of commits
+certainly between acceptance and T_c. COMMIT_COUNT and GENERATION are read
+after each train. A frame may carry any generation from that of the last T_c
+certainly before its receive SOF to that of the last one possibly before
+it, within 5.7 ns. LOCKED, PROBE_EVENT, ``irq``, the stream and lane
+counters and the generation of every record are checked as in
+``lock_commit``, and every loss that a round places must be found at its
+word in the model. At least four losses and two gains must be decided while
+three barriers are certainly pending, and a COMMIT_STATUS read must fall
+there too.
+
 Runs
 ----
 
@@ -843,6 +900,12 @@ top_probe/lock_commit      lock losses and relocks inside one to three
                            of every record and each histogram interval
 top_probe/lock_window      LOCK_WINDOW and LOCK_THRESHOLD raised and lowered
                            in mid-window on both lanes
+top_probe/lock_in_frame    LOCK_WINDOW and LOCK_THRESHOLD written while a
+                           probe frame reaches the lane, each outcome that
+                           of a word the write span allows
+top_probe/lock_barriers    trains of four to six commits back to back, three
+                           barriers pending at lock losses and relocks, the
+                           commit limit and BARRIERS checked
 top_dma/basic              four rings of 16 to 128 records, random ready and
                            latency, wraps and read index updates, NumPy
                            recomputation of every histogram
