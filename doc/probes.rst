@@ -274,7 +274,11 @@ LOCK_WINDOW and LOCK_THRESHOLD are applied word by word, with the values in
 force when the word is checked. A window ends after the locked word that
 brings its word count to LOCK_WINDOW or more, and the lane is unlocked after
 any locked word at which the errors of its window, that word included, exceed
-LOCK_THRESHOLD. A write in the middle of a window therefore neither restarts
+LOCK_THRESHOLD. At the ports, a word is checked between the port clock edge
+that samples its last valid byte and the end of its lock-change bound (below).
+A write of LOCK_RUN, LOCK_WINDOW or LOCK_THRESHOLD therefore applies to every
+word sampled after its response and to no word whose bound ends before its
+handshakes. A write in the middle of a window therefore neither restarts
 nor clears it. A LOCK_THRESHOLD lowered below the errors already in the
 window unlocks the lane at its next locked word, even when that word has no
 error. A LOCK_WINDOW lowered to the number of words already in the window or
