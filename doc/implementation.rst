@@ -1070,6 +1070,19 @@ that of the core.
      - 0
      - 71
      - pass
+   * - gsb_time_base
+     - full
+     - 6
+     - own flop, 15 ps margin
+     - 51,413
+     - 14,716
+     - 49%
+     - +424.9 (WC)
+     - 0
+     - +11.5 (BC)
+     - 0
+     - 53
+     - pass
    * - gsb_port_asm
      - layout (port sub-module)
      - 2
@@ -1115,6 +1128,10 @@ RTL of its unit. The runs were recorded as follows:
   RTL is the present one, with four cores. Its detailed routing was stopped
   once for memory and resumed from the saved global route, and then took
   1 h 4 min and 12.8 GB.
+* The ``gsb_time_base`` layout ran on commit 964871f, with five cores up to
+  global routing and six in detailed routing. Its detailed routing was stopped
+  once for memory and rerun from the saved global route, and then took 36 min
+  and 15.9 GB.
 * The ``gsb_cls_exit`` layout ran on commit 46d250c, whose classifier RTL
   is the present one, with four cores up to global routing and three cores
   in detailed routing, which was resumed from the saved global route. Detailed
