@@ -234,6 +234,7 @@ module tb_dma;
   bit                               aw_hold = 1'b0;
   int                               error_ring = -1;
   int                               error_burst = 0;
+  bit                               error_every = 1'b0;
   logic            [           1:0] error_resp = SLVERR;
   int                               stray_at = -1;
   int                               stray_ring = 0;
@@ -347,7 +348,8 @@ module tb_dma;
             b.records = (data_queue[0].len + 1) / 2;
             b.stale   = 1'b0;
             b.resp    = OKAY;
-            if (data_queue[0].id == error_ring && data_queue[0].burst_number == error_burst) begin
+            if (data_queue[0].id == error_ring &&
+                (error_every || data_queue[0].burst_number == error_burst)) begin
               b.resp = error_resp;
             end
             response_queue[data_queue[0].id].push_back(b);
@@ -492,6 +494,7 @@ module tb_dma;
   bit host_stop = 1'b0;
   bit host_pause[RINGS];
   int host_delay = 0;
+  bit host_index_high = 1'b0;
 
   function automatic int ring_size(int ring);
     return 1 << ring_log2[ring];
@@ -574,7 +577,20 @@ module tb_dma;
         host_read_index[r] = (host_read_index[r] + 1) % (2 * ring_size(r));
       end
       repeat (host_delay) @(negedge clk);
-      reg_write(ring_reg(r, R_READ_INDEX), 32'(host_read_index[r]));
+      if (host_index_high) begin
+        // A free-running read index, with bits above 2S - 1 that the ring
+        // check ignores
+        int span;
+        int written_index;
+        span = 2 * ring_size(r);
+        written_index = host_read_index[r] + span * $urandom_range(0, (1 << 21) / span - 1);
+        reg_write(ring_reg(r, R_READ_INDEX), 32'(written_index));
+        reg_read(ring_reg(r, R_READ_INDEX), value);
+        check(int'(value) == written_index, $sformatf(
+              "ring %0d READ_INDEX %h, written %h", r, value, written_index));
+      end else begin
+        reg_write(ring_reg(r, R_READ_INDEX), 32'(host_read_index[r]));
+      end
     end
   endtask
 
@@ -1451,6 +1467,261 @@ module tb_dma;
     $display("peak: %0d records written, %0d dropped", total_written, total_dropped);
   endtask
 
+  // Wait until ring has had count responses since the test began
+  task automatic wait_responses(int ring, int count, int limit = 5000);
+    int start;
+    start = cycle;
+    while (responses[ring] < count && cycle - start < limit) @(negedge clk);
+    check(responses[ring] >= count, $sformatf(
+          "ring %0d: %0d responses, waited for %0d", ring, responses[ring], count));
+  endtask
+
+  // Interrupt pulses since pulses_before against the event cycles expected,
+  // each pulse at most 6 cycles after its event
+  task automatic check_pulses(string name, int pulses_before, int expected[$]);
+    check(irq_pulses - pulses_before == expected.size(), $sformatf(
+          "%s: %0d interrupt pulses, expected %0d", name, irq_pulses - pulses_before,
+          expected.size()));
+    if (irq_pulses - pulses_before != expected.size()) return;
+    foreach (expected[k]) begin
+      int delay;
+      delay = irq_cycles[pulses_before+k] - expected[k];
+      check(delay >= 0 && delay <= 6, $sformatf(
+            "%s: pulse %0d at cycle %0d, event due at cycle %0d", name, k,
+            irq_cycles[pulses_before+k], expected[k]));
+    end
+  endtask
+
+  // The timer of a ring disabled with records counted still raises its
+  // event, and setting ENABLE clears the count and raises none.
+  task automatic test_moderation_disable();
+    localparam int TIMEOUT = 300;
+    logic [31:0] value;
+    int          first_b;
+    int          second_b;
+    int          pulses_before;
+    int          expected[$];
+    latency_min    = 40;
+    latency_jitter = 0;
+
+    // Timer running across the disable
+    program_ring(0, 64'h0000_00C0_0000_0000, 6, 10, 0, TIMEOUT);
+    pulses_before = irq_pulses;
+    send(3, 4'h1, 0);
+    wait_responses(0, responses[0] + 1);
+    first_b = last_b_cycle[0];
+    host_pass();
+    reg_write(ring_reg(0, R_CONTROL), 32'd0);
+    ring_enabled[0] = 1'b0;
+    reg_read(DMA_STATUS, value);
+    check(value[8] == 1'b0, "moderation_disable: ring 0 busy after its response");
+    while (cycle < first_b + TIMEOUT + 20) @(negedge clk);
+    expected.push_back(first_b + TIMEOUT);
+    check_pulses("moderation_disable: timer of a disabled ring", pulses_before, expected);
+    reg_read(DMA_IRQ_STATUS, value);
+    check(value == 32'h1, $sformatf("moderation_disable: IRQ_STATUS %h after the timer", value));
+    reg_write(DMA_IRQ_STATUS, 32'hFF);
+
+    // Setting ENABLE again
+    pulses_before = irq_pulses;
+    program_ring(0, 64'h0000_00C0_0000_0000, 6, 10, 0, TIMEOUT);
+    repeat (2 * TIMEOUT) @(negedge clk);
+    expected.delete();
+    check_pulses("moderation_disable: ENABLE set again", pulses_before, expected);
+    reg_read(DMA_IRQ_STATUS, value);
+    check(value == '0, $sformatf("moderation_disable: IRQ_STATUS %h after ENABLE", value));
+
+    // A count of 8 left by the disable is cleared, so 8 more records after
+    // ENABLE raise no count event and start the timer afresh
+    reg_write(ring_reg(0, R_CONTROL), 32'd0);
+    program_ring(0, 64'h0000_00C0_0000_0000, 6, 0, 2 * BURST_RECORDS, TIMEOUT);
+    pulses_before = irq_pulses;
+    send(BURST_RECORDS, 4'h1, 0);
+    wait_responses(0, responses[0] + 1);
+    first_b = last_b_cycle[0];
+    host_pass();
+    reg_write(ring_reg(0, R_CONTROL), 32'd0);
+    ring_enabled[0] = 1'b0;
+    program_ring(0, 64'h0000_00C0_0000_0000, 6, 0, 2 * BURST_RECORDS, TIMEOUT);
+    send(BURST_RECORDS, 4'h1, 0);
+    wait_responses(0, responses[0] + 1);
+    second_b = last_b_cycle[0];
+    check(second_b < first_b + TIMEOUT, "moderation_disable: ring enabled again too late");
+    while (cycle < second_b + TIMEOUT + 20) @(negedge clk);
+    expected.push_back(second_b + TIMEOUT);
+    check_pulses("moderation_disable: count after ENABLE", pulses_before, expected);
+    host_pass();
+    $display("moderation_disable: timer kept while disabled, count and timer cleared by ENABLE");
+  endtask
+
+  // Two bursts fill IRQ_COUNT, the second answered d cycles after the first,
+  // around the cycle in which IRQ_TIMEOUT passes. Up to d = IRQ_TIMEOUT one
+  // event covers both. Beyond it the timer fires first, and the second burst
+  // starts a count of its own.
+  task automatic test_moderation_meet();
+    localparam int TIMEOUT = 200;
+    logic [31:0] value;
+    latency_min    = 3000;
+    latency_jitter = 0;
+    program_ring(0, 64'h0000_00C8_0000_0000, 8, 0, 2 * BURST_RECORDS, TIMEOUT);
+    for (int d = TIMEOUT - 2; d <= TIMEOUT + 2; d++) begin
+      int pulses_before;
+      int responses_before;
+      int first_b;
+      int second_b;
+      int waited;
+      int expected[$];
+      pulses_before    = irq_pulses;
+      responses_before = responses[0];
+      send(2 * BURST_RECORDS, 4'h1, 0);
+      waited = 0;
+      while (response_queue[0].size() < 2 && waited < 1000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(response_queue[0].size() == 2, "moderation_meet: bursts not written");
+      response_queue[0][0].due = cycle + 10;
+      response_queue[0][1].due = cycle + 10 + d;
+      wait_responses(0, responses_before + 1);
+      first_b = last_b_cycle[0];
+      wait_responses(0, responses_before + 2);
+      second_b = last_b_cycle[0];
+      check(second_b - first_b == d, $sformatf(
+            "moderation_meet: responses %0d cycles apart, planned %0d", second_b - first_b, d));
+      expected.delete();
+      if (d <= TIMEOUT) begin
+        expected.push_back(second_b);
+      end else begin
+        expected.push_back(first_b + TIMEOUT);
+        expected.push_back(second_b + TIMEOUT);
+      end
+      while (cycle < second_b + TIMEOUT + 20) @(negedge clk);
+      check_pulses($sformatf("moderation_meet: second response %0d cycles after the first", d),
+                   pulses_before, expected);
+      reg_read(DMA_IRQ_STATUS, value);
+      check(value == 32'h1, $sformatf("moderation_meet: IRQ_STATUS %h", value));
+      reg_write(DMA_IRQ_STATUS, 32'hFF);
+      host_pass();
+    end
+    $display("moderation_meet: count and timer swept across one cycle");
+  endtask
+
+  // Counters preloaded one below their maximum stop there after three more
+  // events each, which the traffic alone would take 2^32 events to reach.
+  task automatic test_saturation();
+    localparam logic [31:0] NEAR_MAX = 32'hFFFF_FFFE;
+    localparam int COUNTERS = 4;
+    logic [19:0] offsets[COUNTERS] = '{R_DROP_FULL, R_DROP_STAGING, R_DROP_STOPPED, R_ERRORS};
+    int          target[RINGS] = '{2, 0, 1, 3};  // counter driven on each ring
+    logic [31:0] value;
+    latency_min    = 100;
+    latency_jitter = 0;
+    program_ring(1, 64'h0000_00D1_0000_0000, 3, 10);
+    program_ring(2, 64'h0000_00D2_0000_0000, 12, 10);
+    program_ring(3, 64'h0000_00D3_0000_0000, 12, 10);
+    for (int r = 0; r < RINGS; r++) begin
+      for (int c = 0; c < COUNTERS; c++) u_dut.u_regs.counter_q[r][c] = NEAR_MAX;
+    end
+    u_dut.u_regs.stray_q = NEAR_MAX;
+
+    // DROP_STOPPED on the disabled ring 0, and three stray responses
+    send(3, 4'h1, 0);
+    stray_ring = 0;
+    repeat (3) begin
+      stray_at = cycle + 4;
+      repeat (8) @(negedge clk);
+    end
+    stray_at = -1;
+
+    // DROP_FULL on ring 1 of 8 records, never read
+    send(BURST_RECORDS + 3, 4'h2, 0);
+    wait_responses(1, responses[1] + 1);
+
+    // ERRORS on ring 3, every burst answered SLVERR
+    error_ring  = 3;
+    error_every = 1'b1;
+    error_resp  = SLVERR;
+    send(3 * BURST_RECORDS, 4'h8, 0);
+    wait_responses(3, responses[3] + 3);
+    error_ring  = -1;
+    error_every = 1'b0;
+
+    // DROP_STAGING on ring 2 while no address is taken
+    aw_hold = 1'b1;
+    send(STAGE + 3, 4'h4, 0);
+    repeat (20) @(negedge clk);
+    aw_hold = 1'b0;
+    repeat (300) @(negedge clk);
+
+    for (int r = 0; r < RINGS; r++) begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        logic [31:0] expected;
+        expected = (c == target[r]) ? 32'hFFFF_FFFF : NEAR_MAX;
+        reg_read(ring_reg(r, offsets[c]), value);
+        check(value == expected, $sformatf(
+              "saturation: ring %0d counter at %h reads %h, expected %h", r, offsets[c], value,
+              expected));
+      end
+    end
+    reg_read(DMA_STRAY, value);
+    check(value == 32'hFFFF_FFFF, $sformatf("saturation: STRAY_RESPONSES %h", value));
+
+    // CLEAR takes saturated counters to zero
+    reg_write(DMA_CONTROL, 32'h1);
+    for (int r = 0; r < RINGS; r++) begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        reg_read(ring_reg(r, offsets[c]), value);
+        check(value == '0, $sformatf("saturation: ring %0d counter at %h after CLEAR %h", r,
+                                     offsets[c], value));
+      end
+    end
+    reg_read(DMA_STRAY, value);
+    check(value == '0, "saturation: STRAY_RESPONSES after CLEAR");
+    $display("saturation: four ring counters and STRAY_RESPONSES held at their maximum");
+  endtask
+
+  // EXOKAY is not an error response, so its bursts are written
+  task automatic test_exokay();
+    logic [31:0] value;
+    program_ring(0, 64'h0000_00E0_0000_0000, 6, 10);
+    latency_min    = 50;
+    latency_jitter = 20;
+    error_ring     = 0;
+    error_every    = 1'b1;
+    error_resp     = 2'b01;
+    fork
+      host_loop();
+      begin
+        send(40, 4'h1, 1);
+        host_stop = 1'b1;
+      end
+    join
+    drain();
+    error_ring  = -1;
+    error_every = 1'b0;
+    reg_read(DMA_STATUS, value);
+    check(value[7:4] == '0, $sformatf("exokay: STATUS.STOPPED %b", value[7:4]));
+    reg_read(DMA_IRQ_STATUS, value);
+    check(value == '0, $sformatf("exokay: IRQ_STATUS %h", value));
+    reg_read(ring_reg(0, R_ERRORS), value);
+    check(value == '0, $sformatf("exokay: ERRORS %0d", value));
+    check(irq_pulses == 0, "exokay: interrupt without an event");
+    check_accounting(1'b1);
+  endtask
+
+  // The host writes its read index with random bits above 2S - 1, and every
+  // ring wraps its indexes at least once
+  task automatic test_read_index_high();
+    host_index_high = 1'b1;
+    latency_min     = 50;
+    latency_jitter  = 100;
+    test_traffic(3000, -4, 7, 8, 1'b1);
+    for (int r = 0; r < RINGS; r++) begin
+      check(expected_number[r] > 2 * ring_size(r), $sformatf(
+            "read_index_high: ring %0d took %0d records, fewer than 2S", r, expected_number[r]));
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -1498,6 +1769,11 @@ module tb_dma;
       "late_okay":    test_late_okay();
       "clear_edge":   test_clear_edge();
       "enable_edge":  test_enable_edge();
+      "moderation_disable": test_moderation_disable();
+      "moderation_meet": test_moderation_meet();
+      "saturation":   test_saturation();
+      "exokay":       test_exokay();
+      "read_index_high": test_read_index_high();
       default:        check(0, {"unknown test ", test_name});
     endcase
     repeat (10) @(negedge clk);
