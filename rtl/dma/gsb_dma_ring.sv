@@ -248,7 +248,9 @@ module gsb_dma_ring
   // Interrupt moderation
   // --------------------------------------------------------------------------
 
-  assign moderation_fire = cfg.enable &&
+  // A disabled ring keeps its count and timer, so its events still fire. The
+  // cycle that sets ENABLE clears the count instead of raising an event.
+  assign moderation_fire = !cfg.enable_set &&
       (((cfg.irq_count != '0) && (pending_q >= PENDING_W'(cfg.irq_count))) ||
        ((cfg.irq_timeout != '0) && (pending_q != '0) && (irq_timer_q >= cfg.irq_timeout)));
 
