@@ -1142,13 +1142,32 @@ dma/enable_edge           one record whose ring check falls from one edge before
                           to three edges after a write that sets ENABLE, and the
                           same around a write that clears it, with RECORD_NUMBER
                           and DROP_STOPPED checked against the write timing
+dma/exokay                every burst of ring 0 answered EXOKAY, which must count
+                          as OKAY in WRITTEN and the write index, with no error
+                          count, stop or interrupt
 dma/late_okay             OKAY responses after ENABLE is cleared and after an error
                           stop, none counted in WRITTEN, the write index or the
                           moderation count
+dma/moderation_disable    a ring disabled with three records counted raises its
+                          timer event while disabled and none when ENABLE is set
+                          again, and a count of eight left by a disable is
+                          cleared by ENABLE
+dma/moderation_meet       IRQ_COUNT reached by a second response 198 to 202
+                          cycles after the first, with IRQ_TIMEOUT 200. Up to
+                          200 cycles apart one event is expected, and beyond it
+                          two, the second IRQ_TIMEOUT after the second response
 dma/peak_ring512          one ring of 512 records, the smallest that the
                           specification gives for the peak rate at 1 us memory
                           latency, takes 20,000 records at one record every two
                           cycles with no drop
+dma/read_index_high       the host writes each read index with random bits
+                          above 2S - 1 in rings of 128 and 256 records, which
+                          must be ignored by the ring check, so no record is
+                          dropped
+dma/saturation            DROP_FULL, DROP_STAGING, DROP_STOPPED, ERRORS and
+                          STRAY_RESPONSES preloaded to 0xFFFFFFFE stay at
+                          0xFFFFFFFF after three more events, and CLEAR takes
+                          them to zero
 hist_engine               every scan timed from ``hist_swap`` to ``quantile_ready``
                           against CFG.num_hists x (CFG.num_bins + 19) cycles plus
                           one cycle per overlapping bin read, with one scan that has
