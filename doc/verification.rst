@@ -1133,6 +1133,10 @@ corr_table/tag_restart    a tick of port 5 takes the tag of a tick cut by a port
                           hold its ring until the tick's verdict, 950 ns after the
                           cut tick retires, so WAITS and each bank's BANK_OPS less
                           its sweeps equal the model's counts
+dma/channel_hold          traffic on every ring through 2,000 cycles of awready
+                          low and then 2,000 of wready low, with every record
+                          written in order or dropped for staging, and none
+                          dropped for a full ring
 dma/clear_edge            CONTROL.CLEAR taken from two edges before to two edges
                           after the edge at which a drop, an OKAY response, a
                           SLVERR response or a stray response is counted, with

@@ -232,6 +232,7 @@ module tb_dma;
   int                               latency_min = 480;
   int                               latency_jitter = 0;
   bit                               aw_hold = 1'b0;
+  bit                               w_hold = 1'b0;
   int                               error_ring = -1;
   int                               error_burst = 0;
   bit                               error_every = 1'b0;
@@ -330,7 +331,7 @@ module tb_dma;
       end
 
       // Data channel, in address order and never ahead of its address
-      wready = ($urandom_range(1, 100) <= w_ready_pct);
+      wready = !w_hold && ($urandom_range(1, 100) <= w_ready_pct);
       if (wvalid && wready) begin
         if (data_queue.size() == 0) begin
           check(0, "write data before its address");
@@ -1722,6 +1723,43 @@ module tb_dma;
     end
   endtask
 
+  // Traffic on every ring through 2,000 cycles of awready low and then
+  // 2,000 cycles of wready low. Records that find their staging full are
+  // dropped and counted, and the rest are written in order once the channel
+  // opens. Rings of 1,024 records that the host keeps read never fill.
+  task automatic test_channel_hold();
+    logic [31:0] value;
+    program_all(10, 10, 32);
+    latency_min    = 100;
+    latency_jitter = 100;
+    fork
+      host_loop();
+      begin
+        send(4000, 4'hF, 1);
+        host_stop = 1'b1;
+      end
+      begin
+        repeat (500) @(negedge clk);
+        aw_hold = 1'b1;
+        repeat (2000) @(negedge clk);
+        aw_hold = 1'b0;
+        repeat (500) @(negedge clk);
+        w_hold = 1'b1;
+        repeat (2000) @(negedge clk);
+        w_hold = 1'b0;
+      end
+    join
+    drain();
+    for (int r = 0; r < RINGS; r++) begin
+      reg_read(ring_reg(r, R_DROP_FULL), value);
+      check(value == '0, $sformatf("channel_hold: ring %0d DROP_FULL %0d", r, value));
+      reg_read(ring_reg(r, R_DROP_STAGING), value);
+      check(value != '0, $sformatf("channel_hold: ring %0d dropped nothing for staging", r));
+    end
+    check_accounting(1'b0);
+    $display("channel_hold: %0d bursts outstanding at most", max_outstanding);
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -1773,6 +1811,7 @@ module tb_dma;
       "moderation_meet": test_moderation_meet();
       "saturation":   test_saturation();
       "exokay":       test_exokay();
+      "channel_hold": test_channel_hold();
       "read_index_high": test_read_index_high();
       default:        check(0, {"unknown test ", test_name});
     endcase
