@@ -427,11 +427,13 @@ module gsb_sample_router
     end
   end
 
+  // A token carries histogram 0, because its empty sample looks up the map of
+  // source 0, whose HIST may lie past the build's histograms.
   always_ff @(posedge clk) begin
     hist_req_q.kind     <= stage2_q.token ? stage2_q.kind : HIST_SAMPLE;
     hist_req_q.bank     <= stage2_q.bank;
     hist_req_q.interval <= stage2_q.interval;
-    hist_req_q.hist     <= map2_q.hist;
+    hist_req_q.hist     <= stage2_q.token ? '0 : map2_q.hist;
     hist_req_q.gen      <= stage2_q.sample.gen;
     hist_req_q.value    <= stage2_q.sample.latency;
     dma_req_q.ring      <= map2_q.ring;

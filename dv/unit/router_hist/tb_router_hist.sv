@@ -80,6 +80,26 @@ module tb_router_hist;
   end
 
   // --------------------------------------------------------------------------
+  // Source mapped past the histogram count
+  // --------------------------------------------------------------------------
+
+  // Source 0 gets a HIST value past the build's histograms in every settings
+  // slot, slot 0 included, which bank tokens read with generation 0. Its
+  // samples send no histogram request, and timer swaps must run as usual.
+  task automatic map_past_count();
+    int swaps_before;
+    write_map(0, CFG.num_hists + 3);
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      write_ok(REG_COMMIT, 32'h1);
+      while (model_generation < k + 2) @(negedge clk);
+    end
+    swaps_before = freezes;
+    repeat (8000) @(negedge clk);
+    check(freezes >= swaps_before + 2, $sformatf(
+          "%0d timer swaps in 8,000 cycles at 2,500", freezes - swaps_before));
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
 
@@ -93,7 +113,8 @@ module tb_router_hist;
     // The histogram engine clears its banks first; the router waits for it
     while (scan_busy) @(negedge clk);
     start_traffic();
-    run_commits(COMMITS, CFG.num_hists - 1, 1'b1);
+    if ($test$plusargs("map_past_count")) map_past_count();
+    else run_commits(COMMITS, CFG.num_hists - 1, 1'b1);
     drain_upstream();
 
     // Close the last interval by command and compare its counts
