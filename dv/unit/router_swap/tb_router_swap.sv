@@ -240,6 +240,155 @@ module tb_router_swap;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Timer and command in one cycle during a scan
+  // --------------------------------------------------------------------------
+
+  localparam int PERIOD = 400;
+
+  bit both_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_router.timer_fire && u_router.swap_command && scan_busy) both_seen = 1;
+  end
+
+  // The timer fires while a scan runs, in the same cycle as a SWAP write.
+  // Exactly one swap follows the scan, and it restarts the timer, so the next
+  // timer swap comes one period after it.
+  task automatic timer_command_case();
+    logic [31:0] data;
+    int          held_cycle;
+    scan_min = 700;
+    scan_max = 700;
+    valid_percent = 60;
+    reg_write(R_PERIOD, 32'(PERIOD));
+    while (token_swaps < 1) @(negedge clk);
+
+    // The write reaches the router two edges after this one
+    @(negedge clk);
+    while (!(u_router.timer_on_q && u_router.timer_q == u_router.timer_last_q - 2)) begin
+      @(negedge clk);
+    end
+    reg_write(R_CONTROL, 32'h2);
+    @(negedge clk);
+    check(both_seen, "timer and command did not meet in one cycle during the scan");
+    scan_min = 50;
+    scan_max = 50;
+    reg_read(R_STATUS, data);
+    check(data[1], "SWAP_PENDING not shown while the scan runs");
+
+    while (token_swaps < 2) @(negedge clk);
+    held_cycle = token_cycles[$];
+    while (token_swaps < 3 && cycle < held_cycle + 2 * PERIOD) @(negedge clk);
+    check(token_swaps == 3, "no timer swap after the held one");
+    check(token_cycles[$] - held_cycle == PERIOD, $sformatf(
+          "timer swap %0d cycles after the held swap, period %0d",
+          token_cycles[$] - held_cycle, PERIOD));
+
+    reg_write(R_PERIOD, 32'd0);
+    quiet(200);
+    reg_read(R_SWAPS, data);
+    check(int'(data) == token_swaps, $sformatf("SWAPS %0d, model %0d", data, token_swaps));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset during a split under traffic
+  // --------------------------------------------------------------------------
+
+  // Access presented in the first cycle after the release
+  task automatic first_access(input bit write, input logic [15:0] offset, input logic [31:0] data,
+                              output logic [31:0] rdata, output bit error);
+    rst_n            = 1'b1;
+    router_req.valid = 1'b1;
+    router_req.write = write;
+    router_req.addr  = ROUTER_BASE | 20'(offset);
+    router_req.wdata = data;
+    @(negedge clk);
+    while (!router_rsp.ready) @(negedge clk);
+    rdata      = router_rsp.rdata;
+    error      = router_rsp.error;
+    router_req = '0;
+  endtask
+
+  // The router is reset while a map swap splits the banks and samples keep
+  // coming. It takes nothing until the scanner first reads idle, answers an
+  // access in the first cycle after the release, and starts again from bank
+  // 0, interval 0 and empty maps.
+  task automatic reset_case();
+    logic [31:0] data;
+    bit          error;
+    scan_min = 100;
+    scan_max = 100;
+    valid_percent = 80;
+    reg_write(R_PERIOD, 32'd300);
+    while (token_swaps < 2) @(negedge clk);
+    wait_scan_idle();
+    program_maps(8);
+    map_shift[2] = 8;
+    live_floor = 8'd1;
+    map_commit_cycle = cycle + 1;
+    expect_map_open = 1;
+    split_gen = 2;
+    do_commit(2, 1'b1);
+    sample_gens = '{1, 2};
+    repeat (200) @(negedge clk);
+    check(u_router.split_q, "no split before the reset");
+
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      check(!csmp_ready && !psmp_ready && !hist_valid && !dma_valid, "router active in reset");
+    end
+
+    // Model state after reset, with the scanner held busy
+    generation       = '0;
+    live_floor       = '0;
+    commit           = '0;
+    scan_left        = 0;
+    scan_forced      = 1;
+    scan_busy        <= 1'b1;
+    cur_bank         = 0;
+    cur_interval     = 0;
+    split_expected   = 0;
+    expect_open      = 0;
+    expect_map_open  = 0;
+    old_frozen       = 0;
+    token_swaps      = 0;
+    token_cycles.delete();
+    pending_gen.delete();
+    sample_gens      = '{1};
+    map_shift[1]     = 0;
+    map_shift[2]     = -1000;
+    first_access(1'b0, R_STATUS, '0, data, error);
+    check(!error && data == 0, $sformatf("STATUS 0x%08x, error %0d after reset", data, error));
+    reg_access(1'b0, R_MAP, '0, data, error);
+    check(!error && data == 0, "MAP 0 not reset");
+    reg_read(R_PERIOD, data);
+    check(data == 0, "INTERVAL_PERIOD not reset");
+    reg_read(R_SWAPS, data);
+    check(data == 0, "SWAPS not reset");
+    reg_read(R_CONFLICTS, data);
+    check(data == 0, "SWAP_CONFLICTS not reset");
+    reg_write(R_CONTROL, 32'h2);
+    repeat (50) begin
+      @(negedge clk);
+      check(!csmp_ready && !psmp_ready && !hist_valid, "router active before the scanner read idle");
+    end
+
+    // Release the scanner: the held command swap goes first
+    scan_forced = 0;
+    repeat (TOKEN_LIMIT + 4) @(negedge clk);
+    check(token_swaps == 1, "held command swap not issued once after the scanner read idle");
+    wait_scan_idle();
+    program_maps(0);
+    do_commit(1, 1'b0);
+    repeat (300) @(negedge clk);
+    reg_read(R_STATUS, data);
+    check(data == 32'h0001_0001, $sformatf("STATUS 0x%08x after one swap", data));
+    reg_read(R_SWAPS, data);
+    check(data == 1, $sformatf("SWAPS %0d after one swap", data));
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
 
@@ -256,6 +405,15 @@ module tb_router_swap;
     sample_gens = '{1};
     // Generation 0 has no map and must never be sent
     map_shift[0] = -1000;
+
+    if ($test$plusargs("timer_command")) begin
+      timer_command_case();
+      finish_test();
+    end
+    if ($test$plusargs("reset")) begin
+      reset_case();
+      finish_test();
+    end
 
     // Timer swaps, scanner fast
     scan_min = 20;
