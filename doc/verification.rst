@@ -1183,6 +1183,21 @@ probe_chk/restart_clear   the ``restart_edge`` writes with CLEAR set as well, so
 router_merge              at the reduced size (4 probe streams, 8 probe lanes) MAP
                           of source 20, the first past 16 + streams, answers
                           SLVERR, and so do MAP_ACTIVE of source 20 in every slot
+router_hist/past_count    router MAP of source 0 with a HIST value past the reduced
+                          build's four histograms in every settings slot, slot 0
+                          included, under traffic and timer swaps. Every swap must
+                          complete with the engine's assertions on, and the counts
+                          of the last interval must equal the model's
+router_swap/reset         a router reset during a map split under traffic, with a
+                          STATUS read in the first cycle after the release. No
+                          sample may be taken until the scanner first reads idle,
+                          every register reads its reset value, a SWAP written
+                          meanwhile gives one swap of bank 0, interval 0, and
+                          STATUS then reads bank 1, interval 1
+router_swap/same_cycle    the interval timer fires in the cycle of a SWAP write
+                          while the scanner is busy. Exactly one swap must follow
+                          the scan, and the next timer swap must come exactly one
+                          period after it
 time_base/cap_clear       CTRL.CLEAR written at sixteen cycle offsets around the
                           capture of a ``pps_in`` edge, with CAP_COUNT 0 for a
                           capture before the write's cycle and 1 for one in it

@@ -99,6 +99,9 @@ module tb_hist_engine
   logic        [95:0] model_sumsq        [        2]           [NH];
   int                 model_interval     [        2];
 
+  // Counts wrap modulo 2^48, as the sums wrap modulo their widths
+  localparam longint COUNT_MASK = 64'hffff_ffff_ffff;
+
   int                 underflow_hits = 0;
   int                 overflow_hits = 0;
   int                 mode_hits          [        2] = '{0, 0};
@@ -143,12 +146,12 @@ module tb_hist_engine
     if (bin == HIST_UNDERFLOW_BIN) underflow_hits++;
     else if (bin == NB - 1) overflow_hits++;
     else mode_hits[slot_map[gen%NUM_SLOTS][hist].mode]++;
-    model_bins[bank][hist][bin]++;
+    model_bins[bank][hist][bin] = (model_bins[bank][hist][bin] + 1) & COUNT_MASK;
     if (model_count[bank][hist] == 0 || value < model_min[bank][hist])
       model_min[bank][hist] = value;
     if (model_count[bank][hist] == 0 || value > model_max[bank][hist])
       model_max[bank][hist] = value;
-    model_count[bank][hist]++;
+    model_count[bank][hist] = (model_count[bank][hist] + 1) & COUNT_MASK;
     model_sum[bank][hist] += 64'(longint'(value));
     square = longint'(value) * longint'(value);
     model_sumsq[bank][hist] += 96'(square);
@@ -712,7 +715,19 @@ module tb_hist_engine
     reg_read(HIST_BASE + OFS_RESULT + (HIST * 4 + 3) * 4, value);
     if (value != 32'h8000_0000 + 126) fail("old bank top quantile is not bin 126");
 
+    // A map swap opens the frozen bank long before the other bank freezes,
+    // and meanwhile nothing of the old frozen bank may show.
     send(HIST_OPEN, 0, 12, 0, 0, 0);
+    reg_read(HIST_BASE + OFS_STATUS, value);
+    if (value[ST_FROZEN_VALID]) fail("FROZEN_VALID still set after the open of the frozen bank");
+    reg_read(HIST_BASE + OFS_FROZEN_INTERVAL, value);
+    if (value != 0) fail($sformatf("FROZEN_INTERVAL %0d without a frozen bank", value));
+    reg_read(HIST_BASE + OFS_RESULT + (HIST * 4 + 3) * 4, value);
+    if (value != 0) fail($sformatf("quantile result 0x%0x without a frozen bank", value));
+    reg_read(HIST_BASE + OFS_STATS + HIST * 64, value);
+    if (value != 0) fail($sformatf("count %0d without a frozen bank", value));
+    reg_read(BIN_BASE + (HIST * 512 + 126) * 8, value);
+    if (value != 0) fail($sformatf("bin 126 holds %0d without a frozen bank", value));
     freeze(1);
     while (!check_done) @(negedge clk);
     reg_read(BIN_BASE + (HIST * 512 + 16) * 8, value);
@@ -783,6 +798,7 @@ module tb_hist_engine
   task automatic carry_case();
     localparam int HIST = 3;
     localparam int BIN = 5;
+    localparam int WRAP_HIST = 2;
     localparam longint START = 64'hffff_fffd;
     gsb_hist_pkg::stats_word_t stats;
     int value;
@@ -798,6 +814,26 @@ module tb_hist_engine
     model_min[0][HIST]                                  = 32'sh7fff_ffff;
     model_max[0][HIST]                                  = 32'sh8000_0000;
     repeat (6) send(HIST_SAMPLE, 0, 21, HIST, generation, BIN - 1);
+
+    // Count, sum and sum of squares two, three and three short of their
+    // wrap, in the underflow bin of histogram 2
+    stats           = '0;
+    stats.epoch     = 21;
+    stats.count     = 48'hffff_ffff_fffe;
+    stats.min       = 32'sh7fff_ffff;
+    stats.max       = 32'sh8000_0000;
+    stats.sum_seg   = '{17'hffff, 17'hffff, 17'hffff, 17'hfffd};
+    stats.sumsq_seg = '{17'hffff, 17'hffff, 17'hffff, 17'hffff, 17'hffff, 17'hfffd};
+    u_dut.u_bins.g_bank[0].u_port.u_ram.storage_q[WRAP_HIST*NB] = {16'd21, 48'hffff_ffff_fffe};
+    u_dut.u_stats.g_bank[0].u_port.u_ram.storage_q[WRAP_HIST]   = stats;
+    model_bins[0][WRAP_HIST][0]                                 = 64'hffff_ffff_fffe;
+    model_count[0][WRAP_HIST]                                   = 64'hffff_ffff_fffe;
+    model_min[0][WRAP_HIST]                                     = 32'sh7fff_ffff;
+    model_max[0][WRAP_HIST]                                     = 32'sh8000_0000;
+    model_sum[0][WRAP_HIST]                                     = 64'hffff_ffff_ffff_fffd;
+    model_sumsq[0][WRAP_HIST]                                   = {{80{1'b1}}, 16'hfffd};
+    repeat (4) send(HIST_SAMPLE, 0, 21, WRAP_HIST, generation, 1);
+
     send(HIST_OPEN, 1, 22, 0, 0, 0);
     freeze(0);
     while (!check_done) @(negedge clk);
@@ -805,6 +841,24 @@ module tb_hist_engine
     if (value != 1) fail("bin count high half did not carry");
     reg_read(HIST_BASE + OFS_STATS + HIST * 64 + 4, value);
     if (value != 1) fail("statistics count high half did not carry");
+    expect_bin(WRAP_HIST, 0, 2);
+    reg_read(BIN_BASE + WRAP_HIST * 512 * 8 + 4, value);
+    if (value != 0) fail("wrapped bin count high half not zero");
+    expect_stat(WRAP_HIST, 'h00, 2);
+    expect_stat(WRAP_HIST, 'h04, 0);
+    expect_stat(WRAP_HIST, 'h10, 1);
+    expect_stat(WRAP_HIST, 'h14, 0);
+    expect_stat(WRAP_HIST, 'h18, 1);
+    expect_stat(WRAP_HIST, 'h1C, 0);
+    expect_stat(WRAP_HIST, 'h20, 0);
+  endtask
+
+  task automatic expect_stat(int hist, int field, int expected);
+    int value;
+    reg_read(HIST_BASE + OFS_STATS + hist * 64 + field, value);
+    if (value != expected)
+      fail($sformatf("hist %0d statistic 0x%02x reads 0x%0x, expected 0x%0x", hist, field, value,
+                     expected));
   endtask
 
   // Reset in mid-traffic during a scan, a register access in the first cycle

@@ -406,7 +406,7 @@ module tb_router_swap;
     // Generation 0 has no map and must never be sent
     map_shift[0] = -1000;
 
-    if ($test$plusargs("timer_command")) begin
+    if ($test$plusargs("same_cycle")) begin
       timer_command_case();
       finish_test();
     end
