@@ -229,9 +229,10 @@ a port reset finds still waiting, C29 and C30 from top-level runs
 written from the time format and PPS rules of the time base registers, and
 C31 to C33 from a review of the probe checker against the probes chapter
 and its registers, C34 from a reading of ring retirement after a coarse
-set of a port replica, and C35 from an analysis of waits between rings
-after such a set. Each fix of C1 to C3, C5, C6, C17 to C22 and C24 to
-C35 has a test that failed on the earlier design. C4 needed no fix, and for
+set of a port replica, C35 from an analysis of waits between rings
+after such a set, and C36 from a review of the sample router and the
+histogram engine against their chapters. Each fix of C1 to C3, C5, C6,
+C17 to C22 and C24 to C36 has a test that failed on the earlier design. C4 needed no fix, and for
 C7 to C16 and C23 the test or run named covers the case in the present
 design. The cases are listed below.
 
@@ -710,6 +711,18 @@ design. The cases are listed below.
        earlier design with both rings still holding entries 1,000 core
        cycles after the time passed the stale limit, and without the
        samples of the fifth order and of the order of port 1.
+   * - C36
+     - In the reduced build, router MAP of source 0 is written with a HIST
+       value of 4 or more, which is legal and sends no histogram request,
+       and committed into settings slot 0. A bank token carries an empty
+       sample of source 0 and generation 0, so the next freeze or open
+       reaches the engine with that HIST value and fails its range
+       assertion, which stops every simulation with assertions on.
+     - minor
+     - A token carries histogram 0. The engine does not use the field of
+       a token, so the fault showed only in simulation.
+     - Unit test ``router_hist`` (run ``past_count``), which failed on the
+       earlier design at the first swap after generation 4.
 
 Specification review
 ====================
