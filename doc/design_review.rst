@@ -229,9 +229,10 @@ a port reset finds still waiting, C29 and C30 from top-level runs
 written from the time format and PPS rules of the time base registers, and
 C31 to C33 from a review of the probe checker against the probes chapter
 and its registers, C34 from a reading of ring retirement after a coarse
-set of a port replica, and C35 from an analysis of waits between rings
-after such a set. Each fix of C1 to C3, C5, C6, C17 to C22 and C24 to
-C35 has a test that failed on the earlier design. C4 needed no fix, and for
+set of a port replica, C35 from an analysis of waits between rings
+after such a set, and C36 from a second review of the probe generator and
+checker. Each fix of C1 to C3, C5, C6, C17 to C22 and C24 to
+C36 has a test that failed on the earlier design. C4 needed no fix, and for
 C7 to C16 and C23 the test or run named covers the case in the present
 design. The cases are listed below.
 
@@ -710,6 +711,19 @@ design. The cases are listed below.
        earlier design with both rings still holding entries 1,000 core
        cycles after the time passed the stale limit, and without the
        samples of the fifth order and of the order of port 1.
+   * - C36
+     - A probe frame of a stream bound to another port is cut at admission,
+       so it reaches the PRBS lane of its port with a truncated END entry.
+       The lane ended its chain on every cut frame, also on one that it
+       counted as MISROUTED, so the next frame of its own stream reseeded and
+       the locked lane lost lock, although a misrouted frame must not change
+       the lane.
+     - minor
+     - A cut frame ends the chain only when the lane checks it, as a frame
+       ended by another frame error does.
+     - Unit tests ``probe_chk`` and ``probe_chk_full`` (run ``cut``), which
+       failed on the earlier design with four reseeds and one lock loss too
+       many and 944 payload bits counted unlocked instead of checked.
 
 Specification review
 ====================

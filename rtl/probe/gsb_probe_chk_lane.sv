@@ -109,10 +109,11 @@ module gsb_probe_chk_lane
   assign truncated_word = frame_word && in_q.eof && in_q.fend.errors.truncated;
 
   // A frame that ended with an error other than its FCS may have lost or
-  // gained payload words, so the next frame cannot continue its chain
+  // gained payload words, so the next frame cannot continue its chain. A
+  // frame that is not checked leaves the chain alone, even when it was cut.
   assign broken_word = frame_word && in_q.eof && (in_q.fend.errors.code_error ||
       in_q.fend.errors.runt || in_q.fend.errors.oversize || in_q.fend.errors.start_in_frame ||
-      in_q.fend.errors.bad_preamble);
+      in_q.fend.errors.bad_preamble || in_q.fend.errors.truncated);
   assign seq = {in_q.data[7:0], in_q.data[15:8], in_q.data[23:16], in_q.data[31:24]};
   assign cfg = frame_cfg_q[stream_q[STREAM_SEL_W-1:0]];
   assign bound = int'(stream_q) < NS && cfg.enable && cfg.port == PORT;
@@ -158,7 +159,7 @@ module gsb_probe_chk_lane
       ctx_stream_q   <= '0;
       ctx_order_q    <= PRBS7;
       ctx_next_seq_q <= '0;
-    end else if (port_in_reset || truncated_word || (broken_word && (checked_q || (decide && bound)))) begin
+    end else if (port_in_reset || (broken_word && (checked_q || (decide && bound)))) begin
       ctx_valid_q <= 1'b0;
     end else if (decide && bound) begin
       ctx_valid_q    <= 1'b1;

@@ -271,6 +271,7 @@ module tb_probe_chk
     int unsigned length;
     int unsigned gap;  // idle cycles before the frame
     bit cut;  // port reset after cut_words words
+    bit cut_end;  // truncated END entry after cut_words words, as an admission cut
     int unsigned cut_words;
     byte unsigned data[];
     logic [63:0] payload[$];  // payload words as sent, before errors
@@ -294,6 +295,7 @@ module tb_probe_chk
     frame.length = length;
     frame.gap    = 0;
     frame.cut    = 0;
+    frame.cut_end = 0;
     frame.flips  = 0;
     frame.code_error = 0;
     tx_seq[stream]++;
@@ -352,6 +354,18 @@ module tb_probe_chk
           repeat (4) @(negedge clk);
           port_in_reset[p] = 1'b0;
           repeat (4) @(negedge clk);
+          break;
+        end
+        if (frame.cut_end && w == frame.cut_words) begin
+          word                       = '0;
+          word.eof                   = 1'b1;
+          word.port                  = PORT_W'(p);
+          word.tag                   = 8'(frame.seq);
+          word.gen                   = generation;
+          word.fend.length           = LEN_W'(8 * w);
+          word.fend.errors.truncated = 1'b1;
+          pword[p]                   = word;
+          pword_valid[p]             = 1'b1;
           break;
         end
         word                        = '0;
@@ -506,10 +520,14 @@ module tb_probe_chk
     end
   endfunction
 
-  // Whole frame as the lane sees it; a cut frame is only partly modelled
+  // Whole frame as the lane sees it; a frame cut by a port reset is only
+  // partly modelled. A frame cut at admission delivers its payload words up
+  // to the cut but the last, which waits for the FCS and is dropped with the
+  // truncated end.
   function automatic void model_frame(probe_frame frame);
     int          p = frame.port;
     int          bytes;
+    int          payload_words;
     logic [63:0] word;
     bit          new_chain;
     if (!(cfg_enable[frame.stream] && cfg_port[frame.stream] == p)) begin
@@ -527,14 +545,16 @@ module tb_probe_chk
     lane[p].ctx_stream = frame.stream;
     lane[p].ctx_order  = cfg_order[frame.stream];
     lane[p].ctx_next   = frame.seq + 1;
-    for (int w = 0; 8 * w < payload_bytes(frame.length); w++) begin
+    payload_words = (payload_bytes(frame.length) + 7) / 8;
+    if (frame.cut_end) payload_words = (frame.cut_words > 5) ? frame.cut_words - 5 : 0;
+    for (int w = 0; w < payload_words; w++) begin
       bytes = payload_bytes(frame.length) - 8 * w;
       if (bytes > 8) bytes = 8;
       word = '0;
       for (int b = 0; b < bytes; b++) word[8*b+:8] = frame.data[32+8*w+b];
       model_word(p, cfg_order[frame.stream], word, bytes);
     end
-    if (frame.code_error) lane[p].ctx_valid = 0;
+    if (frame.code_error || frame.cut_end) lane[p].ctx_valid = 0;
   endfunction
 
   function automatic void model_port_reset(int p);
@@ -1234,6 +1254,56 @@ module tb_probe_chk
     check(status[0] == 1'b1, "lane 0 relocked after the cut frame");
   endtask
 
+  // Frames cut at admission end with a truncated END entry. A cut frame of a
+  // stream bound to another port is only counted as MISROUTED and leaves the
+  // chain and the lock of the lane alone. A cut frame of the lane's own
+  // stream ends its chain, so the next frame reseeds.
+  task automatic run_cut();
+    int orders[NP] = '{1, 3, 0, 2, 1, 3, 0, 2};
+    int ports[STREAMS] = '{0, 1, 2, 3, -1, -1, -1, -1};
+    probe_frame frame;
+    longint unsigned value;
+    logic [31:0] status;
+    start_streams(orders, ports);
+    for (int r = 0; r < 4; r++) send(make_frame(0, 0, 200));
+    wait_ports_idle();
+    check(lane[0].locked, "lane 0 not locked in the model");
+
+    // Misrouted cut frames between frames that continue the chain
+    for (int r = 0; r < 4; r++) begin
+      frame           = make_frame(0, 1, 600);
+      frame.cut_end   = 1;
+      frame.cut_words = 10 + 7 * r;
+      send(frame);
+      send(make_frame(0, 0, 64 + r));
+    end
+    wait_ports_idle();
+    read_counter(R_LANE_CNT + 16'(L_MISROUTED * 8), value);
+    check(value == 4, $sformatf("misrouted cut frames: MISROUTED %0d, expected 4", value));
+    read_counter(R_LANE_CNT + 16'(L_RESEEDS * 8), value);
+    check(value == 1, $sformatf("misrouted cut frames: RESEEDS %0d, expected 1", value));
+    read_counter(R_LANE_CNT + 16'(L_LOSSES * 8), value);
+    check(value == 0, $sformatf("misrouted cut frames: LOCK_LOSSES %0d, expected 0", value));
+    reg_read(R_STATUS, status);
+    check(status[0], "misrouted cut frames: lane 0 lost lock");
+    check_lanes("misrouted cut");
+
+    // A cut frame of the bound stream
+    frame           = make_frame(0, 0, 600);
+    frame.cut_end   = 1;
+    frame.cut_words = 30;
+    send(frame);
+    for (int r = 0; r < 4; r++) send(make_frame(0, 0, 200));
+    wait_ports_idle();
+    read_counter(R_LANE_CNT + 16'(L_RESEEDS * 8), value);
+    check(value == 2, $sformatf("checked cut frame: RESEEDS %0d, expected 2", value));
+    read_counter(R_LANE_CNT + 16'(L_LOSSES * 8), value);
+    check(value == 1, $sformatf("checked cut frame: LOCK_LOSSES %0d, expected 1", value));
+    read_counter(R_LANE_CNT + 16'(L_GAINS * 8), value);
+    check(value == 2, $sformatf("checked cut frame: LOCK_GAINS %0d, expected 2", value));
+    check_lanes("checked cut");
+  endtask
+
   // Sequence outcomes, bad frames, flushes, samples
   task automatic run_sequence(int rounds);
     int orders[NP] = '{0, 0, 0, 0, 0, 0, 0, 0};
@@ -1760,6 +1830,7 @@ module tb_probe_chk
       "alias":     run_alias(rounds);
       "first":     run_first_word();
       "burst":     run_burst();
+      "cut":       run_cut();
       "sequence":  run_sequence(rounds);
       "commits":   run_commits(rounds);
       "open":      run_open_frames(rounds);

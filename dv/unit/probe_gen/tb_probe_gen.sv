@@ -708,6 +708,45 @@ module tb_probe_gen;
     check_counters();
   endtask
 
+  // INTERVAL at its largest value: one frame, then no start for the rest of
+  // the run. A lane disabled for a generation forgets the interval, so its
+  // first frame after it is enabled again starts at once.
+  task automatic run_interval_max();
+    int quiet = 70000;
+    lane_cfg_t c;
+    int enabled_at;
+    ready_mode = READY_PORT_RATE;
+    c = random_cfg(0, 1);
+    c.length = 64;
+    c.interval = 32'hFFFF_FFFF;
+    write_lane(0, c);
+    do_commit();
+    enabled_at = gen_change_cycle[gen_count];
+    wait_frames(0, 1);
+    check(starts[0][0] - enabled_at <= 4, $sformatf(
+          "first frame offered %0d cycles after the lane was enabled", starts[0][0] - enabled_at));
+    repeat (quiet) @(posedge clk);
+    check(frames_seen[0] == 1 && !offer_seen[0], $sformatf(
+          "%0d frames in %0d cycles at the largest interval", frames_seen[0], quiet));
+
+    c.enable = 0;
+    write_lane(0, c);
+    do_commit();
+    c.enable = 1;
+    write_lane(0, c);
+    do_commit();
+    enabled_at = gen_change_cycle[gen_count];
+    wait_frames(0, 1, 100);
+    check(frames_seen[0] == 2 && starts[0][$] - enabled_at <= 4, $sformatf(
+          "frame after enabling again offered %0d cycles after the lane was enabled",
+          starts[0][$] - enabled_at));
+    repeat (quiet) @(posedge clk);
+    check(frames_seen[0] == 2 && !offer_seen[0], $sformatf(
+          "%0d frames after enabling again at the largest interval", frames_seen[0]));
+    disable_all_and_drain();
+    check_counters();
+  endtask
+
   // Port resets in mid-frame and between frames
   task automatic run_port_reset();
     ready_mode = READY_RANDOM;
@@ -914,6 +953,7 @@ module tb_probe_gen;
       "lengths":    run_lengths();
       "random":     run_random();
       "rate":       run_rate();
+      "interval_max": run_interval_max();
       "port_reset": run_port_reset();
       "core_reset": run_core_reset();
       "regs":       run_regs();
