@@ -1784,6 +1784,77 @@ module tb_probe_chk
     end
   endtask
 
+  // A CLEAR write at every offset around a flush token that retracts a full
+  // port queue. The retracted frames count as if their verdicts were taken
+  // one per cycle, oldest first, from the cycle of the token, so FLUSHED
+  // holds those placed from the third cycle before the write on.
+  task automatic run_flush_clear(int offsets);
+    int orders[NP] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int ports[STREAMS] = '{0, -1, -1, -1, -1, -1, -1, -1};
+    int unsigned seq;
+    seq_item_t items[$];
+    seq_item_t token;
+    bit write_done;
+    int taken;
+    start_streams(orders, ports);
+    seq = $urandom;
+    for (int offset = 0; offset < offsets; offset++) begin
+      int retracted_after;
+      items.delete();
+      for (int n = 0; n < PEND_DEPTH; n++) begin
+        items.push_back(make_item(0, 0, seq, 1));
+        live_slot[items[n].gen%NUM_SLOTS]++;
+        seq++;
+      end
+      manual_drive = 1;
+      taken = 0;
+      while (taken < PEND_DEPTH) begin
+        @(negedge clk);
+        pdesc       = desc_of(items[taken]);
+        pdesc_valid = 1'b1;
+        #0.5;
+        if (pdesc_ready) taken++;
+        @(posedge clk);
+      end
+      @(negedge clk);
+      pdesc_valid = 1'b0;
+      repeat (4) @(negedge clk);
+
+      verdict_edges.delete();
+      write_done = 0;
+      fork
+        begin
+          repeat (offset) @(negedge clk);
+          reg_write(R_CONTROL, 32'h1);
+          write_done = 1;
+        end
+      join_none
+      token       = make_item(0, 0, 0, 0);
+      token.flush = 1;
+      repeat (8) @(negedge clk);
+      pvrd       = verdict_of(token);
+      pvrd_valid = 1'b1;
+      #0.5;
+      while (!pvrd_ready) begin
+        @(negedge clk);
+        #0.5;
+      end
+      @(negedge clk);
+      pvrd_valid   = 1'b0;
+      manual_drive = 0;
+      wait (write_done);
+      repeat (30) @(negedge clk);
+
+      retracted_after = 0;
+      for (int n = 0; n < PEND_DEPTH; n++) begin
+        if (verdict_edges[0] + n >= control_edge - 3) retracted_after++;
+      end
+      for (int k = 0; k < S_NUM; k++) stream_model[0].count[k] = 0;
+      stream_model[0].count[S_FLUSHED] = retracted_after;
+      check_streams($sformatf("flush and clear, offset %0d", offset));
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -1839,6 +1910,7 @@ module tb_probe_chk
       "reset":     run_reset();
       "lock_run":  run_lock_run_write(rounds);
       "restart":   run_restart_edge(rounds, clear_too != 0);
+      "flush_clear": run_flush_clear(rounds);
       default:     check(0, {"unknown mode ", mode});
     endcase
 

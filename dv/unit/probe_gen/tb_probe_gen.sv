@@ -739,7 +739,8 @@ module tb_probe_gen;
     wait_frames(0, 1, 100);
     check(frames_seen[0] == 2 && starts[0][$] - enabled_at <= 4, $sformatf(
           "frame after enabling again offered %0d cycles after the lane was enabled",
-          starts[0][$] - enabled_at));
+          starts[0][$] - enabled_at
+          ));
     repeat (quiet) @(posedge clk);
     check(frames_seen[0] == 2 && !offer_seen[0], $sformatf(
           "%0d frames after enabling again at the largest interval", frames_seen[0]));
@@ -950,14 +951,14 @@ module tb_probe_gen;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     case (scenario)
-      "lengths":    run_lengths();
-      "random":     run_random();
-      "rate":       run_rate();
+      "lengths":      run_lengths();
+      "random":       run_random();
+      "rate":         run_rate();
       "interval_max": run_interval_max();
-      "port_reset": run_port_reset();
-      "core_reset": run_core_reset();
-      "regs":       run_regs();
-      default:      check(0, {"unknown scenario ", scenario});
+      "port_reset":   run_port_reset();
+      "core_reset":   run_core_reset();
+      "regs":         run_regs();
+      default:        check(0, {"unknown scenario ", scenario});
     endcase
     begin
       automatic int total = 0;
