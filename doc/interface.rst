@@ -913,8 +913,8 @@ Statistics
 Each histogram and bank keeps the count (48 bits), minimum and maximum
 (signed 32 bits), sum (64 bits) and sum of squares (96 bits) of the latencies
 counted into it. The sums wrap modulo their width. After a swap they describe
-the frozen interval. The bins, including underflow and overflow, add up to
-the count.
+the frozen interval. The count and every bin count wrap modulo 2^48, so the
+bins, including underflow and overflow, add up to the count modulo 2^48.
 
 Quantiles
 ---------

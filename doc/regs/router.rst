@@ -21,6 +21,10 @@ generation. The active slots can be read back at 0x1000 and above.
 A sample is sent to its ring only when its latency is not below the ring's
 threshold (signed compare, 1/16 ns).
 
+Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by
+``CONTROL.CLEAR``. An event counted at the edge that takes the clear is
+cleared with it.
+
 After reset the router takes no sample until the histogram engine first
 reports its scanner idle, because the engine clears both banks after reset
 and accepts no request meanwhile.
@@ -36,7 +40,9 @@ opens the other bank at once with the next interval number. Samples of
 generation S and newer go to the new bank, and older samples to the old bank,
 until ``LIVE_FLOOR`` is not older than S. The old bank is then frozen. A map
 swap also serves a waiting timer or command swap. Every swap restarts the
-interval timer.
+interval timer. A new INTERVAL_PERIOD applies to the running interval, so the
+timer requests a swap once the cycles since the last swap reach it, at once
+if they already have.
 
 From the cycle a timer or command swap is issued until 8 cycles after its
 freeze has left, the router reports the settings slot of generation G + 1 as
