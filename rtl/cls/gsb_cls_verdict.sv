@@ -12,9 +12,10 @@ module gsb_cls_verdict
     input logic rst_n,
 
     // Port verdicts
-    input  logic         vrd_valid[NP],
-    input  gsb_verdict_t vrd      [NP],
-    output logic         vrd_ready[NP],
+    input  logic                  vrd_valid    [NP],
+    input  gsb_verdict_t          vrd          [NP],
+    output logic                  vrd_ready    [NP],
+    input  logic         [NP-1:0] port_in_reset,
 
     // Frame events
     input logic                   accept_valid,
@@ -88,6 +89,7 @@ module gsb_cls_verdict
   logic                  in_empty    [NP];
   gsb_verdict_t          head        [NP];
   logic         [NP-1:0] pop;
+  logic         [NP-1:0] flush_held;
   logic         [NP-1:0] look_ok_q;
   logic         [NP-1:0] look_done_q;
   gsb_role_e             look_role_q [NP];
@@ -95,13 +97,18 @@ module gsb_cls_verdict
   for (genvar p = 0; p < NP; p++) begin : g_in
     logic [$clog2(IN_DEPTH+1)-1:0] unused_count;
 
+    // A flush token that is still offered when a new reset of its port
+    // begins is taken only after that reset. The port then owes no second
+    // token, so the token taken is the one the flush hold waits for.
+    assign flush_held[p] = port_in_reset[p] && (vrd[p].kind == VERDICT_FLUSH);
+
     gsb_fifo #(
         .T    (gsb_verdict_t),
         .DEPTH(IN_DEPTH)
     ) u_in (
         .clk  (clk),
         .rst_n(rst_n),
-        .push (vrd_valid[p]),
+        .push (vrd_valid[p] && !flush_held[p]),
         .wdata(vrd[p]),
         .full (in_full[p]),
         .pop  (pop[p]),
@@ -110,7 +117,7 @@ module gsb_cls_verdict
         .count(unused_count)
     );
 
-    assign vrd_ready[p] = !in_full[p];
+    assign vrd_ready[p] = !in_full[p] && !flush_held[p];
 
     // The lookup for a new head lands one cycle after it appears
     always_ff @(posedge clk or negedge rst_n) begin
