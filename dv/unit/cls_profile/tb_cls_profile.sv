@@ -11,6 +11,7 @@ module tb_cls_profile (
   typedef struct {
     int  tcp_doff;   // 0 for UDP
     int  tags;
+    int  ihl;
     int  length;
     int  role;
     int  offset[4];
@@ -18,13 +19,14 @@ module tb_cls_profile (
     bit  demote;     // expected from the register description
   } case_t;
 
-  case_t cases[15];
+  case_t cases[16];
 
   function automatic void set_case(input int i, input int tcp_doff, input int tags,
                                    input int length, input int role, input int offset0,
                                    input int size0, input bit demote);
     cases[i].tcp_doff = tcp_doff;
     cases[i].tags     = tags;
+    cases[i].ihl      = 5;
     cases[i].length   = length;
     cases[i].role     = role;
     cases[i].demote   = demote;
@@ -36,7 +38,8 @@ module tb_cls_profile (
     cases[i].size[0]   = size0;
   endfunction
 
-  // Payload offsets: UDP untagged 42, two tags 50, TCP with DO 15 untagged 94
+  // Payload offsets: UDP untagged 42, two tags 50, TCP with DO 15 untagged 94,
+  // and TCP with DO 15 behind two tags and IHL 15 at 142, past the window
   initial begin
     set_case(0, 0, 0, 300, ROLE_TICK, 78, 8, 0);  // ends at window byte 128
     set_case(1, 0, 0, 300, ROLE_TICK, 79, 8, 1);  // one byte past the window
@@ -55,6 +58,8 @@ module tb_cls_profile (
     set_case(12, 0, 0, 64, ROLE_TICK, 15, 4, 1);  // minimum frame, one byte past
     set_case(13, 0, 2, 300, ROLE_ORDER, 70, 8, 0);  // two tags, ends at byte 128
     set_case(14, 6, 1, 128, ROLE_ORDER, 38, 8, 0);  // frame of exactly 128 bytes
+    set_case(15, 15, 2, 300, ROLE_ORDER, 127, 8, 1);  // payload past the window
+    cases[15].ihl = 15;
   end
 
   // Known answers computed outside the testbench from the document
@@ -87,7 +92,7 @@ module tb_cls_profile (
     u_env.exact_latency = 1;
     check_hash_vectors();
 
-    for (int i = 0; i < 15; i++) begin
+    for (int i = 0; i < 16; i++) begin
       r.value = '0;
       r.mask = '0;
       r.value[95:80] = 16'(i);
@@ -114,12 +119,12 @@ module tb_cls_profile (
     // Frames, the model and the expected demotions must agree
     expected_demotes = 0;
     for (int n = 0; n < frames_per_case; n++) begin
-      for (int i = 0; i < 15; i++) begin
+      for (int i = 0; i < 16; i++) begin
         int port;
         s = random_spec();
         s.tags = cases[i].tags;
         s.l3 = 4;
-        s.ihl = 5;
+        s.ihl = cases[i].ihl;
         s.fragment = 0;
         s.proto = (cases[i].tcp_doff != 0) ? 6 : 17;
         s.doff = cases[i].tcp_doff;

@@ -31,11 +31,13 @@
   logic                           wready;
   logic         [ REG_DATA_W-1:0] wdata = '0;
   logic                           bvalid;
+  logic                           bready = 1'b1;
   logic         [            1:0] bresp;
   logic                           arvalid = 1'b0;
   logic                           arready;
   logic         [AXIL_ADDR_W-1:0] araddr = '0;
   logic                           rvalid;
+  logic                           rready = 1'b1;
   logic         [ REG_DATA_W-1:0] rdata;
   logic         [            1:0] rresp;
 
@@ -64,13 +66,13 @@
       .s_axil_wdata   (wdata),
       .s_axil_wstrb   (4'hF),
       .s_axil_bvalid  (bvalid),
-      .s_axil_bready  (1'b1),
+      .s_axil_bready  (bready),
       .s_axil_bresp   (bresp),
       .s_axil_arvalid (arvalid),
       .s_axil_arready (arready),
       .s_axil_araddr  (araddr),
       .s_axil_rvalid  (rvalid),
-      .s_axil_rready  (1'b1),
+      .s_axil_rready  (rready),
       .s_axil_rdata   (rdata),
       .s_axil_rresp   (rresp),
       .reg_req        (reg_req),
@@ -104,15 +106,20 @@
   // Cleared by a test that must see an access end in the response cycle
   bit       axi_idle_after = 1;
 
+  // Cycles by which write data leads its address, negative when it lags
+  int       axi_data_lead = 0;
+
   task automatic axi_write(input logic [19:0] address, input logic [31:0] data,
                            output logic [1:0] resp);
     bit aw_done = 0;
     bit w_done = 0;
+    int lag;
     write_lock.get();
+    lag = (axi_data_lead < 0) ? -axi_data_lead : axi_data_lead;
     @(negedge clk);
-    awvalid = 1'b1;
+    awvalid = (axi_data_lead <= 0);
     awaddr  = address;
-    wvalid  = 1'b1;
+    wvalid  = (axi_data_lead >= 0);
     wdata   = data;
     while (!(aw_done && w_done)) begin
       bit aw_fire;
@@ -135,8 +142,13 @@
         wvalid = 1'b0;
         w_done = 1;
       end
+      if (lag > 0) begin
+        lag--;
+        if (lag == 0 && axi_data_lead > 0) awvalid = 1'b1;
+        if (lag == 0 && axi_data_lead < 0) wvalid = 1'b1;
+      end
     end
-    while (!bvalid) @(negedge clk);
+    while (!(bvalid && bready)) @(negedge clk);
     resp = bresp;
     write_response_cycle = cycle;
     if (axi_idle_after) @(negedge clk);
@@ -152,7 +164,7 @@
     while (!(arvalid && arready)) @(negedge clk);
     @(negedge clk);
     arvalid = 1'b0;
-    while (!rvalid) @(negedge clk);
+    while (!(rvalid && rready)) @(negedge clk);
     data = rdata;
     resp = rresp;
     if (axi_idle_after) @(negedge clk);

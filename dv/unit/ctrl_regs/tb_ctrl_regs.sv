@@ -25,8 +25,8 @@ module tb_ctrl_regs;
           "read %05h resp %0d, expected %0d", address, resp, expected_resp));
     // Every error read returns zero
     if (expected_resp != OKAY) expected = '0;
-    check(data == expected, $sformatf(
-          "read %05h data %08h, expected %08h", address, data, expected));
+    check(data == expected, $sformatf("read %05h data %08h, expected %08h", address, data, expected
+          ));
   endtask
 
   function automatic int stub_total();
@@ -58,6 +58,46 @@ module tb_ctrl_regs;
     endcase
   endfunction
 
+  // Address and data together from a falling edge, until both are taken
+  task automatic send_write(logic [19:0] address, logic [31:0] data);
+    awvalid = 1'b1;
+    awaddr  = address;
+    wvalid  = 1'b1;
+    wdata   = data;
+    while (awvalid || wvalid) begin
+      bit aw_fire;
+      bit w_fire;
+      aw_fire = awvalid && awready;
+      w_fire  = wvalid && wready;
+      @(negedge clk);
+      if (aw_fire) awvalid = 1'b0;
+      if (w_fire) wvalid = 1'b0;
+    end
+  endtask
+
+  // Handshakes of the write in flight. No unit may see a write before both.
+  bit aw_taken = 0;
+  bit w_taken = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_taken <= 0;
+      w_taken  <= 0;
+    end else begin
+      if (awvalid && awready) aw_taken <= 1;
+      if (wvalid && wready) w_taken <= 1;
+      if (bvalid && bready) begin
+        aw_taken <= 0;
+        w_taken  <= 0;
+      end
+      for (int p = 0; p < REGP_COUNT; p++) begin
+        if (reg_req[p].valid && reg_req[p].write && !(aw_taken && w_taken)) begin
+          check(0, $sformatf("port %0d saw a write before both handshakes", p));
+        end
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
@@ -80,6 +120,8 @@ module tb_ctrl_regs;
         20'h00028
     };
     logic [3:0] absent[4] = '{4'hC, 4'hD, 4'hE, 4'hF};
+    int data_leads[4] = '{3, -3, 1, -1};
+    logic [19:0] held_writes[2] = '{REG_SCRATCH, 20'h00000};
 
     axi_idle_after = 0;
     release_reset();
@@ -236,6 +278,96 @@ module tb_ctrl_regs;
     join
     stub_delay[REGP_CORR] = 0;
 
+    // Write address and data in separate cycles, in either order
+    foreach (data_leads[i]) begin
+      int          count_before;
+      logic [31:0] value;
+      value         = $urandom;
+      count_before  = stub_count[REGP_CORR];
+      axi_data_lead = data_leads[i];
+      expect_write(20'h40300, value, OKAY);
+      axi_data_lead = 0;
+      check(stub_count[REGP_CORR] == count_before + 1, $sformatf(
+            "split write with data lead %0d seen %0d times",
+            data_leads[i],
+            stub_count[REGP_CORR] - count_before
+            ));
+      expect_read(20'h40300, value, OKAY);
+      axi_data_lead = data_leads[i];
+      expect_write(REG_SCRATCH, ~value, OKAY);
+      axi_data_lead = 0;
+      expect_read(REG_SCRATCH, ~value, OKAY);
+    end
+
+    // BREADY held low: the response keeps its code, and a read completes meanwhile
+    foreach (held_writes[i]) begin
+      logic [1:0] held_resp;
+      held_resp = (held_writes[i] == REG_SCRATCH) ? OKAY : SLVERR;
+      bready = 1'b0;
+      @(negedge clk);
+      send_write(held_writes[i], 32'h0BAD_CAFE);
+      while (!bvalid) @(negedge clk);
+      repeat (8) begin
+        @(negedge clk);
+        check(bvalid && bresp == held_resp, "write response changed while BREADY was low");
+      end
+      expect_read(20'h00000, 32'h4753_4258, OKAY);
+      check(bvalid && bresp == held_resp, "write response lost during a read");
+      bready = 1'b1;
+      @(negedge clk);
+      check(!bvalid, "write response not taken");
+    end
+    expect_read(REG_SCRATCH, 32'h0BAD_CAFE, OKAY);
+
+    // RREADY held low: the data stays, and a second read waits behind it
+    expect_write(REG_SCRATCH, 32'h1234_ABCD, OKAY);
+    rready = 1'b0;
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = REG_SCRATCH;
+    while (!arready) @(negedge clk);
+    @(negedge clk);
+    araddr = 20'h00004;
+    while (!arready) @(negedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+    while (!rvalid) @(negedge clk);
+    repeat (8) begin
+      check(rvalid && rdata == 32'h1234_ABCD && rresp == OKAY,
+            "read data changed while RREADY was low");
+      @(negedge clk);
+    end
+    rready = 1'b1;
+    @(negedge clk);
+    while (!rvalid) @(negedge clk);
+    check(rdata == 32'h0001_0000 && rresp == OKAY, $sformatf("second read returned %08h", rdata));
+    @(negedge clk);
+
+    // An event in the cycle that writes 1 to its status bit leaves the bit set
+    expect_write(20'h00030, 32'h1FF, OKAY);
+    for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
+      @(negedge clk);
+      irq_src = gsb_irq_src_t'(1 << bit_index);
+      @(negedge clk);
+      irq_src = '0;
+      fork
+        expect_write(20'h0002C, 32'(1 << bit_index), OKAY);
+        begin
+          while (!u_control.u_irq.status_clear) @(negedge clk);
+          irq_src = gsb_irq_src_t'(1 << bit_index);
+          @(negedge clk);
+          irq_src = '0;
+        end
+      join
+      repeat (2) @(negedge clk);
+      check(irq, $sformatf("irq low after source %0d met its clear", bit_index));
+      expect_read(20'h0002C, 32'(1 << bit_index), OKAY);
+      expect_write(20'h0002C, 32'(1 << bit_index), OKAY);
+      expect_read(20'h0002C, 32'h0, OKAY);
+    end
+    expect_write(20'h00030, 32'h0, OKAY);
+    expect_write(20'h00034, 32'hF, OKAY);
+
     // Interrupts: every source bit, enable mask, level output and W1C
     for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
       expect_write(20'h00030, 32'h0, OKAY);
@@ -345,6 +477,17 @@ module tb_ctrl_regs;
     expect_read(20'h00018, 32'h0, OKAY);
     expect_read(20'h00034, 32'h0, OKAY);
     expect_read(20'h40040, stub_default(REGP_CORR, 20'h40040), OKAY);
+
+    // A write in the first cycle after a core reset is taken and answered
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    send_write(REG_SCRATCH, 32'h600D_F00D);
+    while (!bvalid) @(negedge clk);
+    check(bresp == OKAY, "first write after reset refused");
+    @(negedge clk);
+    expect_read(REG_SCRATCH, 32'h600D_F00D, OKAY);
 
     finish_test();
   end
