@@ -188,7 +188,8 @@ module gsb_commit
   // --------------------------------------------------------------------------
 
   // The maximum is updated a cycle after acceptance to keep the add and the
-  // compare in separate stages
+  // compare in separate stages. A commit accepted with a clear counts after
+  // it, because its latency reaches the cleared maximum a cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       latency_q       <= '0;
@@ -202,7 +203,7 @@ module gsb_commit
       end
       if (clear) begin
         latency_max_q <= '0;
-        count_q       <= '0;
+        count_q       <= REG_DATA_W'(accept);
       end else begin
         if (latency_fresh_q && latency_q > latency_max_q) begin
           latency_max_q <= latency_q;

@@ -290,6 +290,7 @@ module tb_ctrl_commit;
     int          response_cycle;
     int          worst_free = 0;
     int          worst_load = 0;
+    int          data_leads     [2] = '{4, -4};
 
     release_reset();
 
@@ -479,6 +480,52 @@ module tb_ctrl_commit;
     $display("latency under load: worst %0d with the slot free, worst %0d overall", worst_free,
              worst_load);
     check(stub_held_writes == 0, "a unit saw a shadow write during a hold");
+
+    // The latency counts from the later of the address and data handshakes
+    foreach (data_leads[i]) begin
+      axi_data_lead = data_leads[i];
+      do_commit(measured, resp);
+      axi_data_lead = 0;
+      check(resp == OKAY, "split commit write refused");
+      read_reg(REG_LATENCY, data);
+      check(int'(data) == measured, $sformatf(
+            "latency register %0d, measured %0d with data lead %0d", data, measured, data_leads[i]
+            ));
+      wait_idle();
+    end
+
+    // A commit accepted in the cycle of a CLEAR write counts after the clear,
+    // in COMMIT_COUNT and COMMIT_LATENCY_MAX alike
+    begin
+      int          clear_cycle;
+      logic [31:0] latency;
+      logic [31:0] latency_max;
+      shadow_write(20'h5_8000, response_cycle);
+      scan_busy = 1'b1;
+      fork
+        do_commit(measured, resp);
+        begin
+          repeat (10) @(negedge clk);
+          fork
+            write_ok(REG_CONTROL, 32'h1);
+            begin
+              while (!u_control.clear) @(negedge clk);
+              clear_cycle = cycle;
+              scan_busy   = 1'b0;
+            end
+          join
+        end
+      join
+      check(accepted_cycle[$] == clear_cycle + 1, $sformatf(
+            "commit pulse at %0d, clear at %0d", accepted_cycle[$], clear_cycle));
+      wait_idle();
+      read_reg(REG_COMMIT_COUNT, data);
+      check(data == 32'd1, $sformatf("commit count %0d after a clear met a commit", data));
+      read_reg(REG_LATENCY, latency);
+      read_reg(REG_LATENCY_MAX, latency_max);
+      check(latency_max == latency, $sformatf(
+            "latency maximum %0d, latency %0d after a clear met a commit", latency_max, latency));
+    end
 
     finish_test();
   end
