@@ -1102,6 +1102,11 @@ run measures.
 ========================  ==========================================================
 Test or run               Purpose
 ========================  ==========================================================
+cls_verdict/held_flush    a flush token of port 2 is still held at the classifier
+                          when a second reset of the port begins, and the verdict
+                          consumers stall after the reset. No window of the port
+                          may be taken until the last token that the port sends
+                          for the two resets has left both verdict outputs
 corr_table/mark_taken     a later tick of port 0 takes the seven low tag bits of
                           a tick that waits in its ring, and an order of port 6
                           waits on the earlier tick. The order must hold its
