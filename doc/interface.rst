@@ -108,6 +108,8 @@ The AXI4-Lite slave has the five channels with their handshakes and
 ``awaddr``, ``wdata``, ``wstrb``, ``bresp``, ``araddr``, ``rdata`` and
 ``rresp``. It has no ``*prot`` signals and ignores ``wstrb``, so every access
 is a full 32-bit word. One read and one write can be outstanding at a time.
+While a response waits for ``bready`` or ``rready``, the slave accepts the
+next address of that kind and issues it after the response is taken.
 
 An access with address bit 0 or 1 set is unaligned. The slave takes its
 address, and for a write its data, with the normal handshakes and answers it
@@ -159,8 +161,9 @@ A port reset alone has the following effects.
   is left waiting for a verdict. The token is sent for every port reset
   that begins after the port has left reset once since the last core reset,
   also when no frame is left to retract. A second reset that reaches the
-  core domain before the token of the first has been offered shares that
-  token.
+  core domain before the token of the first has been taken shares that
+  token, because the classifier takes no flush token from a port while the
+  port is in reset.
 * The token is never offered while ``rst_port_n`` is low, so its delay from
   the start of the reset has no bound. It is offered from the fourth rising
   edge of ``clk_core`` after ``rst_port_n`` rises (two edges of reset
@@ -426,8 +429,9 @@ A commit is requested by writing 1 to the COMMIT register. The generation G is
 an 8-bit count, 0 after reset. Every unit except the classifier keeps its
 settings in four slots indexed by the generation's two low bits. A commit to
 generation G+1 is accepted when its slot is free, which means that generation
-G-3 has drained. A generation has drained when its classifier barrier has
-completed and no frame, descriptor, ring entry or sample of it is in flight.
+G-3 has drained. Generation G has drained when the classifier barrier of
+generation G+1 has completed and no frame, descriptor, ring entry or sample of
+G is in flight.
 Table entries and DMA staging hold no settings and never delay a drain. While
 the slot is not free the commit is held and a status bit shows it.
 
@@ -948,7 +952,8 @@ time_event      PPS captured, a step or rate change applied, or a PPS
                 output pulse started
 table_full      a tick commit counted TABLE_FULL (its insert found no way)
 error           an error counter moved (stale PENDING, ingress overrun,
-                ingress cut, stale marker), or ERROR_STATUS gained a bit
+                ingress cut, stale marker), or an access set an
+                ERROR_STATUS bit, also one already set
 ==============  ============================================================
 
 Register map

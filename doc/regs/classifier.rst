@@ -16,7 +16,8 @@ completes.
 
 The classifier owns block ``BLK_CLASSIFY`` (byte base 0x30000). Rule registers
 are write-only. Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared
-together by ``CLEAR``.
+together by ``CLEAR``. A count at the edge at which CLEAR takes effect is
+lost.
 
 Register map
 ~~~~~~~~~~~~

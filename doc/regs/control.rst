@@ -178,7 +178,9 @@ The registers are listed in the table below.
      - CONTROL
      - WO
      - 0
-     - [0] CLEAR, write 1 to clear COMMIT_LATENCY_MAX and COMMIT_COUNT
+     - [0] CLEAR, write 1 to clear COMMIT_LATENCY_MAX and COMMIT_COUNT. A commit
+       accepted at the edge at which CLEAR takes effect is counted after the
+       clear in both.
    * - 0x028
      - COMMIT_COUNT
      - RO
@@ -188,7 +190,9 @@ The registers are listed in the table below.
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] ERROR, a unit reported an error or ERROR_STATUS gained a bit.
+     - [0] ERROR, a unit reported an error or an access set an ERROR_STATUS
+       bit. An event at the edge that takes a write of 1 to its bit leaves
+       the bit set.
        [1] TABLE_FULL. [2] TIME_EVENT. [3] LOCK_CHANGE. [4] QUANTILE_READY.
        [5] HIST_SWAP. [6] COMMIT_DONE, the classifier copied a committed rule
        set. [7] PROBE_EVENT, a PRBS checker lane gained or lost lock.
