@@ -239,16 +239,22 @@ truncated         the frame was ended by a port reset, or cut because the
 
 A frame is good when no flag is set.
 
+A start character whose terminate falls in the same XGMII word, before the
+SFD, begins no frame. The word counts as one gap error, also while a start
+would be refused (``RX_ENABLE`` clear or no SYNC yet). A preamble that runs
+into the next word and is ended there by a terminate before the SFD still
+makes a frame, with the bad_preamble and runt flags.
+
 Frame records
 -------------
 
 The port pushes frame records into its frame-record FIFO, one entry at most
-per port cycle. A frame of L bytes takes at most ceil(L/8) + 1 entries: a
-START entry in the SOF cycle, the data words of the header window (the first
-128 bytes or the whole frame if shorter), every further data word of a frame
-whose EtherType is the probe EtherType, and the end fields carried on the
-frame's last pushed data word, or in an END entry of their own when the last
-data word was not pushed. A generation MARKER entry is pushed after the
+per port cycle. A frame of L bytes takes at most max(ceil(L/8), 1) + 1
+entries: a START entry in the SOF cycle, the data words of the header window
+(the first 128 bytes or the whole frame if shorter), every further data word
+of a frame whose EtherType is the probe EtherType, and the end fields carried
+on the frame's last pushed data word, or in an END entry of their own when
+the last data word was not pushed. A generation MARKER entry is pushed after the
 port's last frame of an older generation (section 5). A marker that falls due
 while a probe frame pushes its words past the header window is carried on the
 DATA entry of that cycle instead, so the probe words keep their one entry per

@@ -1095,9 +1095,14 @@ one refused START brought two markers. The run ``port_reset/reset_status``
 reads STATUS at the first core edge after ``rst_port_n`` rises, where
 IN_RESET must be set and SYNCED and LOCKED clear, and again once the FIFOs
 accept. The run ``port_rx/window_edge`` sends every length from 119 to 137
-bytes in every start lane, and ``port_rx/preamble_cut_b2b`` sends a frame in
-the word after a preamble that a terminate cuts in its own start word (a
-known failure).
+bytes in every start lane.
+
+The run ``port_rx/preamble_cut_b2b`` sends, for each start lane from 0 to 6,
+a start character, 0 to 6 preamble bytes and a terminate in one word, and a
+whole frame in the next word, a probe frame in every second round. For each
+pair FRAMES, GOOD_FRAMES and GAP_ERRORS must move by exactly one and
+PREAMBLE_ERRORS and RUNTS not at all, one window and one verdict must be
+delivered, and a probe frame must report one gap error in its end fields.
 
 The run ``port_sys/release_commit`` issues a commit in the first core cycle
 after ``port_in_reset`` of port 0 falls, before the port has its SYNC, and

@@ -81,7 +81,8 @@ replica holds it from the 20th port cycle after the port takes its first
 TC_SYNC message since the last reset, so a start character on ``xgmii_rxd``
 before then is ignored and not counted. The seven bytes after the start character must
 be six 0x55 bytes and the SFD 0xD5, otherwise the frame is flagged as a
-preamble error and is still received. The frame length counts the bytes from
+preamble error and is still received. A terminate in the start word itself
+leaves no frame (section 3.2). The frame length counts the bytes from
 the destination MAC up to and including the FCS.
 
 The frame ends at the first control character after its preamble. A

@@ -172,17 +172,14 @@ module gsb_port_rx
     end_fields.errors.bad_preamble   = pre_error_q;
 
     if (state_q == RX_END_EMPTY) begin
-      // Preamble cut by a terminate: the end entry takes this slot
+      // Preamble cut by a terminate in the next word. The next start comes
+      // two words later at the earliest, so this slot is free.
       item_next.kind                = ITEM_END;
       item_next.last                = 1'b1;
       item_next.terminated          = 1'b1;
       item_next.errors.runt         = 1'b1;
       item_next.errors.bad_preamble = 1'b1;
-      if (pre_r) begin
-        state_next = pre_term_r ? RX_IDLE : RX_DISCARD;
-      end else begin
-        state_next = RX_IDLE;
-      end
+      state_next                    = RX_IDLE;
     end else if (pre_r) begin
       if (rx_enable && synced && now_valid_r) begin
         item_next.kind = ITEM_START;
@@ -479,8 +476,7 @@ module gsb_port_rx
   assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> !rec_full);
 
   a_start_only_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pre_r |-> state_q inside {RX_IDLE, RX_END_EMPTY});
+  assert property (@(posedge clk) disable iff (!rst_n) pre_r |-> state_q == RX_IDLE);
 
   a_frame_ends_before_next_start :
   assert property (@(posedge clk) disable iff (!rst_n)

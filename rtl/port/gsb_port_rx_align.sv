@@ -77,6 +77,7 @@ module gsb_port_rx_align
   logic    [      LANE_W-1:0] walk_lane;
   logic                       walk_gap;
   logic                       walk_term;
+  logic                       walk_cut;
   logic    [XGMII_DATA_W-1:0] rxd_b;
   logic    [XGMII_CTRL_W-1:0] rxc_b;
   logic    [      LANE_W-1:0] lane_b;
@@ -109,6 +110,11 @@ module gsb_port_rx_align
     end
   end
 
+  // A start whose terminate follows in its own word ends before its SFD. It
+  // begins no frame and counts as a gap error word, so the START slot of a
+  // start in the next word stays free.
+  assign walk_cut = walk_start && walk_term;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inside_q    <= 1'b0;
@@ -117,8 +123,8 @@ module gsb_port_rx_align
       now_valid_b <= 1'b0;
     end else begin
       inside_q    <= walk_inside;
-      start_b     <= walk_start;
-      gap_b       <= walk_gap;
+      start_b     <= walk_start && !walk_cut;
+      gap_b       <= walk_gap || walk_cut;
       now_valid_b <= now_valid_a;
     end
   end

@@ -424,7 +424,17 @@ module port_bench;
       k = c[lane];
       unique case (m_state)
         M_OUT: begin
-          if (k && b == XGMII_START && !term_in_word) begin
+          bit cut;
+          cut = 0;
+          for (int next = lane + 1; next < 8; next++) begin
+            if (c[next] && d[8*next+:8] == XGMII_TERM) cut = 1;
+          end
+          // A terminate later in the start word leaves no frame and one gap
+          // error word
+          if (k && b == XGMII_START && !term_in_word && cut) begin
+            word_gap = 1;
+            m_state  = M_DISC;
+          end else if (k && b == XGMII_START && !term_in_word) begin
             if (m_synced && m_enable) begin
               m_state     = M_PRE;
               m_pre_count = 0;

@@ -175,23 +175,62 @@
   // --------------------------------------------------------------------------
   // Frame right behind a preamble cut by a terminate
   // --------------------------------------------------------------------------
-  // The first frame starts and ends in one word, so it is received as an
-  // empty frame with a bad preamble. The next word starts a whole frame,
-  // which must be received as well.
+  // A start, 0 to 6 preamble bytes and a terminate in one word begin no frame
+  // and count as one gap error word. A whole frame starts in the next word
+  // and must be received with that gap error in its end fields.
+  logic [7:0] last_probe_gap = '0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && pword_valid && pword.eof) last_probe_gap = pword.fend.gap_errors;
+  end
+
   task automatic run_preamble_cut_b2b();
+    logic [31:0] start_count[5];
+    logic [31:0] end_count[5];
+    int          offsets[5] = '{R_FRAMES_LO, R_GOOD_LO, R_GAP, R_PREAMBLE, R_RUNTS};
+    int          moved[5] = '{1, 1, 1, 0, 0};
+    string       names[5] = '{"FRAMES", "GOOD_FRAMES", "GAP_ERRORS", "PREAMBLE_ERRORS", "RUNTS"};
+    int          windows;
+    int          verdicts;
     sync_port(8'd4);
     for (int round = 0; round < 4; round++) begin
       for (int lane = 0; lane < 7; lane++) begin
-        int preamble_bytes;
+        int   preamble_bytes;
+        logic probe;
+        foreach (offsets[i]) reg_read(offsets[i], start_count[i]);
+        windows        = windows_accepted;
+        verdicts       = verdicts_received;
+        last_probe_gap = '1;
+
+        // Cut start word, then a frame in the very next word
         preamble_bytes = $urandom_range(6 - lane, 0);
+        probe          = (round % 2) == 1;
         align_to(lane);
         put_ctrl(XGMII_START);
         repeat (preamble_bytes) put_data(PREAMBLE);
         put_ctrl(XGMII_TERM);
         align_to(0);
         align_to($urandom_range(7, 0));
-        send_frame($urandom_range(100, 64), pick_type(30));
+        send_frame($urandom_range(100, 64), probe ? ETH_PROBE_DFLT : ETH_IPV4);
         put_idle($urandom_range(16, 0));
+        wait_drained();
+
+        foreach (offsets[i]) begin
+          reg_read(offsets[i], end_count[i]);
+          if (end_count[i] - start_count[i] != 32'(moved[i])) begin
+            fail($sformatf("lane %0d, %0d preamble bytes: %s moved by %0d, expected %0d", lane,
+                           preamble_bytes, names[i], end_count[i] - start_count[i], moved[i]));
+          end
+        end
+        if (windows_accepted != windows + 1 || verdicts_received != verdicts + 1) begin
+          fail($sformatf("lane %0d, %0d preamble bytes: %0d windows and %0d verdicts, expected 1",
+                         lane, preamble_bytes, windows_accepted - windows,
+                         verdicts_received - verdicts));
+        end
+        if (probe && last_probe_gap != 8'd1) begin
+          fail($sformatf("lane %0d, %0d preamble bytes: gap_errors %0d in the probe end fields",
+                         lane, preamble_bytes, last_probe_gap));
+        end
       end
     end
     finish_run();

@@ -176,4 +176,3 @@ The known issues are listed below, each with its reason.
 | Lock change bound set by verification | The Interface Specification (Probes) bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, plus an assembler wait, a figure set by verification. `top_probe` measures 22 to 53 cycles, also inside commit barriers (`lock_commit`), but commits come at least 34 cycles apart, so four barriers in a row are never reached. |
 | Mid-window lock settings tested between frames | `top_probe` run `lock_window` writes LOCK_WINDOW and LOCK_THRESHOLD in mid-window between frames only, not while a frame arrives. |
 | Probe checker edge rules checked at the unit only | No top-level run places a LOCK_RUN, RESTART or CLEAR write at a chosen cycle against the verdicts, and the clear timing is given exactly for the stream counters only. |
-| Frame right after an empty preamble is ignored | A frame whose terminate falls inside the preamble of its own start word takes a START and an END record entry, so a start in the very next word finds its entry slot taken and that frame is ignored without a count (`port_rx` run `preamble_cut_b2b`). The Interface Specification bounds the empty frame at one entry, which the 111-bit record RAM entry cannot hold with its end fields, so the fix waits on a specification change. |
