@@ -161,21 +161,22 @@ A port reset alone has the following effects.
   also when no frame is left to retract. A second reset that reaches the
   core domain before the token of the first has been offered shares that
   token.
-* The token is never offered while ``rst_port_n`` is low, so its delay from
-  the start of the reset has no bound. It is offered from the fourth rising
-  edge of ``clk_core`` after ``rst_port_n`` rises (two edges of reset
-  synchronizer and two of the port-up synchronizer, and one more when the
-  release comes too close to an edge to be taken by it), as soon as the
-  verdicts of delivered windows queued ahead of it (at most four) have been
-  taken, and it stays offered until it is taken.
+* The token is first offered only while the port is up in the core domain,
+  which ends at the second rising edge of ``clk_core`` after ``rst_port_n``
+  falls and begins again at the fourth rising edge after it rises (two edges
+  of reset synchronizer and two of the port-up synchronizer, and one more
+  when the release comes too close to an edge to be taken by it). Its delay
+  from the start of the reset therefore has no bound. It is first offered as
+  soon as the port is up and the verdicts of delivered windows queued ahead
+  of it (at most four) have been taken. Once offered, it stays offered until
+  it is taken, also across a new port reset.
 * The port's replica becomes unlocked, and the port counts as arrived for any
   pending classifier barrier and for the barrier of every commit accepted
   before its SYNC (section 5).
 * After the reset ends, the port accepts no SOF until the core has sent it a
   SYNC message (current generation, step epoch and time), no barrier is
-  pending, and 20 port cycles have passed since the SYNC so that the replica
-  holds the core's time. Frames that start before then are ignored and not
-  counted.
+  pending, and the replica holds the core's time (port registers, frame
+  rules). Frames that start before then are ignored and not counted.
 
 A core reset alone returns all core state, settings and counters to their
 reset values. It also resets every port domain, including the replica, the
@@ -216,9 +217,9 @@ Frame errors
 ------------
 
 A frame ends with a bad verdict and the error flags below. More than one
-flag can be set. Errors between frames (a control character other than idle,
-start or terminate, or data outside a frame) are counted as gap errors and
-carried, saturating at 255, in the next frame's end fields.
+flag can be set. Errors between frames are counted as gap errors, one for each
+port cycle whose word holds any (port registers, frame rules), and carried,
+saturating at 255, in the next frame's end fields.
 
 ================  ==========================================================
 Flag              Condition
@@ -294,7 +295,8 @@ entry is 111 bits wide. Five entries are kept back for end fields and
 markers, one for the end of a cut frame and one marker for each settings
 slot. The admission rules are given in the following table, where DATA
 means a data entry without end fields. A marker carried on a DATA or END
-entry is never lost with the word.
+entry is never lost with the word, and the markers due ahead of a frame
+refused for room are still admitted, as one MARKER entry.
 
 =======================  ==================================================
 Entry and free entries   Action
@@ -314,16 +316,18 @@ admitted frame           entry in its place.
 =======================  ==================================================
 
 The assembler also drops a frame whole, as an ingress overrun, when its START
-entry is at the head while both window buffers wait for the classifier and 8
-or fewer entries are free, unless the frame has been cut. The START of a cut
-frame waits at the head for a free window buffer instead. A START is admitted
-only with room for its whole window, so a cut frame always has its window
-delivered and then a bad verdict, which retracts it everywhere. A cut is
-counted in INGRESS_TRUNCATED. A frame whose START the assembler has already
-dropped can still meet the cut rule at admission. Its END entry is then
-written to close it, and the frame counts only as the overrun. Every count of
-INGRESS_OVERRUNS or INGRESS_TRUNCATED raises the error interrupt. No entry is
-lost without a count.
+entry is at the head, after the markers due ahead of it, while both window
+buffers wait for the classifier and 8 or fewer entries were free in the
+previous core cycle, unless the frame has been cut. A START can therefore be
+dropped with 9 free entries, or wait with 8. The START of a cut frame waits at
+the head for a free window buffer instead. A START is admitted only with room
+for its whole window, so a cut frame always has its window delivered and then
+a bad verdict, which retracts it everywhere. A cut is counted in
+INGRESS_TRUNCATED. A frame whose START the assembler has already dropped can
+still meet the cut rule at admission. Its END entry is then written to close
+it, and the frame counts only as the overrun. Every count of INGRESS_OVERRUNS
+or INGRESS_TRUNCATED raises the error interrupt. No entry is lost without a
+count.
 
 The assembler waits only for a free window buffer (START and MARKER entries,
 and entries that carry a marker) and for room in its four-entry verdict queue

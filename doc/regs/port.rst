@@ -59,10 +59,11 @@ Offset Name               Access Reset      Fields
                                             the record FIFO since reset or CLEAR.
 ====== ================== ====== ========== ===============================================
 
-The 64-bit counters wrap. The 32-bit counters saturate at 0xFFFFFFFF. A frame
-is counted in FRAMES, BYTES and each error counter whose flag it carries, so
-one frame can move several error counters. Frames dropped by an ingress
-overrun are counted only in INGRESS_OVERRUNS. Every increment of
+The 64-bit counters wrap. The 32-bit counters saturate at 0xFFFFFFFF. A count
+that reaches the counters at the edge at which CLEAR takes effect is cleared
+with it. A frame is counted in FRAMES, BYTES and each error counter whose flag
+it carries, so one frame can move several error counters. Frames dropped by an
+ingress overrun are counted only in INGRESS_OVERRUNS. Every increment of
 INGRESS_OVERRUNS or INGRESS_TRUNCATED raises the ``error`` interrupt source.
 
 A frame is counted when its end fields reach the core-side assembler. A port
@@ -77,13 +78,13 @@ Frame rules
 
 A frame starts at a start character (0xFB) in any byte lane while the port is
 between frames, ``RX_ENABLE`` is set and the replica holds the core time. The
-replica holds it from the 20th port cycle after the port takes its first
-TC_SYNC message since the last reset, so a start character on ``xgmii_rxd``
-before then is ignored and not counted. The seven bytes after the start character must
-be six 0x55 bytes and the SFD 0xD5, otherwise the frame is flagged as a
-preamble error and is still received. A terminate in the start word itself
-leaves no frame (section 3.2). The frame length counts the bytes from
-the destination MAC up to and including the FCS.
+replica holds it from the 21st port cycle after the one in which the port
+takes a TC_SYNC message from its time/control FIFO, so a start character on
+``xgmii_rxd`` in that cycle or in one of the 20 after it is refused. The seven bytes after the start character must be six 0x55 bytes and
+the SFD 0xD5, otherwise the frame is flagged as a preamble error and is still
+received. A terminate in the start word itself leaves no frame (section 3.2).
+The frame length counts the bytes from the destination MAC up to and including
+the FCS.
 
 The frame ends at the first control character after its preamble. A
 terminate (0xFD) ends it normally. Any other control character ends it with
@@ -116,9 +117,13 @@ within three port cycles of the write response can be judged by either
 value.
 
 Between frames, every port cycle whose word holds a data byte, an error
-character or a terminate adds one to the gap error count. A start character
-that follows a terminate in the same word is not accepted, so that frame is
-discarded and counted as one gap error word for each of its words. The count
+character, a terminate or a start character that is not accepted adds one to
+the gap error count. Other control characters add none. A start character is
+not accepted when its own terminate falls in its word before the SFD (section
+3.2), or when it follows, in the same word, the terminate that ends a frame, a
+refused frame or a start cut in its own word. The words of a frame whose start
+is not accepted, up to its terminate, then count as gap error words. A start
+character that follows a terminate found between frames is accepted. The count
 saturates at 255 and is reported with the next frame, and a frame dropped by
 an ingress overrun passes its count on to the frame after it unless a port
 reset discards it first.
@@ -126,13 +131,13 @@ reset discards it first.
 A frame is dropped whole as an ingress overrun in three cases. The receiver
 drops it at its start character when the clock-crossing FIFO has fewer than
 four free entries. The record FIFO drops it when its START entry arrives with
-fewer than 22 free entries, or while the START of a cut frame is still in
-the FIFO. The assembler drops it when its START entry reaches the head of the
-record FIFO while both window buffers are still waiting for the classifier
-and 8 or fewer entries are free, unless the frame has been cut. A frame is cut,
-and counted in INGRESS_TRUNCATED, only when the assembler waits at a marker
-or on the verdict lane for longer than the record FIFO covers (section 3.3).
-None of these happens at line rate within the waits of the budget.
+fewer than 22 free entries, or while the START of a cut frame is still in the
+FIFO. The assembler drops it when its START entry reaches the head of the
+record FIFO while both window buffers are still waiting for the classifier and
+the FIFO is nearly full (section 3.3), unless the frame has been cut. A frame
+is cut, and counted in INGRESS_TRUNCATED, only when the assembler waits at a
+marker or on the verdict lane for longer than the record FIFO covers (section
+3.3). None of these happens at line rate within the waits of the budget.
 
 Timestamps
 ~~~~~~~~~~

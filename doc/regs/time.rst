@@ -267,7 +267,9 @@ arrives while the previous one is still being evaluated, or within 10 port
 cycles after a coarse set, is ignored.
 
 The replica output ``lock_error`` holds the magnitude of the last sample
-error in units of 1/16 ns, saturating at 0xFFFF.
+error (replica U less the sample time and crossing delay) in units of
+1/16 ns, rounded down, for an error from -256 ns to below +256 ns (0 to
+0x1000). Any other error reads 0xFFFF.
 
 Register map
 ~~~~~~~~~~~~

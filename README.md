@@ -163,7 +163,7 @@ The known issues are listed below, each with its reason.
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 and 33 cycles, and sweeps are checked only in simulation. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router, and longer sequences are checked only in simulation. |
 | Intake stalls at the layout configuration | The four-entry bank queue of `GSB_CFG_LAYOUT` stalls the correlator intake one cycle per sweep in a one-bank burst (`corr_layout` run `burst`, a listed known failure). |
-| Frames in the first 50 ns after a SYNC are ignored | The port ignores frames for 20 port cycles after its SYNC while the replica loads the core time. |
+| Frames in the first 54 ns after a SYNC are refused | The port refuses start characters in the port cycle in which it takes its SYNC and in the 20 after it, while the replica loads the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port, as the specification allows. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response, so the interconnect must be reset with the core. |
