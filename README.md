@@ -163,7 +163,7 @@ The known issues are listed below, each with its reason.
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 and 33 cycles, and sweeps are checked only in simulation. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router, and longer sequences are checked only in simulation. |
 | Intake stalls at the layout configuration | The four-entry bank queue of `GSB_CFG_LAYOUT` stalls the correlator intake one cycle per sweep in a one-bank burst (`corr_layout` run `burst`, a listed known failure). |
-| Frames in the first 50 ns after a SYNC are ignored | The port ignores frames for 20 port cycles after its SYNC while the replica loads the core time. |
+| Frames in the first 54 ns after a SYNC are refused | The port refuses start characters in the port cycle in which it takes its SYNC and in the 20 after it, while the replica loads the core time. |
 | PRBS lane follows one stream per port | Two streams bound to one receive port make the lane reseed at every change of stream. |
 | Samples of one port leave out of SOF order | An order set aside in a retry slot gives its sample after later orders of its port, as the specification allows. |
 | DMA responses across a core reset | A write response from before a core reset that arrives after the host has re-enabled its ring is taken as a new burst's response, so the interconnect must be reset with the core. |
@@ -176,4 +176,3 @@ The known issues are listed below, each with its reason.
 | Lock change bound set by verification | The Interface Specification (Probes) bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, plus an assembler wait, a figure set by verification. `top_probe` measures 22 to 53 cycles, also inside commit barriers (`lock_commit`), but commits come at least 34 cycles apart, so four barriers in a row are never reached. |
 | Mid-window lock settings tested between frames | `top_probe` run `lock_window` writes LOCK_WINDOW and LOCK_THRESHOLD in mid-window between frames only, not while a frame arrives. |
 | Probe checker edge rules checked at the unit only | No top-level run places a LOCK_RUN, RESTART or CLEAR write at a chosen cycle against the verdicts, and the clear timing is given exactly for the stream counters only. |
-| Frame right after an empty preamble is ignored | A frame whose terminate falls inside the preamble of its own start word takes a START and an END record entry, so a start in the very next word finds its entry slot taken and that frame is ignored without a count (`port_rx` run `preamble_cut_b2b`). The Interface Specification bounds the empty frame at one entry, which the 111-bit record RAM entry cannot hold with its end fields, so the fix waits on a specification change. |
