@@ -717,9 +717,11 @@ Specification review
 A review of the time base, histogram engine and record DMA chapters of the
 interface specification against the RTL found the passages below wrong or
 unclear, and a later reading of the commit and sample router sections added
-R12 and R13. The RTL was kept in each case except R9, where a register write
-could misfile samples, and R12 and R13, where the RTL did not follow the rule
-of the specification, and the specification now states its behaviour. Each row
+R12 and R13. A reading of the record DMA write channel against AXI4 added
+R14. The RTL was kept in each case except R9, where a register write could
+misfile samples, R12 and R13, where the RTL did not follow the rule of the
+specification, and R14, where the specification broke a rule of AXI4, and
+the specification now states its behaviour. Each row
 except R8 names the test that shows the corrected statement. The passages are
 listed below.
 
@@ -878,3 +880,17 @@ listed below.
        uses 16 + streams sources.
      - Unit test ``router_merge`` and runs ``top_sys/regmap`` and
        ``top_sys/regmap_f``. All three failed on the design before the fix.
+   * - R14
+     - A memory that holds ``awready`` low until it sees ``wvalid``, which
+       AXI4 allows, never takes a burst, because the DMA offered a burst's
+       data only after its address handshake, as the DMA chapter required.
+       The write channel stops for good.
+     - serious
+     - A chosen burst enters the data queue one cycle after its choice, in
+       address order, and its beats no longer wait for the address. The
+       chapter allows data ahead of its address (at most eight bursts),
+       states that the interconnect may wait for ``wvalid``, and gives the
+       records that the write channel reads ahead of ``wready``.
+     - Unit test ``dma`` (runs ``data_first_valid`` and
+       ``data_first_burst``). Both stopped at the watchdog on the design
+       before the fix.

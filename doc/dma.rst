@@ -87,7 +87,9 @@ Staging and bursts
 ------------------
 
 Accepted records are staged per ring in a RAM of 64 records per ring. A
-burst of a ring starts at its next unissued record and ends at the next
+record leaves the staging when its data is read out for the write channel,
+which reads at most four beats (two records) ahead of their ``wvalid`` and
+``wready`` handshake. A burst of a ring starts at its next unissued record and ends at the next
 256-byte boundary of the ring, so it holds at most eight records (16 beats)
 and never crosses a 256-byte or 4 KB boundary. Because the base is 256-byte
 aligned and S is at least 8, a burst never wraps the ring. A ring requests
@@ -112,9 +114,15 @@ wstrb           all ones
 Rings with a burst request are served round robin, one burst per cycle at
 most. A burst is chosen only while fewer than 32 bursts are outstanding,
 counted from the choice to the write response. Write data follows the order
-of the addresses, and no data beat leads its burst's address handshake.
-``bready`` is held high outside reset. Responses of different IDs may return
-in any order.
+of the addresses. The data beats of a chosen burst are offered without
+waiting for its address handshake, so a data beat may lead its burst's
+address, as AXI4 allows. At most eight bursts have data beats ahead of their
+address handshake. The interconnect may hold ``awready`` low until it sees
+``wvalid``, and may take every beat of a burst before its address. The memory must return a burst's write response only
+after it has taken both the address and the last data beat of the burst, as
+AXI4 requires, and the DMA counts each response against the oldest
+outstanding burst of its ID. ``bready`` is held high outside reset. Responses
+of different IDs may return in any order.
 
 At the peak rate of one record every two core cycles the write channel is
 full, with no spare beat.
@@ -174,15 +182,21 @@ zero (if IRQ_TIMEOUT is not zero). The event clears the count, sets the
 ring's IRQ_STATUS.MODERATION bit and raises the ``dma_ring`` interrupt
 source. The DMA raises no other interrupt source.
 
+Clearing ENABLE keeps the ring's moderation count and timer, so a ring
+disabled with records counted still raises its timer event. An IRQ_COUNT
+written at or below the present count raises the event at once, and a count
+event and a timer event due in the same cycle make a single event. An event
+at the edge that takes a write of 1 to its IRQ_STATUS bit leaves the bit set.
+
 Reset
 -----
 
 A core reset returns every ring to disabled with its registers at reset
 values, and empties the staging and the burst tracking. ``awvalid`` and
 ``wvalid`` are low while the core is in reset, and ``bready`` is low during
-reset and goes high in the first cycle after. A burst whose address was
-accepted before the reset may be left without all its data, so the AXI
-interconnect and memory must be reset with the core. A write response that
+reset and goes high in the first cycle after. A burst may be cut by the reset
+with its address or some of its data accepted, so the AXI interconnect and
+memory must be reset with the core. A write response that
 arrives while its ring has no burst outstanding is ignored and counted in
 STRAY_RESPONSES. Because a response is matched to the oldest outstanding
 burst of its ID, a response from before the reset must not arrive after the

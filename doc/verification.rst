@@ -682,8 +682,10 @@ gsb_io_model         bit-serial PRBS, the probe frame check, the sequence
 
 The memory checks every burst for INCR bursts of 16-byte beats, at most 16
 beats, no 4 KB or 256-byte crossing, whole strobes, ``wlast`` on the last
-beat only, no data beat ahead of its address, stable payload while stalled,
-at most 32 bursts outstanding and no valid during reset. The outstanding
+beat only, stable payload while stalled, at most 32 bursts outstanding and no
+valid during reset. Data beats that arrive before their address are held and
+given to the next addresses in order, with data of at most eight bursts
+ahead. The outstanding
 count is address handshakes minus write responses, and the response of an
 edge is taken before its address handshake, because the record DMA counts a
 burst from its choice and a burst accepted in that edge was chosen before. It is reset with the
@@ -940,8 +942,8 @@ top_dma/step               a forward step of 1 us to 2 ms or a backward step
                            record
 top_dma/clear_edge         sixteen CLEAR writes, each at a random time or
                            aimed at a due write response, among records
-                           written (ring 0), staging drops behind a held
-                           address channel (ring 1), SLVERR stops and
+                           written (ring 0), staging drops behind held
+                           write channels (ring 1), SLVERR stops and
                            stopped drops (ring 2), and full drops and stray
                            responses (ring 3), with every counter and
                            pointer read after each
@@ -1232,6 +1234,15 @@ dma/clear_edge            CONTROL.CLEAR taken from two edges before to two edges
                           SLVERR response or a stray response is counted, with
                           DROP_STOPPED, WRITTEN, ERRORS and STRAY_RESPONSES
                           checked against the write timing of the DMA registers
+dma/data_first_burst      traffic on every ring with ``awready`` held low until
+                          the memory has taken every beat of the next burst.
+                          Every burst must be addressed after its data, with
+                          data of at most eight bursts ahead and every record
+                          written. A master that waits for ``awready`` before
+                          ``wvalid`` stops here, which a watchdog of 2,000
+                          cycles without a handshake reports
+dma/data_first_valid      the same with ``awready`` held low only until
+                          ``wvalid`` of the next burst is seen
 dma/enable_edge           one record whose ring check falls from one edge before
                           to three edges after a write that sets ENABLE, and the
                           same around a write that clears it, with RECORD_NUMBER

@@ -60,6 +60,7 @@ module gsb_dma_write
   localparam int unsigned AW_DEPTH = 8;
   localparam int unsigned AW_CW = $clog2(AW_DEPTH + 1);
   localparam int unsigned WQ_DEPTH = 4;
+  localparam int unsigned WQ_CW = $clog2(WQ_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CW = $clog2(OUT_DEPTH + 1);
   localparam int unsigned BEAT_W = $clog2(BURST_RECORDS * BEATS_PER_RECORD);
@@ -81,54 +82,55 @@ module gsb_dma_write
   } beat_t;
 
   // Choice
-  logic                              grant_valid;
-  logic     [         NUM_RINGS-1:0] grant_onehot;
-  logic     [        RING_SEL_W-1:0] grant_index;
-  logic                              choose;
-  logic     [        OUTSTAND_W-1:0] outstanding_q;
-  logic     [             AW_CW-1:0] aw_credit_q;
-  logic                              response_taken;
+  logic                      grant_valid;
+  logic     [ NUM_RINGS-1:0] grant_onehot;
+  logic     [RING_SEL_W-1:0] grant_index;
+  logic                      choose;
+  logic     [OUTSTAND_W-1:0] outstanding_q;
+  logic     [     AW_CW-1:0] aw_credit_q;
+  logic     [     WQ_CW-1:0] wq_credit_q;
+  logic                      response_taken;
 
   // Address pipeline
-  logic                              chosen_valid_q;
-  burst_t                            chosen_q;
-  logic     [        AXI_ADDR_W-1:0] chosen_base_q;
-  logic     [        AXI_ADDR_W-1:0] chosen_offset_q;
-  logic     [           INDEX_W-1:0] offset_index;
-  logic     [        AXI_ADDR_W-1:0] burst_addr;
-  logic     [        ADD_STAGES-1:0] add_valid_q;
-  burst_t                            add_burst_q     [      ADD_STAGES];
+  logic                      chosen_valid_q;
+  burst_t                    chosen_q;
+  logic     [AXI_ADDR_W-1:0] chosen_base_q;
+  logic     [AXI_ADDR_W-1:0] chosen_offset_q;
+  logic     [   INDEX_W-1:0] offset_index;
+  logic     [AXI_ADDR_W-1:0] burst_addr;
+  logic     [ADD_STAGES-1:0] add_valid_q;
+  burst_t                    add_burst_q     [      ADD_STAGES];
 
   // Address channel
-  address_t                          aw_push_data;
-  address_t                          aw_head;
-  logic                              aw_full;
-  logic                              aw_empty;
-  logic     [             AW_CW-1:0] aw_count;
-  logic                              aw_fire;
-  logic                              wq_full;
-  logic                              wq_empty;
-  burst_t                            wq_head;
-  logic                              wq_pop;
-  logic     [$clog2(WQ_DEPTH+1)-1:0] wq_count;
+  address_t                  aw_push_data;
+  address_t                  aw_head;
+  logic                      aw_full;
+  logic                      aw_empty;
+  logic     [     AW_CW-1:0] aw_count;
+  logic                      aw_fire;
+  logic                      wq_full;
+  logic                      wq_empty;
+  burst_t                    wq_head;
+  logic                      wq_pop;
+  logic     [     WQ_CW-1:0] wq_count;
 
   // Data channel
-  logic                              current_valid_q;
-  burst_t                            current_q;
-  logic     [            BEAT_W-1:0] beat_q;
-  logic     [            BEAT_W-1:0] last_beat;
-  logic                              read_issue;
-  logic                              read_valid_q;
-  logic                              read_half_q;
-  logic                              read_last_q;
-  logic     [          STAGE_AW-1:0] read_addr;
-  logic     [        AXI_DATA_W-1:0] bank_rdata      [BEATS_PER_RECORD];
-  beat_t                             out_push_data;
-  beat_t                             out_head;
-  logic                              out_full;
-  logic                              out_empty;
-  logic     [            OUT_CW-1:0] out_count;
-  logic                              bready_q;
+  logic                      current_valid_q;
+  burst_t                    current_q;
+  logic     [    BEAT_W-1:0] beat_q;
+  logic     [    BEAT_W-1:0] last_beat;
+  logic                      read_issue;
+  logic                      read_valid_q;
+  logic                      read_half_q;
+  logic                      read_last_q;
+  logic     [  STAGE_AW-1:0] read_addr;
+  logic     [AXI_DATA_W-1:0] bank_rdata      [BEATS_PER_RECORD];
+  beat_t                     out_push_data;
+  beat_t                     out_head;
+  logic                      out_full;
+  logic                      out_empty;
+  logic     [    OUT_CW-1:0] out_count;
+  logic                      bready_q;
 
   // --------------------------------------------------------------------------
   // Burst choice
@@ -147,7 +149,7 @@ module gsb_dma_write
   );
 
   assign choose      = grant_valid && (outstanding_q < OUTSTAND_W'(MAX_BURSTS)) &&
-      (aw_credit_q < AW_CW'(AW_DEPTH));
+      (aw_credit_q < AW_CW'(AW_DEPTH)) && (wq_credit_q < WQ_CW'(WQ_DEPTH));
   assign burst_grant = choose ? grant_onehot : '0;
 
   assign response_taken = m_axi_bvalid && bready_q && ring_busy[m_axi_bid];
@@ -160,12 +162,21 @@ module gsb_dma_write
     end
   end
 
-  // Address slots are reserved at the choice, so the adder never stalls
+  // Address and data queue slots are reserved at the choice, so neither
+  // queue is ever offered a burst it cannot take.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_credit_q <= '0;
     end else if (choose != aw_fire) begin
       aw_credit_q <= choose ? aw_credit_q + 1'b1 : aw_credit_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_credit_q <= '0;
+    end else if (choose != wq_pop) begin
+      wq_credit_q <= choose ? wq_credit_q + 1'b1 : wq_credit_q - 1'b1;
     end
   end
 
@@ -245,9 +256,7 @@ module gsb_dma_write
       .count(aw_count)
   );
 
-  // The address waits for room in the data queue, so every accepted address
-  // has its data burst queued in the same cycle.
-  assign m_axi_awvalid = !aw_empty && !wq_full;
+  assign m_axi_awvalid = !aw_empty;
   assign m_axi_awid    = AXI_ID_W'(aw_head.burst.ring);
   assign m_axi_awaddr  = aw_head.addr;
   assign m_axi_awlen   = 8'({aw_head.burst.records, 1'b0} - 1'b1);
@@ -255,14 +264,21 @@ module gsb_dma_write
   assign m_axi_awburst = AXI_BURST_INCR;
   assign aw_fire       = m_axi_awvalid && m_axi_awready;
 
+  // --------------------------------------------------------------------------
+  // Data queue
+  // --------------------------------------------------------------------------
+
+  // A burst enters the data queue one cycle after its choice, in the order of
+  // the address queue, and its beats never wait for the address handshake.
+  // AXI4 lets the slave hold awready until it sees wvalid.
   gsb_fifo #(
       .T    (burst_t),
       .DEPTH(WQ_DEPTH)
   ) u_data_queue (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (aw_fire),
-      .wdata(aw_head.burst),
+      .push (chosen_valid_q),
+      .wdata(chosen_q),
       .full (wq_full),
       .pop  (wq_pop),
       .rdata(wq_head),
@@ -393,6 +409,9 @@ module gsb_dma_write
   a_aw_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) add_valid_q[ADD_STAGES-1] |-> !aw_full);
 
+  a_data_queue_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) chosen_valid_q |-> !wq_full);
+
   a_beat_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid_q |-> !out_full);
 
@@ -404,12 +423,18 @@ module gsb_dma_write
       m_axi_awid
   ) && $stable(
       m_axi_awlen
+  ) && $stable(
+      m_axi_awsize
+  ) && $stable(
+      m_axi_awburst
   ));
 
   a_wvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
   ) && $stable(
       m_axi_wlast
   ));
@@ -425,19 +450,73 @@ module gsb_dma_write
   a_single_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(burst_grant));
 
-  // Bursts whose address was accepted and whose last beat has not left
-  int unsigned addressed_q;
+  // Burst lengths logged in address order and in data order. The data of the
+  // n-th burst must end with wlast after exactly the beats of the n-th
+  // address, whichever channel completes first.
+  localparam int unsigned ORDER_DEPTH = 64;
+
+  logic        w_fire;
+  int unsigned aw_bursts_q;
+  int unsigned w_bursts_q;
+  int unsigned w_beat_q;
+  int unsigned aw_length_log     [ORDER_DEPTH];
+  int unsigned w_length_log      [ORDER_DEPTH];
+  logic        w_length_known;
+  int unsigned w_length_expected;
+
+  assign w_fire = m_axi_wvalid && m_axi_wready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      addressed_q <= 0;
+      aw_bursts_q <= 0;
+      w_bursts_q  <= 0;
+      w_beat_q    <= 0;
     end else begin
-      addressed_q <= addressed_q + 32'(aw_fire) - 32'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
+      if (aw_fire) begin
+        aw_length_log[aw_bursts_q%ORDER_DEPTH] <= int'(m_axi_awlen) + 1;
+        aw_bursts_q                            <= aw_bursts_q + 1;
+      end
+      if (w_fire && m_axi_wlast) begin
+        w_length_log[w_bursts_q%ORDER_DEPTH] <= w_beat_q + 1;
+        w_bursts_q                           <= w_bursts_q + 1;
+        w_beat_q                             <= 0;
+      end else if (w_fire) begin
+        w_beat_q <= w_beat_q + 1;
+      end
     end
   end
 
-  a_data_after_address :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> addressed_q != 0);
+  always_comb begin
+    w_length_known    = 1'b0;
+    w_length_expected = 0;
+    if (aw_bursts_q > w_bursts_q) begin
+      w_length_known    = 1'b1;
+      w_length_expected = aw_length_log[w_bursts_q%ORDER_DEPTH];
+    end else if (aw_fire && aw_bursts_q == w_bursts_q) begin
+      w_length_known    = 1'b1;
+      w_length_expected = int'(m_axi_awlen) + 1;
+    end
+  end
+
+  a_wlast_on_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire && w_length_known |-> m_axi_wlast == (w_beat_q + 1 == w_length_expected));
+
+  a_burst_beat_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> w_beat_q < 16);
+
+  a_address_after_its_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && w_bursts_q > aw_bursts_q |->
+      int'(m_axi_awlen) + 1 == w_length_log[aw_bursts_q%ORDER_DEPTH]);
+
+  a_address_during_its_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && w_bursts_q == aw_bursts_q |-> w_beat_q <= int'(m_axi_awlen));
+
+  a_order_log_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (aw_bursts_q - w_bursts_q < ORDER_DEPTH) || (w_bursts_q - aw_bursts_q < ORDER_DEPTH));
 
 `endif
 

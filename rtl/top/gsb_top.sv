@@ -500,9 +500,12 @@ module gsb_top
   logic                     w_accept;
   logic                     b_accept;
   logic [              7:0] burst_length_q    [BURST_TRACK];
+  logic [              7:0] data_length_q     [BURST_TRACK];
   logic [        TRACK_W:0] burst_head_q;
   logic [        TRACK_W:0] burst_tail_q;
   logic [        TRACK_W:0] bursts_open;
+  logic                     address_ahead;
+  logic                     data_ahead;
   logic                     beat_has_address;
   logic [              7:0] beat_length;
   logic [              7:0] beat_q;
@@ -527,15 +530,20 @@ module gsb_top
   assign lite_ar_accept = s_axil_arvalid && s_axil_arready;
   assign lite_r_accept = s_axil_rvalid && s_axil_rready;
 
-  // Burst lengths in address order
+  // Burst lengths in address order and in data order. The tail counts
+  // address handshakes and the head counts data bursts, which may run ahead.
   assign bursts_open = burst_tail_q - burst_head_q;
-  assign beat_has_address = bursts_open != '0 || aw_accept;
-  assign beat_length      = (bursts_open != '0) ? burst_length_q[burst_head_q[TRACK_W-1:0]] :
-      m_axi_awlen;
+  assign address_ahead = !bursts_open[TRACK_W] && bursts_open != '0;
+  assign data_ahead = bursts_open[TRACK_W];
+  assign beat_has_address = address_ahead || (aw_accept && bursts_open == '0);
+  assign beat_length = address_ahead ? burst_length_q[burst_head_q[TRACK_W-1:0]] : m_axi_awlen;
 
   always_ff @(posedge clk_core) begin
     if (aw_accept) begin
       burst_length_q[burst_tail_q[TRACK_W-1:0]] <= m_axi_awlen;
+    end
+    if (w_accept && m_axi_wlast) begin
+      data_length_q[burst_head_q[TRACK_W-1:0]] <= beat_q;
     end
   end
 
@@ -605,12 +613,24 @@ module gsb_top
       m_axi_wlast
   ));
 
-  a_w_after_address :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n) w_accept |-> beat_has_address);
-
   a_wlast_on_last_beat :
   assert property (@(posedge clk_core) disable iff (!core_rst_n)
       w_accept && beat_has_address |-> m_axi_wlast == (beat_q == beat_length));
+
+  a_data_burst_length :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) w_accept |-> beat_q < 8'd16);
+
+  a_address_after_data :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      aw_accept && data_ahead |-> m_axi_awlen == data_length_q[burst_tail_q[TRACK_W-1:0]]);
+
+  a_address_during_data :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      aw_accept && bursts_open == '0 |-> beat_q <= m_axi_awlen);
+
+  a_data_lead :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      data_ahead |-> burst_head_q - burst_tail_q <= (TRACK_W + 1)'(BURST_TRACK / 2));
 
   a_bursts_outstanding :
   assert property (@(posedge clk_core) disable iff (!core_rst_n)

@@ -22,6 +22,7 @@ class gsb_axi_mem;
   localparam int BEAT_BYTES = 16;
   localparam int MAX_BEATS = 16;
   localparam int MAX_OUTSTANDING = 32;
+  localparam int MAX_EARLY_BURSTS = 8;
 
   virtual gsb_axi_wr_if vif;
 
@@ -49,6 +50,7 @@ class gsb_axi_mem;
 
   logic [127:0] image[longint];
   gsb_axi_burst open_bursts[$];  // address seen, data not complete
+  logic [129:0] early_beats[$];  // {wlast, wstrb set, wdata} taken ahead of every address
   gsb_axi_burst waiting[4][$];
   gsb_axi_burst done[$];
   gsb_axi_burst answering;
@@ -66,6 +68,7 @@ class gsb_axi_mem;
   longint first_beat_cycle;
   longint last_beat_cycle;
   longint beats_in_window;
+  longint early_bursts;
 
   // Previous cycle, for the stability rules
   protected bit aw_stall;
@@ -130,28 +133,44 @@ class gsb_axi_mem;
     if (outstanding > MAX_OUTSTANDING)
       violation($sformatf("%0d bursts outstanding, limit %0d", outstanding, MAX_OUTSTANDING));
     open_bursts.push_back(b);
+    if (early_beats.size() != 0) early_bursts++;
+    while (early_beats.size() != 0 && open_bursts.size() != 0) begin
+      logic [129:0] beat;
+      beat = early_beats.pop_front();
+      add_beat(beat[127:0], beat[129], beat[128]);
+    end
   endfunction
 
   // --------------------------------------------------------------------------
   // Data channel
   // --------------------------------------------------------------------------
 
+  // A beat that finds no addressed burst short of data is held for the next
+  // address. AXI4 lets data lead its address, and the beats keep their order.
   protected function void take_beat();
-    gsb_axi_burst b;
     beats++;
     beats_in_window++;
     if (first_beat_cycle < 0) first_beat_cycle = cycle;
     last_beat_cycle = cycle;
     if (open_bursts.size() == 0) begin
-      violation("write data before its address");
-      return;
+      int ahead = 0;
+      early_beats.push_back({vif.wlast === 1'b1, vif.wstrb === '1, vif.wdata});
+      foreach (early_beats[i]) ahead += int'(early_beats[i][129]);
+      if (early_beats[$][129] == 1'b0) ahead++;
+      if (ahead > MAX_EARLY_BURSTS)
+        violation($sformatf("data of %0d bursts ahead of their addresses", ahead));
+    end else begin
+      add_beat(vif.wdata, vif.wlast === 1'b1, vif.wstrb === '1);
     end
-    b = open_bursts[0];
-    if (vif.wstrb !== '1) violation($sformatf("wstrb 0x%0h, expected whole beats", vif.wstrb));
-    b.data.push_back(vif.wdata);
-    if (b.data.size() == b.beats && vif.wlast !== 1'b1)
+  endfunction
+
+  protected function void add_beat(logic [127:0] data, bit last, bit whole);
+    gsb_axi_burst b = open_bursts[0];
+    if (!whole) violation("wstrb not all ones, expected whole beats");
+    b.data.push_back(data);
+    if (b.data.size() == b.beats && !last)
       violation($sformatf("wlast missing on beat %0d of %0d", b.data.size(), b.beats));
-    if (b.data.size() < b.beats && vif.wlast !== 1'b0)
+    if (b.data.size() < b.beats && last)
       violation($sformatf("wlast on beat %0d of %0d", b.data.size(), b.beats));
     if (b.data.size() == b.beats) begin
       void'(open_bursts.pop_front());
@@ -191,7 +210,7 @@ class gsb_axi_mem;
   // A stray response goes out only while no burst of its ID is in the
   // memory, so the master cannot pair it with a burst of its own.
   protected function bit stray_due();
-    if (stray_next == 0 || waiting[stray_id].size() != 0) return 0;
+    if (stray_next == 0 || waiting[stray_id].size() != 0 || early_beats.size() != 0) return 0;
     foreach (open_bursts[i]) if (open_bursts[i].id == stray_id) return 0;
     return 1;
   endfunction
@@ -227,6 +246,9 @@ class gsb_axi_mem;
   // is abandoned and counted.
   protected function void reset_state();
     abandoned += open_bursts.size();
+    foreach (early_beats[i]) abandoned += int'(early_beats[i][129]);
+    if (early_beats.size() != 0 && early_beats[$][129] == 1'b0) abandoned++;
+    early_beats.delete();
     foreach (waiting[id]) abandoned += waiting[id].size();
     if (answering != null) abandoned++;
     open_bursts.delete();

@@ -366,7 +366,7 @@ module tb_top_dma (
     rand bit       aim;
     rand bit [2:0] lead_cycles;  // an aimed CLEAR is written this far ahead of a due response
     rand bit       stall;
-    rand bit [4:0] stall_step;  // address channel held from 100 ns x n
+    rand bit [4:0] stall_step;  // write channels held from 100 ns x n
     rand bit [3:0] stall_len_step;  // for 1,000 + 100 ns x n
     rand bit [5:0] error_step;  // ring 2 pairs from 64 ns x n
     rand bit [2:0] late_pairs;
@@ -1097,8 +1097,9 @@ module tb_top_dma (
         fail($sformatf("%0d AXI4-Lite accesses with an error response", bus.errors));
       $display("records checked %0d, worst latency error %0.3f ns, worst wall time error %0.3f ns",
                checked_records, worst_latency_error, worst_wall_error);
-      $display("AXI4: %0d bursts, %0d beats, %0d error responses, peak outstanding %0d",
-               mem.bursts, mem.beats, mem.error_bursts, mem.outstanding_peak);
+      $display(
+          "AXI4: %0d bursts, %0d beats, %0d error responses, peak outstanding %0d, %0d data first",
+          mem.bursts, mem.beats, mem.error_bursts, mem.outstanding_peak, mem.early_bursts);
       if (dump_fd != 0) begin
         int rc;
         $fclose(dump_fd);
@@ -2029,10 +2030,13 @@ module tb_top_dma (
       fork
         begin
           if (item.stall) begin
+            int w_ready_pct = mem.w_ready_pct;
             #(t0 + item.stall_ns() - $realtime);
             mem.aw_ready_pct = 0;
+            mem.w_ready_pct  = 0;
             #(item.stall_len_ns());
             mem.aw_ready_pct = 100;
+            mem.w_ready_pct  = w_ready_pct;
             stalls++;
           end
         end
@@ -2097,7 +2101,7 @@ module tb_top_dma (
     endtask
 
     // Four rings, each meeting other counter events: records written on ring
-    // 0, staging drops of ring 1 behind a held address channel, SLVERR and
+    // 0, staging drops of ring 1 behind held write channels, SLVERR and
     // stopped drops on ring 2, and full drops and stray responses on ring 3,
     // which the host never reads
     task automatic scenario_clear_edge();

@@ -13,6 +13,8 @@ module tb_dma;
   localparam int STAGE = CFG.dma_stage_records;
   localparam int MAX_OUTSTANDING = CFG.dma_outstanding;
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam int EARLY_BURSTS = 8;  // bursts with data ahead of their address
+  localparam int READ_AHEAD_RECORDS = 2;  // read from staging ahead of wready
 
   // Register map, written from the register section
   localparam logic [19:0] BLOCK = 20'hB0000;
@@ -222,8 +224,15 @@ module tb_dma;
     bit         stale;
   } b_entry_t;
 
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_DATA_W/8-1:0] strobe;
+    logic last;
+  } beat_entry_t;
+
   logic            [          63:0] memory                 [longint unsigned];
   aw_entry_t                        data_queue             [    $];
+  beat_entry_t                      early_beats            [    $];
   b_entry_t                         response_queue         [RINGS]            [$];
 
   // Model settings
@@ -233,6 +242,7 @@ module tb_dma;
   int                               latency_jitter = 0;
   bit                               aw_hold = 1'b0;
   bit                               w_hold = 1'b0;
+  int                               aw_wait = 0;  // 1: for wvalid, 2: for the whole burst
   int                               error_ring = -1;
   int                               error_burst = 0;
   bit                               error_every = 1'b0;
@@ -252,6 +262,10 @@ module tb_dma;
   bit                               b_presented = 1'b0;
   bit                               stray_presented = 1'b0;
   int                               last_stray_cycle = -1;
+  int                               last_handshake_cycle = 0;
+  int                               early_beat_total = 0;
+  int                               early_burst_total = 0;
+  int                               early_burst_peak = 0;
 
   // Ring state known to the model, for address checks and moderation
   longint unsigned                  ring_base              [RINGS];
@@ -272,6 +286,46 @@ module tb_dma;
   logic                             wready_prev = 1'b0;
   logic            [AXI_DATA_W-1:0] wdata_prev;
 
+  // One beat into the oldest addressed burst still short of data
+  task automatic write_beat(beat_entry_t beat);
+    longint unsigned address;
+    address = data_queue[0].addr + 64'(data_queue[0].beats) * 16;
+    check(beat.strobe == '1, "wstrb not all ones");
+    check(beat.last == (data_queue[0].beats == data_queue[0].len), "wlast misplaced");
+    memory[address>>3]     = beat.data[63:0];
+    memory[(address>>3)+1] = beat.data[127:64];
+    data_queue[0].beats++;
+    if (data_queue[0].beats == data_queue[0].len + 1) begin
+      b_entry_t b;
+      b.due     = cycle + latency_min + $urandom_range(0, latency_jitter);
+      b.records = (data_queue[0].len + 1) / 2;
+      b.stale   = 1'b0;
+      b.resp    = OKAY;
+      if (data_queue[0].id == error_ring &&
+          (error_every || data_queue[0].burst_number == error_burst)) begin
+        b.resp = error_resp;
+      end
+      response_queue[data_queue[0].id].push_back(b);
+      void'(data_queue.pop_front());
+    end
+  endtask
+
+  // Beats taken ahead of every address wait here, and the next burst address
+  // takes them in order. The queue holds beats only while no addressed burst
+  // is short of data.
+  function automatic int early_bursts();
+    int count;
+    count = 0;
+    foreach (early_beats[k]) count += int'(early_beats[k].last);
+    if (early_beats.size() != 0 && !early_beats[$].last) count++;
+    return count;
+  endfunction
+
+  function automatic bit early_burst_complete();
+    foreach (early_beats[k]) if (early_beats[k].last) return 1'b1;
+    return 1'b0;
+  endfunction
+
   always @(negedge clk) begin
     if (!rst_n) begin
       // A burst without all its data is lost with the reset, and responses
@@ -279,6 +333,7 @@ module tb_dma;
       check(!awvalid && !wvalid && !bready, "AXI valid or bready during reset");
       bursts_outstanding = 0;
       data_queue.delete();
+      early_beats.delete();
       for (int r = 0; r < RINGS; r++) begin
         foreach (response_queue[r][k]) response_queue[r][k].stale = 1'b1;
       end
@@ -293,8 +348,14 @@ module tb_dma;
         check(wvalid && wdata == wdata_prev, "wvalid dropped or wdata changed before wready");
       end
 
-      // Address channel
+      // Address channel. With aw_wait set, awready waits for the first beat
+      // or for the whole data of the next burst, as AXI4 lets a slave do.
       awready = !aw_hold && ($urandom_range(1, 100) <= aw_ready_pct);
+      if (aw_wait == 1) begin
+        awready &= early_beats.size() != 0 || (data_queue.size() == 0 && wvalid);
+      end else if (aw_wait == 2) begin
+        awready &= early_burst_complete();
+      end
       if (awvalid && awready) begin
         aw_entry_t e;
         int records;
@@ -328,35 +389,30 @@ module tb_dma;
         bursts_outstanding++;
         if (bursts_outstanding > max_outstanding) max_outstanding = bursts_outstanding;
         check(bursts_outstanding <= MAX_OUTSTANDING, "more than 32 bursts outstanding");
+        if (early_beats.size() != 0) early_burst_total++;
+        while (early_beats.size() != 0 && data_queue.size() != 0) begin
+          write_beat(early_beats.pop_front());
+        end
+        last_handshake_cycle = cycle;
       end
 
-      // Data channel, in address order and never ahead of its address
+      // Data channel, in address order, ahead of the address or after it
       wready = !w_hold && ($urandom_range(1, 100) <= w_ready_pct);
       if (wvalid && wready) begin
+        beat_entry_t beat;
+        beat.data   = wdata;
+        beat.strobe = wstrb;
+        beat.last   = wlast;
         if (data_queue.size() == 0) begin
-          check(0, "write data before its address");
+          early_beats.push_back(beat);
+          check(early_bursts() <= EARLY_BURSTS, $sformatf(
+                "data of %0d bursts ahead of their addresses", early_bursts()));
+          if (early_bursts() > early_burst_peak) early_burst_peak = early_bursts();
+          early_beat_total++;
         end else begin
-          longint unsigned address;
-          address = data_queue[0].addr + 64'(data_queue[0].beats) * 16;
-          check(wstrb == '1, "wstrb not all ones");
-          check(wlast == (data_queue[0].beats == data_queue[0].len), "wlast misplaced");
-          memory[address>>3]     = wdata[63:0];
-          memory[(address>>3)+1] = wdata[127:64];
-          data_queue[0].beats++;
-          if (data_queue[0].beats == data_queue[0].len + 1) begin
-            b_entry_t b;
-            b.due     = cycle + latency_min + $urandom_range(0, latency_jitter);
-            b.records = (data_queue[0].len + 1) / 2;
-            b.stale   = 1'b0;
-            b.resp    = OKAY;
-            if (data_queue[0].id == error_ring &&
-                (error_every || data_queue[0].burst_number == error_burst)) begin
-              b.resp = error_resp;
-            end
-            response_queue[data_queue[0].id].push_back(b);
-            void'(data_queue.pop_front());
-          end
+          write_beat(beat);
         end
+        last_handshake_cycle = cycle;
       end
 
       // Response channel, any ID whose oldest response is due
@@ -423,6 +479,17 @@ module tb_dma;
     wvalid_prev  = wvalid;
     wready_prev  = wready;
     wdata_prev   = wdata;
+  end
+
+  // Write channel watchdog, armed by the runs whose slave waits for data
+  int stall_limit = 0;
+  always @(negedge clk) begin
+    if (rst_n && stall_limit != 0 && (awvalid || wvalid) &&
+        cycle - last_handshake_cycle > stall_limit) begin
+      $display("TEST FAILED: no write handshake for %0d cycles, awvalid %0d wvalid %0d",
+               stall_limit, awvalid, wvalid);
+      $finish;
+    end
   end
 
   // Interrupt pulses
@@ -832,13 +899,16 @@ module tb_dma;
     logic [31:0] value;
     program_ring(0, 64'h0000_0050_0000_0000, 12, 16);
     aw_hold = 1'b1;
+    w_hold  = 1'b1;
     send(100, 4'h1, 1);
     repeat (50) @(negedge clk);
     reg_read(ring_reg(0, R_DROP_STAGING), value);
-    check(value == 32'd36, $sformatf("DROP_STAGING %0d, expected 36", value));
+    check(value == 32'(100 - STAGE - READ_AHEAD_RECORDS), $sformatf(
+          "DROP_STAGING %0d, expected %0d", value, 100 - STAGE - READ_AHEAD_RECORDS));
     reg_read(ring_reg(0, R_DROP_FULL), value);
     check(value == 32'd0, "staging test dropped for a full ring");
     aw_hold = 1'b0;
+    w_hold  = 1'b0;
     drain();
     for (int k = 0; k < 64; k++) begin
       check(consumed_ids[0][k] == k + 1, "staging kept the wrong records");
@@ -846,6 +916,7 @@ module tb_dma;
 
     // Staging full while slots are read out slowly and records keep coming
     aw_hold = 1'b1;
+    w_hold  = 1'b1;
     send(80, 4'h1, 0);
     w_ready_pct = 30;
     fork
@@ -856,6 +927,7 @@ module tb_dma;
           begin
             repeat (20) @(negedge clk);
             aw_hold = 1'b0;
+            w_hold  = 1'b0;
           end
         join
         host_stop = 1'b1;
@@ -1647,11 +1719,13 @@ module tb_dma;
     error_ring  = -1;
     error_every = 1'b0;
 
-    // DROP_STAGING on ring 2 while no address is taken
+    // DROP_STAGING on ring 2 while both write channels are held
     aw_hold = 1'b1;
-    send(STAGE + 3, 4'h4, 0);
+    w_hold  = 1'b1;
+    send(STAGE + READ_AHEAD_RECORDS + 3, 4'h4, 0);
     repeat (20) @(negedge clk);
     aw_hold = 1'b0;
+    w_hold  = 1'b0;
     repeat (300) @(negedge clk);
 
     for (int r = 0; r < RINGS; r++) begin
@@ -1760,6 +1834,44 @@ module tb_dma;
     $display("channel_hold: %0d bursts outstanding at most", max_outstanding);
   endtask
 
+  // The slave holds awready low until it has seen wvalid of the next burst
+  // (aw_wait 1) or has taken every beat of it (aw_wait 2). A master that waits
+  // for awready before it asserts wvalid stalls for good, and the watchdog
+  // ends the run.
+  task automatic test_data_first();
+    int bursts;
+    if (!$value$plusargs("aw_wait=%d", aw_wait)) aw_wait = 2;
+    aw_ready_pct   = $urandom_range(50, 100);
+    w_ready_pct    = $urandom_range(70, 100);
+    latency_min    = 50;
+    latency_jitter = 200;
+    $display("data_first: aw_wait %0d awready %0d%% wready %0d%%", aw_wait, aw_ready_pct,
+             w_ready_pct);
+    program_all(8, 10, 64);
+    last_handshake_cycle = cycle;
+    stall_limit = 2000;
+    fork
+      host_loop();
+      begin
+        send(3000, 4'hF, -6);
+        host_stop = 1'b1;
+      end
+    join
+    drain();
+    check_accounting(1'b1);
+    check(early_beats.size() == 0, "data_first: beats left without an address");
+    bursts = 0;
+    for (int r = 0; r < RINGS; r++) bursts += bursts_issued[r];
+    if (aw_wait == 2) begin
+      check(early_burst_total == bursts, $sformatf(
+            "data_first: %0d of %0d bursts had their data first", early_burst_total, bursts));
+    end else begin
+      check(early_burst_total != 0, "data_first: no burst had its data first");
+    end
+    $display("data_first: %0d of %0d bursts addressed after data, %0d early beats, at most %0d bursts ahead",
+             early_burst_total, bursts, early_beat_total, early_burst_peak);
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -1812,6 +1924,7 @@ module tb_dma;
       "saturation":   test_saturation();
       "exokay":       test_exokay();
       "channel_hold": test_channel_hold();
+      "data_first":   test_data_first();
       "read_index_high": test_read_index_high();
       default:        check(0, {"unknown test ", test_name});
     endcase
