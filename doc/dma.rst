@@ -89,14 +89,15 @@ Staging and bursts
 Accepted records are staged per ring in a RAM of 64 records per ring. A
 record leaves the staging when its data is read out for the write channel,
 which reads at most four beats (two records) ahead of their ``wvalid`` and
-``wready`` handshake. A burst of a ring starts at its next unissued record and ends at the next
-256-byte boundary of the ring, so it holds at most eight records (16 beats)
-and never crosses a 256-byte or 4 KB boundary. Because the base is 256-byte
-aligned and S is at least 8, a burst never wraps the ring. A ring requests
-a burst when every record up to that boundary is staged. Each ring also has
-a flush timer, which counts core cycles while the ring holds an unissued
-record and restarts at each burst of the ring. When it reaches FLUSH_TIMEOUT
-the ring requests a burst of the staged records up to the boundary.
+``wready`` handshake. A burst of a ring starts at its next unissued record
+and ends at the next 256-byte boundary of the ring, so it holds at most eight
+records (16 beats) and never crosses a 256-byte or 4 KB boundary. Because the
+base is 256-byte aligned and S is at least 8, a burst never wraps the ring. A
+ring requests a burst when every record up to that boundary is staged. Each
+ring also has a flush timer, which counts core cycles while the ring holds an
+unissued record and restarts at each burst of the ring. When it reaches
+FLUSH_TIMEOUT the ring requests a burst of the staged records up to the
+boundary.
 
 The address and data signals of a burst are listed below.
 
@@ -118,11 +119,11 @@ of the addresses. The data beats of a chosen burst are offered without
 waiting for its address handshake, so a data beat may lead its burst's
 address, as AXI4 allows. At most eight bursts have data beats ahead of their
 address handshake. The interconnect may hold ``awready`` low until it sees
-``wvalid``, and may take every beat of a burst before its address. The memory must return a burst's write response only
-after it has taken both the address and the last data beat of the burst, as
-AXI4 requires, and the DMA counts each response against the oldest
-outstanding burst of its ID. ``bready`` is held high outside reset. Responses
-of different IDs may return in any order.
+``wvalid``, and may take every beat of a burst before its address. The memory
+must return a burst's write response only after it has taken both the address
+and the last data beat of the burst, as AXI4 requires, and the DMA counts
+each response against the oldest outstanding burst of its ID. ``bready`` is
+held high outside reset. Responses of different IDs may return in any order.
 
 At the peak rate of one record every two core cycles the write channel is
 full, with no spare beat.
@@ -196,9 +197,8 @@ values, and empties the staging and the burst tracking. ``awvalid`` and
 ``wvalid`` are low while the core is in reset, and ``bready`` is low during
 reset and goes high in the first cycle after. A burst may be cut by the reset
 with its address or some of its data accepted, so the AXI interconnect and
-memory must be reset with the core. A write response that
-arrives while its ring has no burst outstanding is ignored and counted in
-STRAY_RESPONSES. Because a response is matched to the oldest outstanding
-burst of its ID, a response from before the reset must not arrive after the
-host has enabled that ring again. The host re-programs every ring after a
-core reset.
+memory must be reset with the core. A write response that arrives while its
+ring has no burst outstanding is ignored and counted in STRAY_RESPONSES.
+Because a response is matched to the oldest outstanding burst of its ID, a
+response from before the reset must not arrive after the host has enabled
+that ring again. The host re-programs every ring after a core reset.
