@@ -743,12 +743,14 @@ Specification review
 
 A review of the time base, histogram engine and record DMA chapters of the
 interface specification against the RTL found the passages below wrong or
-unclear, and a later reading of the commit and sample router sections added
-R12 and R13. The RTL was kept in each case except R9, where a register write
-could misfile samples, and R12 and R13, where the RTL did not follow the rule
-of the specification, and the specification now states its behaviour. Each row
-except R8 names the test that shows the corrected statement. The passages are
-listed below.
+unclear, a later reading of the commit and sample router sections added
+R12 and R13, and a review of the probes chapter against the exact bit-error
+count of the probe checker added R14. The RTL was kept in each case except
+R9, where a register write could misfile samples, R12 and R13, where the RTL
+did not follow the rule of the specification, and the specification now
+states its behaviour, and R14, where the rule itself gave an inexact count
+and the rule and the RTL were changed together. Each row except R8 names the
+test that shows the corrected statement. The passages are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -905,3 +907,18 @@ listed below.
        uses 16 + streams sources.
      - Unit test ``router_merge`` and runs ``top_sys/regmap`` and
        ``top_sys/regmap_f``. All three failed on the design before the fix.
+   * - R14
+     - A locked lane (LOCK_RUN 0 or 1) receives one bit error in the last bit
+       of the last full payload word of a frame whose partial last word has
+       fewer valid bits than the PRBS order (PRBS31 with 1 to 3 bytes, PRBS23
+       with 1 to 2, PRBS15 with 1). The partial word matched
+       the continuation of the errored word, so the reference was reloaded
+       from it, and ERROR_BITS counted 15, 12 and 21 with one lock loss
+       instead of 1 and none.
+     - serious
+     - A partial word matches only when the word before it in its chain
+       matched as well. The first word of a chain never matches, so a
+       partial first word needs no rule of its own. The lane, the unit model
+       and the top-level lane model follow the rule.
+     - Unit tests ``probe_chk`` and ``probe_chk_full`` (run
+       ``partial_tail``), which failed on the design before the fix.

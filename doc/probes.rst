@@ -243,7 +243,10 @@ word of the chain. After a full word the continuation is generated from its
 last n received bits, where n is the PRBS order (7, 15, 23 or 31). After a
 partial word it is the continuation of the word before, advanced by 64 bits.
 The first word of a chain never matches, and neither does a word whose chain
-so far holds only a partial word.
+so far holds only partial words. A partial word matches only when the word
+before it in its chain matched as well. Its few valid bits can agree with a
+continuation built on a word with a bit error, which must not reach the
+reference.
 
 A port reset ends the lane's frame in progress and the next checked frame
 starts a new chain. The payload words of the cut frame that reached the lane

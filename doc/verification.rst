@@ -1283,6 +1283,12 @@ probe_chk/lock_run_write  40 frames, each starting a new error-free PRBS31 chain
                           each frame. No bit error may be counted, and each
                           chain must lock once and lose lock only at the next
                           chain (also in ``probe_chk_full``)
+probe_chk/partial_tail    one bit error in the last bit of the last full payload
+                          word of a locked lane, followed by a partial word of
+                          1 to 3 bytes (PRBS31), 1 to 2 (PRBS23) or 1 (PRBS15),
+                          with a PRBS7 and a full-word case beside them, under
+                          LOCK_RUN 1 and 0. Each must move ERROR_BITS by exactly
+                          1 and lose no lock (also in ``probe_chk_full``)
 probe_chk/restart_edge    a CONTROL.RESTART write at 18 cycle offsets across 12
                           good verdicts of one stream, taken one per cycle, each
                           frame two numbers ahead of the last. Every counter,

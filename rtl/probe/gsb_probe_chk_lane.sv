@@ -316,6 +316,7 @@ module gsb_probe_chk_lane
   logic                         s2_chain_ok_q;
   prbs_state_t                  s2_chain_q;
   logic        [BYTE_CNT_W-1:0] s2_bytes_q;
+  logic                         s2_full_q;
   logic                         s2_break_q;
   gsb_prbs_e                    s2_order_q;
 
@@ -335,6 +336,7 @@ module gsb_probe_chk_lane
       s2_chain_ok_q <= chain_valid_q && !s1_break_q;
       s2_chain_q    <= chain_next;
       s2_bytes_q    <= s1_bytes_q;
+      s2_full_q     <= s1_full;
       s2_break_q    <= s1_break_q;
       s2_order_q    <= s1_order_q;
     end
@@ -343,6 +345,7 @@ module gsb_probe_chk_lane
   logic        [RUN_W-1:0] run_target;
   logic        [RUN_W-1:0] match_run_q;
   logic        [RUN_W-1:0] match_run_next;
+  logic                    last_match_q;
   logic                    s2_match;
   logic                    s2_reload;
   prbs_state_t             reference_q;
@@ -350,7 +353,10 @@ module gsb_probe_chk_lane
   prbs_state_t             reference_advanced;
 
   assign run_target     = (lock_run == '0) ? RUN_W'(1) : lock_run;
-  assign s2_match       = s2_chain_ok_q && (s2_mismatch_q == '0);
+  // The few valid bits of a partial word can agree with a continuation built
+  // on an errored word, so a partial word matches only when the word before
+  // it matched. Otherwise it could reload the reference from that word.
+  assign s2_match       = s2_chain_ok_q && (s2_mismatch_q == '0) && (s2_full_q || last_match_q);
   assign match_run_next = !s2_match ? '0 : (match_run_q == '1) ? match_run_q : match_run_q + 1'b1;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -374,11 +380,13 @@ module gsb_probe_chk_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      match_run_q <= '0;
-      reference_q <= '0;
+      match_run_q  <= '0;
+      last_match_q <= 1'b0;
+      reference_q  <= '0;
     end else if (s2_valid_q) begin
-      match_run_q <= match_run_next;
-      reference_q <= s2_reload ? s2_chain_q : reference_advanced;
+      match_run_q  <= match_run_next;
+      last_match_q <= s2_match;
+      reference_q  <= s2_reload ? s2_chain_q : reference_advanced;
     end
   end
 
@@ -589,6 +597,10 @@ module gsb_probe_chk_lane
   a_no_held_across_start :
   assert property (@(posedge clk) disable iff (!rst_n || port_in_reset)
       in_valid_q && in_q.sof |-> !held_valid_q || held_eof_q);
+
+  a_partial_after_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && s2_match && !s2_full_q |-> match_run_q != '0);
 
   a_gain_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) gain |-> !locked_q);

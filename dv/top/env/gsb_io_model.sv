@@ -275,6 +275,7 @@ class gsb_prbs_lane_model;
   gsb_prbs      reference;
   bit           chain;
   bit           cont_valid;
+  bit           last_match;
   bit           locked;
   int           run;
   int           match_run;
@@ -332,9 +333,10 @@ class gsb_prbs_lane_model;
     logic [63:0] ref_word = reference.next_word();
     bit          match = 0;
     int          errors = 0;
+    // A partial word matches only after a matching word
     if (cont_valid) begin
       expected = cont.next_word();
-      match    = ((got ^ expected) & mask) == 0;
+      match    = ((got ^ expected) & mask) == 0 && (valid >= 64 || last_match);
     end
 
     if (locked) begin
@@ -364,7 +366,8 @@ class gsb_prbs_lane_model;
       end
     end
 
-    match_run = match ? match_run + 1 : 0;
+    match_run  = match ? match_run + 1 : 0;
+    last_match = match;
     if (valid >= 64) begin
       cont.seed(got);
       cont_valid = 1;
@@ -403,6 +406,7 @@ class gsb_prbs_lane_model;
       end
       run        = 0;
       match_run  = 0;
+      last_match = 0;
       cont_valid = 0;
     end
     chain       = 1;

@@ -423,6 +423,7 @@ module tb_probe_chk
     bit              break_pending;
     bit              chain_valid;
     logic [63:0]     chain;
+    bit              last_match;
     int unsigned     match_run;
     logic [63:0]     reference;
     bit              locked;
@@ -446,6 +447,7 @@ module tb_probe_chk
     empty.break_pending = 0;
     empty.chain_valid   = 0;
     empty.chain         = '0;
+    empty.last_match    = 0;
     empty.match_run     = 0;
     empty.reference     = '0;
     empty.locked        = 0;
@@ -475,12 +477,14 @@ module tb_probe_chk
       chain_next_valid = (bytes == 8);
     end else begin
       expect_bits      = continue_word(order, lane[p].chain);
-      match            = lane[p].chain_valid && ((word & mask) == (expect_bits & mask));
+      match            = lane[p].chain_valid && ((word & mask) == (expect_bits & mask)) &&
+          (bytes == 8 || lane[p].last_match);
       chain_next       = (bytes == 8) ? word : expect_bits;
       chain_next_valid = (bytes == 8) ? 1 : lane[p].chain_valid;
     end
     lane[p].chain       = chain_next;
     lane[p].chain_valid = chain_next_valid;
+    lane[p].last_match  = match;
     lane[p].match_run   = match ? lane[p].match_run + 1 : 0;
 
     // Reference
@@ -1304,6 +1308,64 @@ module tb_probe_chk
     check_lanes("checked cut");
   endtask
 
+  // One bit error in the last bit of the last full payload word of a locked
+  // lane, followed by a partial word of v valid bytes. PRBS31 with v of 1 to
+  // 3, PRBS23 with 1 to 2 and PRBS15 with 1 cannot see the error in the
+  // partial word, which must therefore not match. PRBS7 sees it, and a full
+  // last word is the plain case. Every case must count exactly one error bit
+  // and keep lock, with LOCK_RUN 1 and 0.
+  task automatic run_partial_tail();
+    int orders[NP] = '{3, 2, 1, 0, 3, 2, 1, 0};
+    int ports[STREAMS] = '{0, 1, 2, 3, -1, -1, -1, -1};
+    int tail[4][3] = '{'{1, 2, 3}, '{1, 2, -1}, '{1, -1, -1}, '{0, 1, -1}};
+    int cases = 0;
+    probe_frame frame;
+    longint unsigned errors_before[4];
+    longint unsigned losses_before[4];
+    longint unsigned value;
+    logic [31:0] status;
+    start_streams(orders, ports);
+    for (int run = 1; run >= 0; run--) begin
+      reg_write(R_LOCK_RUN, 32'(run));
+      model_run = run;
+      for (int r = 0; r < 3; r++) for (int s = 0; s < 4; s++) send(make_frame(s, s, 200));
+      wait_ports_idle();
+      for (int s = 0; s < 4; s++) check(lane[s].locked, $sformatf("lane %0d not locked", s));
+
+      for (int step = 0; step < 3; step++) begin
+        for (int s = 0; s < 4; s++) begin
+          read_counter(R_LANE_CNT + 16'(s * 64 + L_ERRORS * 8), errors_before[s]);
+          read_counter(R_LANE_CNT + 16'(s * 64 + L_LOSSES * 8), losses_before[s]);
+        end
+        for (int s = 0; s < 4; s++) begin
+          if (tail[s][step] < 0) continue;
+          // Four full payload words, then the tail
+          frame = make_frame(s, s, 68 + tail[s][step]);
+          flip_bit(frame, 4 * 64 - 1);
+          send(frame);
+          cases++;
+        end
+        for (int r = 0; r < 3; r++) for (int s = 0; s < 4; s++) send(make_frame(s, s, 200));
+        wait_ports_idle();
+        reg_read(R_STATUS, status);
+        for (int s = 0; s < 4; s++) begin
+          if (tail[s][step] < 0) continue;
+          read_counter(R_LANE_CNT + 16'(s * 64 + L_ERRORS * 8), value);
+          check(value - errors_before[s] == 1, $sformatf(
+                "LOCK_RUN %0d, PRBS%0d, tail of %0d bytes: ERROR_BITS moved by %0d, expected 1",
+                run, prbs_order(orders[s]), tail[s][step], value - errors_before[s]));
+          read_counter(R_LANE_CNT + 16'(s * 64 + L_LOSSES * 8), value);
+          check(value == losses_before[s], $sformatf(
+                "LOCK_RUN %0d, PRBS%0d, tail of %0d bytes: %0d lock losses, expected none", run,
+                prbs_order(orders[s]), tail[s][step], value - losses_before[s]));
+          check(status[s], $sformatf("LOCK_RUN %0d, lane %0d unlocked", run, s));
+        end
+      end
+      check_lanes($sformatf("partial tail, LOCK_RUN %0d", run));
+    end
+    check(cases == 16, $sformatf("%0d cases run", cases));
+  endtask
+
   // Sequence outcomes, bad frames, flushes, samples
   task automatic run_sequence(int rounds);
     int orders[NP] = '{0, 0, 0, 0, 0, 0, 0, 0};
@@ -1902,6 +1964,7 @@ module tb_probe_chk
       "first":     run_first_word();
       "burst":     run_burst();
       "cut":       run_cut();
+      "partial_tail": run_partial_tail();
       "sequence":  run_sequence(rounds);
       "commits":   run_commits(rounds);
       "open":      run_open_frames(rounds);
