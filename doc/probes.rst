@@ -234,9 +234,14 @@ frame starts a new chain (counted in RESEEDS) when it is the lane's first
 checked frame since reset or since a port reset, or when the previous checked
 frame was of another stream or order, did not have sequence number q - 1, was
 cut by a port reset, or ended with a frame error other than a bad FCS (code
-error, runt, oversize, start in frame or bad preamble). Such a frame may have
-lost payload words on the line, as a probe cut at the transmitting port does.
-If the lane is locked, the first payload word of a new chain loses lock.
+error, runt, oversize, start in frame, bad preamble or truncated). Such a
+frame may have lost payload words on the line, as a probe cut at the
+transmitting port does. A frame that is not checked never ends a chain, even
+when it was cut, although a port reset that cuts it still does.
+
+The first payload word of a new chain is counted in UNLOCKED_BITS, also when
+the lane was locked before it. A locked lane loses lock at that word, which
+adds nothing to CHECKED_BITS or ERROR_BITS.
 
 A word matches when its valid bits equal the PRBS continuation of the previous
 word of the chain. After a full word the continuation is generated from its

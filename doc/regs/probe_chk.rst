@@ -35,7 +35,9 @@ at line rate on every port. Every count is either cleared or counted after the
 clear. A frame whose verdict is taken in the cycle in which the checker takes
 the write, in one of the three cycles before it or later is counted in the
 stream counters after the clear, so a clear divides the frames of a stream at
-the same point as a restart in the same write.
+the same point as a restart in the same write. The frames that one flush
+token retracts are counted as if their verdicts were taken one per cycle,
+oldest first, starting in the cycle in which the token is taken.
 
 The registers are listed in the table below. In offsets, s is the stream (0 to
 N - 1, with N the configured stream count), p the receive port (0 to 7), n

@@ -59,7 +59,10 @@ Counters and resets
 transmit FIFO. It is 64 bits wide and wraps. A read of ``FRAMES_LO`` captures
 bits 63:32 of the same count, and a later read of ``FRAMES_HI`` returns the
 captured value. ``ABANDONED`` is 32 bits wide and saturates. ``CONTROL.CLEAR``
-sets every counter of every lane to zero.
+sets every counter of every lane to zero. A frame whose last word is written
+in the cycle after the generator takes the CLEAR write, or earlier, is
+cleared, and a later frame is counted from zero. A frame abandoned in or
+before that cycle is cleared from ``ABANDONED`` in the same way.
 
 While port i is in reset (its ``STATUS.IN_RESET`` bit is set), lane i offers
 no word and starts no frame. A frame that the lane was writing when the port
