@@ -1299,6 +1299,10 @@ probe_chk/restart_edge    a CONTROL.RESTART write at 18 cycle offsets across 12
 probe_chk/restart_clear   the ``restart_edge`` writes with CLEAR set as well, so
                           the stream counters must hold the counts of the
                           restarted frames alone (also in ``probe_chk_full``)
+probe_gen/clear_edge      a CONTROL.CLEAR write at 24 cycle offsets to the frame
+                          ends of a lane sending back-to-back 64-byte probes.
+                          FRAMES must count only the frames whose last word is
+                          written from the second cycle after the write is taken
 router_merge              at the reduced size (4 probe streams, 8 probe lanes) MAP
                           of source 20, the first past 16 + streams, answers
                           SLVERR, and so do MAP_ACTIVE of source 20 in every slot

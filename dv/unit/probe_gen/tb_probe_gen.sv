@@ -934,6 +934,59 @@ module tb_probe_gen;
     expect_reg(counter_addr(3, 1), 0);
   endtask
 
+  // CONTROL.CLEAR at every phase of the frame ends of lane 0. A frame whose
+  // last word is written in the cycle after the write is taken, or earlier,
+  // is cleared, so FRAMES counts only the later ones once the lane is drained.
+  int clear_cycle;
+  bit clear_seen = 0;
+  int end_cycles[$];
+
+  always @(posedge clk) begin
+    if (reg_req.valid && reg_req.write && reg_req.addr == R_CONTROL) begin
+      if (!clear_seen) clear_cycle = cycle;
+      clear_seen = 1;
+    end
+    if (ptx_valid[0] && ptx_ready[0] && ptx_word[0].eof) end_cycles.push_back(cycle);
+  end
+
+  task automatic run_clear_edge();
+    lane_cfg_t c;
+    logic [31:0] value;
+    int counted;
+    bit cleared_edge = 0;
+    bit counted_edge = 0;
+    ready_mode = READY_ALWAYS;
+    c = random_cfg(0, 1);
+    c.length = 64;
+    c.interval = 0;
+    for (int offset = 0; offset < 24; offset++) begin
+      c.enable = 1;
+      write_lane(0, c);
+      do_commit();
+      wait_frames(0, 2);
+      repeat (offset) @(negedge clk);
+      clear_seen = 0;
+      end_cycles.delete();
+      reg_write(R_CONTROL, 1);
+      disable_all_and_drain();
+      counted = 0;
+      foreach (end_cycles[k]) begin
+        if (end_cycles[k] >= clear_cycle + 2) counted++;
+        if (end_cycles[k] == clear_cycle + 1) cleared_edge = 1;
+        if (end_cycles[k] == clear_cycle + 2) counted_edge = 1;
+      end
+      reg_read(counter_addr(0, 0), value);
+      check(value == 32'(counted), $sformatf(
+            "offset %0d: FRAMES %0d after CLEAR, expected %0d", offset, value, counted));
+      c = shadow[0];
+    end
+    check(cleared_edge && counted_edge, $sformatf(
+          "frame ends not placed on both sides of the CLEAR edge (%0d, %0d)",
+          cleared_edge,
+          counted_edge
+          ));
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -958,6 +1011,7 @@ module tb_probe_gen;
       "port_reset":   run_port_reset();
       "core_reset":   run_core_reset();
       "regs":         run_regs();
+      "clear_edge":   run_clear_edge();
       default:        check(0, {"unknown scenario ", scenario});
     endcase
     begin
