@@ -745,12 +745,14 @@ A review of the time base, histogram engine and record DMA chapters of the
 interface specification against the RTL found the passages below wrong or
 unclear, and a later reading of the commit and sample router sections added
 R12 and R13. A reading of the record DMA write channel against AXI4 added
-R14. The RTL was kept in each case except R9, where a register write could
-misfile samples, R12 and R13, where the RTL did not follow the rule of the
-specification, and R14, where the specification broke a rule of AXI4, and
-the specification now states its behaviour. Each row
-except R8 names the test that shows the corrected statement. The passages are
-listed below.
+R14, and a review of the probes chapter against the exact bit-error count of
+the probe checker added R15. The RTL was kept in each case except R9, where a
+register write could misfile samples, R12 and R13, where the RTL did not
+follow the rule of the specification, R14, where the specification broke a
+rule of AXI4, and R15, where the rule itself gave an inexact count, and in
+these cases the rule and the RTL were changed together. Each row except R8
+names the test that shows the corrected statement. The passages are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -921,3 +923,18 @@ listed below.
      - Unit test ``dma`` (runs ``data_first_valid`` and
        ``data_first_burst``). Both stopped at the watchdog on the design
        before the fix.
+   * - R15
+     - A locked lane (LOCK_RUN 0 or 1) receives one bit error in the last bit
+       of the last full payload word of a frame whose partial last word has
+       fewer valid bits than the PRBS order (PRBS31 with 1 to 3 bytes, PRBS23
+       with 1 to 2, PRBS15 with 1). The partial word matched
+       the continuation of the errored word, so the reference was reloaded
+       from it, and ERROR_BITS counted 15, 12 and 21 with one lock loss
+       instead of 1 and none.
+     - serious
+     - A partial word matches only when the word before it in its chain
+       matched as well. The first word of a chain never matches, so a
+       partial first word needs no rule of its own. The lane, the unit model
+       and the top-level lane model follow the rule.
+     - Unit tests ``probe_chk`` and ``probe_chk_full`` (run
+       ``partial_tail``), which failed on the design before the fix.

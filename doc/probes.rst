@@ -234,16 +234,24 @@ frame starts a new chain (counted in RESEEDS) when it is the lane's first
 checked frame since reset or since a port reset, or when the previous checked
 frame was of another stream or order, did not have sequence number q - 1, was
 cut by a port reset, or ended with a frame error other than a bad FCS (code
-error, runt, oversize, start in frame or bad preamble). Such a frame may have
-lost payload words on the line, as a probe cut at the transmitting port does.
-If the lane is locked, the first payload word of a new chain loses lock.
+error, runt, oversize, start in frame, bad preamble or truncated). Such a
+frame may have lost payload words on the line, as a probe cut at the
+transmitting port does. A frame that is not checked never ends a chain, even
+when it was cut, although a port reset that cuts it still does.
+
+The first payload word of a new chain is counted in UNLOCKED_BITS, also when
+the lane was locked before it. A locked lane loses lock at that word, which
+adds nothing to CHECKED_BITS or ERROR_BITS.
 
 A word matches when its valid bits equal the PRBS continuation of the previous
 word of the chain. After a full word the continuation is generated from its
 last n received bits, where n is the PRBS order (7, 15, 23 or 31). After a
 partial word it is the continuation of the word before, advanced by 64 bits.
 The first word of a chain never matches, and neither does a word whose chain
-so far holds only a partial word.
+so far holds only partial words. A partial word matches only when the word
+before it in its chain matched as well. Its few valid bits can agree with a
+continuation built on a word with a bit error, which must not reach the
+reference.
 
 A port reset ends the lane's frame in progress and the next checked frame
 starts a new chain. The payload words of the cut frame that reached the lane
