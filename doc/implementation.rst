@@ -1083,6 +1083,19 @@ that of the core.
      - 0
      - 53
      - pass
+   * - gsb_pnr_cls_match
+     - layout (classifier rule match, 16 rules), pins on two layer pairs
+     - 4
+     - own flop, 15 ps margin
+     - 28,604
+     - 11,219
+     - 33%
+     - +598.1 (WC)
+     - 0
+     - +7.7 (BC)
+     - 0
+     - 93
+     - pass
    * - gsb_port_asm
      - layout (port sub-module)
      - 2
@@ -1132,6 +1145,11 @@ RTL of its unit. The runs were recorded as follows:
   global routing and six in detailed routing. Its detailed routing was stopped
   once for memory and rerun from the saved global route, and then took 36 min
   and 15.9 GB.
+* The ``gsb_pnr_cls_match`` layout ran on commit 964871f with the flow
+  configuration of commit 655712a, with two cores up to global routing and
+  four in detailed routing, which took 56 min and 10.8 GB. Its first run, on
+  a die of 2% utilization with its pins on one layer pair, needed more than
+  20 GB in detailed routing and was stopped.
 * The ``gsb_cls_exit`` layout ran on commit 46d250c, whose classifier RTL
   is the present one, with four cores up to global routing and three cores
   in detailed routing, which was resumed from the saved global route. Detailed
