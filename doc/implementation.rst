@@ -1219,7 +1219,10 @@ The sub-modules differ from the units in three ways:
 * A sub-module has far more pins per cell than a unit. Where the default
   utilization (45%) would leave too few pin slots on the die edge (about ten
   per micron), a lower one is set so that the pins take a little over half of
-  them, which leaves the match stage at 2%.
+  them. The detailed router needs about half a GB per 1,000 um2 of core, so
+  the match stage, whose 8,013 pins would need a die of 2% utilization, places
+  its pins on two layer pairs one track apart (about 36 slots per micron) and
+  runs at 25%.
 
 The correlator sub-modules are listed below, with their cells in the netlist
 of the whole correlator at the layout configuration (``make pnr_synth
@@ -1304,7 +1307,7 @@ pnr_synth UNIT=gsb_classifier``).
      - 12.9%
      - 17,104
      - 8,013
-     - 2%
+     - 25%
    * - ``gsb_cls_key`` (``u_key``)
      - ``gsb_cls_key``
      - 26,788
