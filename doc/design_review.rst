@@ -231,9 +231,11 @@ C31 to C33 from a review of the probe checker against the probes chapter
 and its registers, C34 from a reading of ring retirement after a coarse
 set of a port replica, C35 from an analysis of waits between rings
 after such a set, C36 from a review of the sample router and the
-histogram engine against their chapters, and C37 from a second review of the
-probe generator and checker. Each fix of C1 to C3, C5, C6, C17 to C22 and C24
-to C37 has a test that failed on the earlier design. C4 needed no fix, and for
+histogram engine against their chapters, C37 from a second review of the
+probe generator and checker, and C38 to C42 from reviews of the port, the
+classifier, the commit logic and the record DMA against their chapters. Each
+fix of C1 to C3, C5, C6, C17 to C22 and C24 to C42 has a test that failed on
+the earlier design. C4 needed no fix, and for
 C7 to C16 and C23 the test or run named covers the case in the present
 design. The cases are listed below.
 
@@ -737,6 +739,58 @@ design. The cases are listed below.
      - Unit tests ``probe_chk`` and ``probe_chk_full`` (run ``cut``), which
        failed on the earlier design with four reseeds and one lock loss too
        many and 944 payload bits counted unlocked instead of checked.
+   * - C38
+     - The window lane is held while 64-byte frames arrive back to back, and
+       the first frame after a commit's T_c carries the generation marker on
+       its START. The record FIFO refuses that START for lack of room, and
+       the marker went with it, so windows of the new generation left without
+       their marker and the classifier barrier never completed.
+     - serious
+     - Admission writes the markers of a refused START as one MARKER entry
+       that keeps their count, from the room kept for markers, and the
+       assembler sends each of them in order.
+     - Unit test ``port_overrun`` (run ``marker_refused_start``), which
+       failed on the earlier design with the marker missing.
+   * - C39
+     - A start character, up to six preamble bytes and a terminate arrive in
+       one XGMII word, and a frame starts in the next word. The empty frame
+       needed a START and an END entry in two port cycles, so the next
+       frame's START found its entry slot taken and that frame was ignored
+       without any count.
+     - minor
+     - A start whose terminate falls in its own word before the SFD begins
+       no frame, and the word counts as one gap error.
+     - Unit test ``port_rx`` (run ``preamble_cut_b2b``), which failed on the
+       earlier design with the second frame missing.
+   * - C40
+     - A port's flush token is still offered to the classifier when a second
+       reset of the port begins, and is taken while the port is in reset.
+       The flush hold ended on that token, so a window of the port was taken
+       while the token owed for the second reset could still retract a frame
+       from after it.
+     - minor
+     - The classifier takes no flush token from a port while the port is in
+       reset, so a token held over a second reset serves both.
+     - Unit test ``cls_verdict`` (run ``held_flush``), which failed on the
+       earlier design.
+   * - C41
+     - A queued commit is accepted at the edge at which a CLEAR of the commit
+       statistics takes effect. COMMIT_COUNT read 0 while COMMIT_LATENCY_MAX
+       held that commit's latency.
+     - minor
+     - That commit is counted after the clear in both registers.
+     - Unit test ``ctrl_commit`` (CLEAR phase), which failed on every seed of
+       the earlier design.
+   * - C42
+     - A ring with IRQ_TIMEOUT set has records counted when ENABLE is
+       cleared, and ENABLE is set again later. The moderation event was gated
+       on ENABLE, so no timer event came while the ring was disabled, and a
+       spurious event and interrupt came at the write that set ENABLE.
+     - minor
+     - The event is held only in the cycle in which ENABLE is being set,
+       which also clears the moderation state.
+     - Unit test ``dma`` (run ``moderation_disable``), which failed on the
+       earlier design with four errors.
 
 Specification review
 ====================

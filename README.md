@@ -152,12 +152,12 @@ The known issues are listed below, each with its reason.
 
 | Item | Reason |
 |---|---|
-| DMA layout misses hold by 2.2 ps | It ran with the earlier SDC, whose hold repair had no margin, and no second attempt has been run. |
+| DMA layout misses hold by 2.2 ps | It ran on an earlier write channel with the earlier SDC, whose hold repair had no margin, and no second attempt has been run. |
 | Histogram engine layout misses hold at its RAMs | After global routing the clock leaf nets to the 84 RAM clock pins carry up to 405 ps of wire delay, probably because legalization moved the clock buffers off the macros. |
 | Classifier key stage layout stopped in clock-tree synthesis | It ran with port delays counted from the clock source and has not been run with the present SDC. |
-| Units and sub-modules without a finished layout | `gsb_time_base`, the correlator bank and the classifier match stage and rule registers have not been laid out to the end, for lack of machine time and memory. |
+| Units and sub-modules without a finished layout | The correlator bank and the classifier rule registers have not been laid out to the end, for lack of machine time and memory. |
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
-| Sample router layout of an earlier RTL | One line of its register decode has changed since, and the change has not been laid out. |
+| Layouts of an earlier RTL | The passing layouts of `gsb_control`, `gsb_sample_router`, `gsb_port_rx`, `gsb_port_rx_admit`, `gsb_port_asm`, `gsb_probe_chk` and `gsb_cls_exit` predate small logic fixes in their units (design review C36 to C42 and R14 to R15), which have not been laid out. |
 | CI past the half-hour aim | The last `.ci/run` took 4,462 s of wall time on four cores, 3,314 s of it in the test phase. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 and 33 cycles, and sweeps are checked only in simulation. |
@@ -173,6 +173,7 @@ The known issues are listed below, each with its reason.
 | Rings wait on each other after a backward coarse set | After a coarse set moves a port's times back, two correlator rings can wait on each other until the waited-for ticks go stale (about 8.2 us). The orders involved count as unmatched and their ticks as stale and table full (`corr_table` run `slots_full`). At the ports, `top_sys` run `backstep` checks ring waits across a backward set of every replica (core clock held 1.25 us), but cannot place the cycle, because a port takes only one frame while the core clock is held. |
 | Retirement by SOF time after a taken mark | A waited-for tick whose mark a later tick of its port has taken (after a port reset, or 128 frames later while it still waits) is retired by SOF time instead of by its ring sequence number, so a coarse set of its replica that moves time back can reissue an order early, or release it late and lose its sample if the tick is reclaimed first. `corr_table` run `mark_taken` covers this with rising times, and runs `mark_ahead` and `mark_behind` with a backward set. In `mark_ahead` the order commit finds its tick PENDING 87 times in about 2.4 us, one bank cycle each, and in `mark_behind` the order counts as unmatched and its sample is lost. |
 | DMA register edge rules bracketed at the ports | A register write lands at an unspecified edge of its AXI4-Lite span, so `top_dma` runs `clear_edge` and `enable_edge` bracket the CLEAR and ENABLE rules, and only the `dma` unit runs check the same-edge outcomes exactly. |
-| Lock change bound set by verification | The Interface Specification (Probes) bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, plus an assembler wait, a figure set by verification. `top_probe` measures 22 to 53 cycles, also inside commit barriers (`lock_commit`), but commits come at least 34 cycles apart, so four barriers in a row are never reached. |
-| Mid-window lock settings tested between frames | `top_probe` run `lock_window` writes LOCK_WINDOW and LOCK_THRESHOLD in mid-window between frames only, not while a frame arrives. |
+| Lock change bound set by verification | The Interface Specification (Probes) bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, plus an assembler wait, a figure set by verification. `top_probe` measured 22 to 53 cycles before the runs `lock_in_frame` and `lock_barriers` were added, and checks the bound inside commit barriers (`lock_commit`) and with three barriers pending (`lock_barriers`). |
+| LOCK_RUN not written inside a frame at the ports | `top_probe` runs `lock_window` and `lock_in_frame` write LOCK_WINDOW and LOCK_THRESHOLD between frames and inside frames, but no top-level run writes LOCK_RUN while a frame arrives. |
+| DMA data ahead of its address reaches three bursts | The write channel lets data lead its address by up to eight bursts, and the `dma` runs reach three. No run writes IRQ_COUNT below the present count or meets a moderation event with a write of 1 to its IRQ_STATUS bit. |
 | Probe checker edge rules checked at the unit only | No top-level run places a LOCK_RUN, RESTART or CLEAR write at a chosen cycle against the verdicts, and the clear timing is given exactly for the stream counters only. |
