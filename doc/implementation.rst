@@ -995,14 +995,14 @@ that of the core.
      - layout (port sub-module, with its RAM FIFO and macro)
      - 2
      - own flop, 15 ps margin
-     - 3,877
-     - 2,212
+     - 4,077
+     - 2,263
      - 48%
-     - +710.6 (WC)
+     - +760.0 (WC)
      - 0
-     - +14.8 (BC)
+     - +13.0 (BC)
      - 0
-     - 15
+     - 9
      - pass
    * - gsb_corr_ring
      - layout (correlator sub-module, port 0, with its 6 macros)
@@ -1127,8 +1127,8 @@ RTL of its unit. The runs were recorded as follows:
 * The ``gsb_cls_parse``, ``gsb_port_regs``, ``gsb_pnr_port_ptx_fifo`` and
   ``gsb_pnr_port_rec_fifo`` layouts ran on commit 7bb706d, with three cores,
   in 1 h 59 min, 18 min, 24 min and 32 min and 9.5, 3.9, 2.9 and 3.6 GB.
-* The ``gsb_port_rx_admit`` layout ran on commit f92fe1a, with two cores, in
-  17 min and 2.0 GB.
+* The ``gsb_port_rx_admit`` layout ran on commit fe1650e, with two cores, in
+  10 min and 2.0 GB.
 * The ``gsb_corr_ring`` layout ran on commit 0f35177, with three cores, in
   52 min and 6.1 GB.
 * The ``gsb_hist`` layout ran on commit 29ec9b1, with four cores, and was
