@@ -838,14 +838,14 @@ that of the core.
      - full
      - 2
      - own flop, 15 ps margin
-     - 4,642
-     - 1,415
+     - 5,039
+     - 1,501
      - 35%
-     - +817.8 (WC)
+     - +711.6 (WC)
      - 0
-     - +11.9 (BC)
+     - +15.1 (BC)
      - 0
-     - 23
+     - 10
      - pass
    * - gsb_probe_gen
      - layout (2 lanes)
@@ -1113,8 +1113,8 @@ that of the core.
 Every passing layout except that of ``gsb_sample_router`` is of the present
 RTL of its unit. The runs were recorded as follows:
 
-* The ``gsb_control`` layout ran on commit 8d4acb9, with two cores, in
-  26 min and 3.3 GB.
+* The ``gsb_control`` layout ran on commit fe1650e, with two cores, in
+  11 min and 3.6 GB.
 * The ``gsb_sample_router`` layout ran on an earlier RTL, with six cores, in
   2 h 29 min and 8.6 GB. That RTL predates one changed line of the router's
   register decode (address bits 1:0 now take part in it) and the sizing of

@@ -157,7 +157,7 @@ The known issues are listed below, each with its reason.
 | Classifier key stage layout stopped in clock-tree synthesis | It ran with port delays counted from the clock source and has not been run with the present SDC. |
 | Units and sub-modules without a finished layout | The correlator bank and the classifier rule registers have not been laid out to the end, for lack of machine time and memory. |
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
-| Layouts of an earlier RTL | The passing layouts of `gsb_control`, `gsb_sample_router`, `gsb_port_rx`, `gsb_port_asm`, `gsb_probe_chk` and `gsb_cls_exit` predate small logic fixes in their units (design review C36 to C42 and R14 to R15), which have not been laid out. |
+| Layouts of an earlier RTL | The passing layouts of `gsb_sample_router`, `gsb_port_rx`, `gsb_port_asm`, `gsb_probe_chk` and `gsb_cls_exit` predate small logic fixes in their units (design review C36 to C42 and R14 to R15), which have not been laid out. |
 | CI past the half-hour aim | The last `.ci/run` took 4,462 s of wall time on four cores, 3,314 s of it in the test phase. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 and 33 cycles, and sweeps are checked only in simulation. |
