@@ -927,18 +927,17 @@ that of the core.
      - fail (hold)
    * - gsb_cls_key
      - layout (classifier sub-module, 4 key profiles)
-     - 6
-     - clock source, 15 ps margin
-     - 27,630 (placed)
+     - 3
+     - own flop, 15 ps margin
+     - 29,697
      - 14,788
-     - 25%
-     - not reached
-     - not reached
-     - -199.4 (worst of both corners, in clock-tree synthesis after repair)
-     - not reached
-     - 36
-     - fail: stopped in clock-tree synthesis at the flow's limit of hold
-       buffers (5,889 inserted)
+     - 27%
+     - +331.4 (WC)
+     - 0
+     - +6.3 (BC)
+     - 0
+     - 64
+     - pass
    * - gsb_cls_parse
      - layout (classifier sub-module)
      - 3
@@ -1110,8 +1109,11 @@ that of the core.
      - 78
      - pass
 
-Every passing layout except that of ``gsb_sample_router`` is of the present
-RTL of its unit. The runs were recorded as follows:
+Every passing layout is of the present RTL of its unit except those of
+``gsb_sample_router``, ``gsb_port_rx``, ``gsb_port_asm``, ``gsb_probe_chk``
+and ``gsb_cls_exit``, whose RTL has had small logic fixes since (design review
+C36 to C40, R15 and, for the router, its register decode). The runs were
+recorded as follows:
 
 * The ``gsb_control`` layout ran on commit fe1650e, with two cores, in
   11 min and 3.6 GB.
@@ -1150,6 +1152,12 @@ RTL of its unit. The runs were recorded as follows:
   four in detailed routing, which took 56 min and 10.8 GB. Its first run, on
   a die of 2% utilization with its pins on one layer pair, needed more than
   20 GB in detailed routing and was stopped.
+* The ``gsb_cls_key`` layout ran on commit f5d1357, whose key stage RTL is
+  the present one, with two cores up to global routing and three in detailed
+  routing, which took 49 min and 11.7 GB. Its first attempt, with port delays
+  counted from the clock source, stopped in clock-tree synthesis at the
+  flow's limit of hold buffers, because the clock insertion delay appeared as
+  hold violation on every registered input (section 8.1).
 * The ``gsb_cls_exit`` layout ran on commit 46d250c, whose classifier RTL
   is the present one, with four cores up to global routing and three cores
   in detailed routing, which was resumed from the saved global route. Detailed
@@ -1166,11 +1174,6 @@ The ``gsb_dma`` layout routes with 0 DRC and meets setup, but after the
 flow's hold repair one hold path misses by 2.2 ps at BC. It ran with the
 earlier SDC, whose hold repair had no margin. A second attempt with the
 present SDC has not been run.
-
-The ``gsb_cls_key`` layout stopped in clock-tree synthesis at the flow's
-limit of hold buffers. It ran with port delays counted from the clock
-source, so the clock insertion delay appeared as hold violation on every
-registered input (section 8.1). It has not been run with the present SDC.
 
 The ``gsb_hist`` layout meets setup after global routing but fails hold at the write-data pins of
 its statistics RAMs. The flow configuration gives the unit its own
