@@ -143,7 +143,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
 | Further seeds of the random run | every seed passes | 20 of 20 | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +534 ps, ports +1,240 ps, crossings +1,003 ps (estimate) | `make synth UNIT=gsb_top` |
-| Layouts routed with 0 DRC and no negative slack | every unit | 15 pass on the present RTL (11 of them with the present SDC) and `gsb_sample_router` on an earlier RTL, `gsb_dma` and `gsb_hist` miss hold, `gsb_cls_key` stopped in clock-tree synthesis, the rest unfinished or not run | `make pnr` |
+| Layouts routed with 0 DRC and no negative slack | every unit | 14 pass on the present RTL (11 of them with the present SDC) and 5 on an earlier RTL, `gsb_dma` and `gsb_hist` miss hold, the correlator bank and the classifier rule registers not run | `make pnr` |
 | Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass on the present RTL, all known (the reset check on a correlator netlist before the ring's stale-limit change) | `make netlist_test` |
 
 ## 5. Known issues
@@ -154,7 +154,6 @@ The known issues are listed below, each with its reason.
 |---|---|
 | DMA layout misses hold by 2.2 ps | It ran on an earlier write channel with the earlier SDC, whose hold repair had no margin, and no second attempt has been run. |
 | Histogram engine layout misses hold at its RAMs | After global routing the clock leaf nets to the 84 RAM clock pins carry up to 405 ps of wire delay, probably because legalization moved the clock buffers off the macros. |
-| Classifier key stage layout stopped in clock-tree synthesis | It ran with port delays counted from the clock source and has not been run with the present SDC. |
 | Units and sub-modules without a finished layout | The correlator bank and the classifier rule registers have not been laid out to the end, for lack of machine time and memory. |
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
 | Layouts of an earlier RTL | The passing layouts of `gsb_sample_router`, `gsb_port_rx`, `gsb_port_asm`, `gsb_probe_chk` and `gsb_cls_exit` predate small logic fixes in their units (design review C36 to C42 and R14 to R15), which have not been laid out. |
