@@ -295,6 +295,19 @@ The ``top_probe`` runs ``lock_commit`` and ``lock_window`` and the
 every run of ``top_sys``, ``top_dma``, ``top_probe`` and ``top_full`` was
 repeated with three jobs on its RTL and testbench, and all 75 pass.
 
+The fixes of design review C36 to C42, R14 and R15 then changed the RTL of
+eight units and added runs, and the whole ``.ci/run`` has not been repeated
+since. Its parts were run on the final RTL and testbench as follows, beside
+layout runs and split over two clones. All 77 runs of ``top_sys``,
+``top_dma``, ``top_probe`` and ``top_full`` passed on commit fe1650e, and
+every other run of ``make test`` (207 runs) passed on commits b0105e7 and
+02dfdbc, which differ from fe1650e in documents only. On the same commits
+``make lint`` and ``make elab`` were clean, ``make formal`` passed every
+proof, ``make coverage`` over the 284 runs met every target (99.2% of lines,
+98.5% of branches, 143 of 143 bins), and the 12 mutants on lines of changed
+files (``dv/mutants/run.sh`` with their names) were all killed. The other 35
+mutants were not run on the final RTL.
+
 Coverage
 --------
 
