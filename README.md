@@ -134,17 +134,17 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Commit write to generation boundary under full load | 64 core cycles | 35 cycles (register), 36 with a DMA ring full | `make test` (`top_sys`, `top_dma`) |
 | Eight ports of 64-byte frames at line rate, reduced size | nothing lost | 0 table full, 0 ingress overruns, bank use 0.31 to 0.33 | `make test` (`top_sys` run `worst`) |
 | Full-size table at full rate, 100 us age limit | about 30% load, nothing lost | 0.28 to 0.30 operations per cycle per bank, 0 table full | `make test` (`corr_full` run `stream`) |
-| Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns | `make full_long` |
+| Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns (earlier RTL) | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 0 dropped, 31 bursts outstanding at peak | `make test` (`dma`, `top_dma`) |
 | Histograms recomputed from the DMA records with NumPy | exact | 0 differences | `make test` (`top_dma` run `basic`) |
-| RTL lines and branches | 90% | 99.2% and 98.1% | `make coverage` |
+| RTL lines and branches | 90% | 99.2% and 98.5% | `make coverage` |
 | Test-plan cover points | every bin | 143 of 143 | `make coverage` |
-| One-line RTL faults | every one killed or waived | 47 of 47 killed | `make mutants` |
+| One-line RTL faults | every one killed or waived | 47 of 47 killed, the 12 on changed files again on the present RTL | `make mutants` |
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
-| Further seeds of the random run | every seed passes | 20 of 20 | `make seeds N=20` |
-| Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +534 ps, ports +1,240 ps, crossings +1,003 ps (estimate) | `make synth UNIT=gsb_top` |
+| Further seeds of the random run | every seed passes | 20 of 20 on an earlier RTL | `make seeds N=20` |
+| Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +534 ps, ports +1,240 ps, crossings +1,003 ps (estimate, earlier RTL) | `make synth UNIT=gsb_top` |
 | Layouts routed with 0 DRC and no negative slack | every unit | 14 pass on the present RTL (11 of them with the present SDC) and 5 on an earlier RTL, `gsb_dma` and `gsb_hist` miss hold, the correlator bank and the classifier rule registers not run | `make pnr` |
-| Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass on the present RTL, all known (the reset check on a correlator netlist before the ring's stale-limit change) | `make netlist_test` |
+| Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass on an earlier RTL, all known | `make netlist_test` |
 
 ## 5. Known issues
 
