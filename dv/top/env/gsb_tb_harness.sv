@@ -278,7 +278,7 @@ module gsb_tb_harness
   // --------------------------------------------------------------------------
 
   gsb_env           env;
-  gsb_backstep_test test;
+  gsb_settings_test test;
   string            test_name;
   string            dump_path;
   int               seed;
