@@ -180,6 +180,8 @@ A port reset alone has the following effects.
   SYNC message (current generation, step epoch and time), no barrier is
   pending, and the replica holds the core's time (port registers, frame
   rules). Frames that start before then are ignored and not counted.
+* The port leaves a reset between frames, so the words of a frame cut by the
+  reset that arrive once the port domain has left reset count as gap errors.
 
 A core reset alone returns all core state, settings and counters to their
 reset values. It also resets every port domain, including the replica, the
@@ -431,9 +433,9 @@ Configuration, commit and generations
 Every run-time setting has a shadow copy written by software: rules and key
 profiles, group policies and age limits, router maps and thresholds,
 histogram maps and quantile fractions. Shadow registers are the offsets 0x8000
-to 0xFFFF of each register block. Static settings (port enables and maximum
-lengths, the probe EtherType, ring base addresses and sizes) are changed only
-while their function is disabled.
+to 0xFFFF of each register block. Static settings (the port ``TX_ENABLE``
+bits, maximum lengths, the probe EtherType, ring base addresses and sizes) are
+changed only while their function is disabled.
 
 A commit is requested by writing 1 to the COMMIT register. The generation G is
 an 8-bit count, 0 after reset. Every unit except the classifier keeps its

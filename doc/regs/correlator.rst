@@ -21,7 +21,7 @@ back at 0x1000 and above.
 Counters are 32 bits and saturate, except those split into LO and HI words,
 which are 64 bits and wrap. A read of a LO word latches the matching HI word,
 so LO must be read first. A write of 1 to ``CONTROL.CLEAR`` clears every
-counter and every stash peak. Bank utilization is ``BANK_OPS`` of a bank
+counter and restarts every stash peak. Bank utilization is ``BANK_OPS`` of a bank
 divided by ``CYCLES``, both read after the same clear.
 
 The registers are listed in the table below. In offsets, b is the bank (0 to
@@ -113,7 +113,8 @@ The registers are listed in the table below. In offsets, b is the bank (0 to
      - STASH_PEAK
      - RO
      - 0
-     - [4:0] highest number of occupied stash entries in bank b
+     - [4:0] highest number of occupied stash entries in bank b.
+       ``CONTROL.CLEAR`` sets it to the present occupancy.
    * - 0x0060 + b * 8
      - BANK_OPS_LO
      - RO

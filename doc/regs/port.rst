@@ -21,7 +21,9 @@ Offset Name               Access Reset      Fields
 ====== ================== ====== ========== ===============================================
 0x000  CONTROL            RW     0x00000003 [0] RX_ENABLE: accept start of frame.
                                             [1] TX_ENABLE: start probe frames from the
-                                            transmit FIFO.
+                                            transmit FIFO. Changed only while probe
+                                            generator lane p is disabled and its BUSY
+                                            bit is clear.
                                             [8] CLEAR: write 1 to clear every counter of
                                             the port, reads 0.
 0x004  STATUS             RO     0x00000002 [0] LOCKED: the time replica is locked.
@@ -30,7 +32,8 @@ Offset Name               Access Reset      Fields
                                             [2] SYNCED: the port has received a TC_SYNC
                                             since its last reset.
 0x008  MAX_LENGTH         RW     0x000005EE [13:0] largest good frame in bytes, destination
-                                            MAC to FCS. A write above 9216 stores 9216.
+                                            MAC to FCS. A write whose 32-bit value is
+                                            above 9216 stores 9216.
 0x00C  PROBE_ETHERTYPE    RW     0x000088B5 [15:0] EtherType (bytes 12 and 13) that marks
                                             a probe frame.
 0x040  FRAMES_LO          RO     0          [31:0] frames received, low word. A read
@@ -174,4 +177,6 @@ the probe word lane by a word with ``eof`` set, no bytes and the
 ``truncated`` flag. After the reset the port accepts no start of frame until
 it receives a TC_SYNC, which also sets its generation. A core reset also
 resets the whole port domain, including the replica, the frame tag and the
-generation state, and is not followed by a flush token.
+generation state, and is not followed by a flush token. The port leaves a
+reset between frames, so the words of a frame cut by the reset that arrive
+once the port domain has left reset count as gap errors.

@@ -155,8 +155,8 @@ offsets. Active copies are read-only.
      - LENGTH
      - RW
      - 0x00000040
-     - [13:0] frame length L in bytes, destination MAC to FCS. A write below
-       64 stores 64, and a write above 9216 stores 9216.
+     - [13:0] frame length L in bytes, destination MAC to FCS. A write whose
+       32-bit value is below 64 stores 64, and one above 9216 stores 9216.
    * - 0x800C + i * 0x20
      - DST_MAC_LO
      - RW
