@@ -36,6 +36,7 @@ module gsb_commit
     output logic                  held_slot,
     output logic                  held_scan,
     output logic                  map_dirty,
+    output logic                  map_queued,
     output logic [ BARRIER_W-1:0] barrier_count,
     output logic [     AGE_W-1:0] latency_last,
     output logic [     AGE_W-1:0] latency_max,
@@ -228,6 +229,7 @@ module gsb_commit
   assign held_slot       = queued_q && !slot_free;
   assign held_scan       = queued_q && map_dirty_q && map_hold;
   assign map_dirty       = map_dirty_q;
+  assign map_queued      = queued_q && map_dirty_q;
   assign barrier_count   = barriers_q;
   assign latency_last    = latency_q;
   assign latency_max     = latency_max_q;
@@ -256,6 +258,9 @@ module gsb_commit
   assert property (@(posedge clk) disable iff (!rst_n) commit_q.valid |-> !slot_busy[gen_slot(
       commit_q.gen
   )]);
+
+  a_map_queued_no_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) map_queued |-> !commit_q.valid);
 
   a_shadow_held_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n) barrier_pending |-> hold_shadow);

@@ -46,6 +46,7 @@ module gsb_control
     input  logic        [NUM_SLOTS-1:0] slot_busy,
     input  logic                        scan_busy,
     output logic        [    GEN_W-1:0] live_floor,
+    output logic                        map_queued,
 
     // Interrupts
     input  gsb_irq_src_t irq_src,
@@ -430,6 +431,7 @@ module gsb_control
       .held_slot      (held_slot),
       .held_scan      (held_scan),
       .map_dirty      (map_dirty),
+      .map_queued     (map_queued),
       .barrier_count  (barrier_count),
       .latency_last   (latency_last),
       .latency_max    (latency_max),

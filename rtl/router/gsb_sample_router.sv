@@ -19,6 +19,7 @@ module gsb_sample_router
     input gsb_commit_t             commit,
     input logic        [GEN_W-1:0] generation,
     input logic        [GEN_W-1:0] live_floor,
+    input logic                    map_queued,
 
     // Correlator and probe samples
     input  logic        csmp_valid,
@@ -257,8 +258,11 @@ module gsb_sample_router
   assign split_end = split_q && !gen_older(live_floor, split_gen_q);
   assign timer_fire = timer_on_q && (timer_q >= timer_last_q);
   assign swap_wanted = swap_request_q || timer_fire || swap_command;
+  // A queued map commit takes the next free scanner cycle ahead of a timer
+  // or command swap, and its map swap then serves the waiting request. A
+  // swap issued first would start a scan that holds the commit again.
   assign swap_issue   = swap_wanted && active_q && !scan_busy && !split_q && !freeze_inflight &&
-      !open_q.pending && (settle_q == '0) && !map_swap;
+      !open_q.pending && (settle_q == '0) && !map_swap && !map_queued;
 
   always_comb begin
     freeze_inflight = freeze_q.pending;

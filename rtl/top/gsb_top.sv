@@ -82,6 +82,7 @@ module gsb_top
   logic            barrier_done;
   logic            barrier_pending;
   logic [GEN_W-1:0] generation;
+  logic            map_queued;
 
   logic            tc_valid       [NP];
   gsb_tc_msg_t     tc_msg         [NP];
@@ -197,6 +198,7 @@ module gsb_top
     .slot_busy       (slot_busy),
     .scan_busy       (scan_busy),
     .live_floor      (live_floor),
+    .map_queued      (map_queued),
     .irq_src         (irq_src),
     .irq             (irq)
   );
@@ -421,6 +423,7 @@ module gsb_top
     .commit     (commit),
     .generation (generation),
     .live_floor (live_floor),
+    .map_queued (map_queued),
     .csmp_valid (csmp_valid),
     .csmp       (csmp),
     .csmp_ready (csmp_ready),

@@ -48,6 +48,7 @@
   logic                           barrier_done = 1'b0;
   logic                           barrier_pending;
   logic         [      GEN_W-1:0] live_floor;
+  logic                           map_queued;
   gsb_irq_src_t                   irq_src = '0;
   logic                           irq;
 
@@ -84,6 +85,7 @@
       .slot_busy      (slot_busy),
       .scan_busy      (scan_busy),
       .live_floor     (live_floor),
+      .map_queued     (map_queued),
       .irq_src        (irq_src),
       .irq            (irq)
   );

@@ -5,6 +5,7 @@
   gsb_commit_t             commit = '0;
   logic        [GEN_W-1:0] generation = '0;
   logic        [GEN_W-1:0] live_floor = '0;
+  logic                    map_queued = 1'b0;
   logic                    scan_busy = 1'b0;
 
   `include "ctrl_bench.svh"

@@ -35,6 +35,7 @@
       .commit    (commit),
       .generation(generation),
       .live_floor(live_floor),
+      .map_queued(map_queued),
       .csmp_valid(csmp_valid),
       .csmp      (csmp),
       .csmp_ready(csmp_ready),
