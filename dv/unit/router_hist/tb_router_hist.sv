@@ -14,6 +14,16 @@ module tb_router_hist;
   localparam logic [19:0] HIST_STATUS = 20'h60000;
   localparam logic [19:0] HIST_FROZEN = 20'h6000C;
   localparam logic [19:0] HIST_COUNT_LO = 20'h61000;
+  localparam logic [19:0] ROUTER_STATUS = 20'h50004;
+
+  // Map commit bound: one scan plus 64 cycles of wait, on top of the
+  // latency of a commit with a free slot
+  localparam int SCAN_CYCLES = CFG.num_hists * (CFG.num_bins + 19);
+  localparam int MAP_WAIT_LIMIT = 64;
+  localparam int FREE_LATENCY = 35;
+  localparam int MAP_LATENCY_LIMIT = SCAN_CYCLES + MAP_WAIT_LIMIT + FREE_LATENCY;
+  localparam int STATUS_SWAP_PENDING = 1;
+  localparam int STATUS_SPLIT_ACTIVE = 2;
 
   logic         [NUM_SLOTS-1:0] slot_busy;
   logic                         scan_busy;
@@ -67,8 +77,16 @@ module tb_router_hist;
   // Expected count of every histogram in every interval
   int interval_count[int][int];
 
+  int opens = 0;
+  int commit_cycle = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && commit.valid) commit_cycle = cycle;
+  end
+
   always @(negedge clk) begin
     if (rst_n && hist_valid) begin
+      if (hist_req.kind == HIST_OPEN) opens++;
       check_stream(hist_req);
       if (hist_req.kind == HIST_SAMPLE) begin
         if (!interval_count[hist_req.interval].exists(hist_req.hist)) begin
@@ -100,6 +118,103 @@ module tb_router_hist;
   endtask
 
   // --------------------------------------------------------------------------
+  // Map commits behind waiting swaps
+  // --------------------------------------------------------------------------
+
+  // Map commit with its latency as the testbench measures it. A commit not
+  // accepted within twice the bound fails, and the timer is then turned off
+  // to let it through.
+  task automatic map_commit(string label, output int measured);
+    int          generation_before;
+    int          handshake_cycle;
+    logic [31:0] data;
+    write_map($urandom_range(NUM_SOURCES - 1), $urandom_range(CFG.num_hists - 1));
+    generation_before = model_generation;
+    write_ok(REG_COMMIT, 32'h1);
+    handshake_cycle = write_handshake_cycle;
+    while (model_generation == generation_before && cycle - handshake_cycle < 2 * MAP_LATENCY_LIMIT) begin
+      @(negedge clk);
+    end
+    if (model_generation == generation_before) begin
+      check(0, $sformatf("%s: map commit not accepted after %0d cycles", label,
+                         cycle - handshake_cycle));
+      write_ok(ROUTER_PERIOD, 32'd0);
+      while (model_generation == generation_before) @(negedge clk);
+    end
+    measured = commit_cycle - handshake_cycle + COMMIT_LEAD;
+    read_reg(REG_LATENCY, data);
+    check(int'(data) == measured, $sformatf("%s: latency register %0d, measured %0d", label, data,
+                                            measured));
+    check(measured <= MAP_LATENCY_LIMIT, $sformatf("%s: map commit latency %0d, limit %0d", label,
+                                                   measured, MAP_LATENCY_LIMIT));
+  endtask
+
+  task automatic wait_router_idle();
+    logic [31:0] status;
+    do begin
+      repeat (20) @(negedge clk);
+      read_reg(ROUTER_STATUS, status);
+    end while (scan_busy || status[STATUS_SWAP_PENDING] || status[STATUS_SPLIT_ACTIVE]);
+  endtask
+
+  // A command swap waits behind a running scan, then a map commit arrives.
+  // The commit must take the end of the scan and serve the command swap.
+  task automatic swap_wait();
+    int          freezes_before;
+    int          swap_cycle;
+    int          second_swap;
+    int          opens_after;
+    int          measured;
+    logic [31:0] status;
+    write_ok(ROUTER_PERIOD, 32'd0);
+    for (int k = 0; k < 3; k++) begin
+      wait_router_idle();
+      freezes_before = freezes;
+      write_ok(ROUTER_CONTROL, 32'h2);
+      swap_cycle  = cycle;
+      second_swap = SCAN_CYCLES / 4 + $urandom_range(100);
+      while (freezes == freezes_before) @(negedge clk);
+      while (!scan_busy) @(negedge clk);
+      while (cycle - swap_cycle < second_swap) @(negedge clk);
+      write_ok(ROUTER_CONTROL, 32'h2);
+      read_reg(ROUTER_STATUS, status);
+      check(status[STATUS_SWAP_PENDING] && scan_busy, "command swap not waiting behind the scan");
+
+      map_commit("command swap waiting", measured);
+      opens_after = opens;
+      read_reg(ROUTER_STATUS, status);
+      check(!status[STATUS_SWAP_PENDING], "map swap left the command swap waiting");
+      $display("command swap waiting: map commit latency %0d", measured);
+
+      // Only the map swap opens a bank until the next request
+      wait_router_idle();
+      repeat (100) @(negedge clk);
+      check(opens == opens_after, $sformatf("%0d bank opens after the map swap, expected none",
+                                            opens - opens_after));
+    end
+  endtask
+
+  // Timer at half a scan, so a timer swap waits behind every scan. Map
+  // commits at random points of a scan must still be accepted within the
+  // bound.
+  task automatic short_interval();
+    int freezes_before;
+    int measured;
+    int worst = 0;
+    for (int k = 0; k < 6; k++) begin
+      write_ok(ROUTER_PERIOD, 32'(SCAN_CYCLES / 2));
+      freezes_before = freezes;
+      while (freezes == freezes_before) @(negedge clk);
+      while (!scan_busy) @(negedge clk);
+      repeat ($urandom_range(SCAN_CYCLES - 1)) @(negedge clk);
+      map_commit("short interval", measured);
+      if (measured > worst) worst = measured;
+    end
+    $display("short interval: worst map commit latency %0d, limit %0d", worst, MAP_LATENCY_LIMIT);
+    write_ok(ROUTER_PERIOD, 32'd0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
 
@@ -114,6 +229,8 @@ module tb_router_hist;
     while (scan_busy) @(negedge clk);
     start_traffic();
     if ($test$plusargs("map_past_count")) map_past_count();
+    else if ($test$plusargs("swap_wait")) swap_wait();
+    else if ($test$plusargs("short_interval")) short_interval();
     else run_commits(COMMITS, CFG.num_hists - 1, 1'b1);
     drain_upstream();
 
