@@ -34,6 +34,7 @@ module gsb_commit_ctrl_fv
   logic                         held_slot;
   logic                         held_scan;
   logic                         map_dirty;
+  logic                         map_queued;
   logic        [           1:0] barrier_count;
   logic        [          15:0] latency_last;
   logic        [          15:0] latency_max;
@@ -58,6 +59,7 @@ module gsb_commit_ctrl_fv
       .held_slot      (held_slot),
       .held_scan      (held_scan),
       .map_dirty      (map_dirty),
+      .map_queued     (map_queued),
       .barrier_count  (barrier_count),
       .latency_last   (latency_last),
       .latency_max    (latency_max),
@@ -145,9 +147,27 @@ module gsb_commit_ctrl_fv
   a_shadow_held :
   assert property (@(posedge clk) !rst_n || !barrier_pending || hold_shadow);
 
+  // The router relies on these two: no commit pulse while a map commit is
+  // queued, and the queued level ends only in the map-swap pulse
+  logic map_queued_q;
+
+  always_ff @(posedge clk) begin
+    map_queued_q <= rst_n && map_queued;
+  end
+
+  a_map_queued_no_pulse :
+  assert property (@(posedge clk) !rst_n || !map_queued || !commit.valid);
+
+  a_map_queued_ends_in_swap :
+  assert property (@(posedge clk) !rst_n || !map_queued_q || map_queued ||
+                   (commit.valid && commit.map_swap));
+
   // Reachability: a full set of outstanding barriers, and a fourth commit after a drain
   c_three_barriers :
   cover property (@(posedge clk) rst_n && barrier_count == 2'd3);
+
+  c_map_commit_after_wait :
+  cover property (@(posedge clk) rst_n && map_queued_q && !map_queued);
 
   c_fourth_commit :
   cover property (@(posedge clk) rst_n && commit.valid && commit.gen == 8'd4 && live_floor == 8'd1);

@@ -10,6 +10,7 @@ module gsb_commit_router_fv
     input gsb_reg_req_t                reg_req,
     input logic                        commit_valid,
     input logic                        commit_map_swap,
+    input logic                        map_queued,
     input logic         [   GEN_W-1:0] live_floor,
     input logic                        csmp_valid,
     input gsb_sample_t                 csmp,
@@ -90,6 +91,7 @@ module gsb_commit_router_fv
       .commit    (commit),
       .generation(generation_q),
       .live_floor(live_floor),
+      .map_queued(map_queued),
       .csmp_valid(csmp_valid),
       .csmp      (csmp),
       .csmp_ready(csmp_ready),
@@ -118,6 +120,7 @@ module gsb_commit_router_fv
   logic         [SOURCE_W-1:0] watch_source_q;
   logic         [   GEN_W-1:0] watch_gen_q;
   logic                        started_q = 1'b0;
+  logic                        map_queued_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,7 +130,9 @@ module gsb_commit_router_fv
       reg_ready_q  <= 1'b0;
       csmp_wait_q  <= 1'b0;
       psmp_wait_q  <= 1'b0;
+      map_queued_q <= 1'b0;
     end else begin
+      map_queued_q <= map_queued;
       if (commit_valid) begin
         generation_q <= generation_q + 1'b1;
         if (commits_q != '1) commits_q <= commits_q + 1'b1;
@@ -168,10 +173,16 @@ module gsb_commit_router_fv
     if (!rst_n) begin
       assume (!reg_req.valid);
       assume (!commit_valid);
+      assume (!map_queued);
       assume (!csmp_valid && !psmp_valid);
     end else begin
       // Commit only into a free slot, never while a register write is in flight
       assume (!commit_valid || (commit_slot_free && !(reg_req.valid && reg_req.write)));
+
+      // Queued map commit as the commit unit drives it: no pulse while it is
+      // set, and it ends only in a map-swap pulse
+      assume (!map_queued || !commit_valid);
+      assume (!map_queued_q || map_queued || (commit_valid && commit_map_swap));
 
       // Register requests held until the one-cycle response, then dropped
       assume (!(reg_req_q.valid && !reg_ready_q) || (reg_req == reg_req_q));

@@ -55,6 +55,7 @@ module gsb_control_commit_fv
   logic         [     GEN_W-1:0] generation;
   logic                          barrier_pending;
   logic         [     GEN_W-1:0] live_floor;
+  logic                          map_queued;
   logic                          irq;
 
   always_comb begin
@@ -98,6 +99,7 @@ module gsb_control_commit_fv
       .slot_busy      (slot_busy),
       .scan_busy      (scan_busy),
       .live_floor     (live_floor),
+      .map_queued     (map_queued),
       .irq_src        (irq_src),
       .irq            (irq)
   );

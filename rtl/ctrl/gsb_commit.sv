@@ -262,6 +262,10 @@ module gsb_commit
   a_map_queued_no_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) map_queued |-> !commit_q.valid);
 
+  a_map_queued_ends_in_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_queued |=> map_queued || (commit_q.valid && commit_q.map_swap));
+
   a_shadow_held_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n) barrier_pending |-> hold_shadow);
 `endif
