@@ -497,7 +497,10 @@ is never held by the scanner. A map commit is held while the scanner is still
 reading the previous frozen bank. Without host reads of the frozen bins, a
 scan takes exactly CFG.num_hists x (CFG.num_bins + 19) core cycles from
 ``hist_swap`` to ``quantile_ready``, and the commit waits at most that time
-plus 64 core cycles (about 17,000 cycles at full size). The host takes the bin
+plus 64 core cycles (about 17,000 cycles at full size). A queued map commit
+takes the first cycle in which the scanner is free ahead of a waiting timer or
+command swap, and its map swap also serves that swap, so the bound holds for
+every INTERVAL_PERIOD. The host takes the bin
 read port ahead of the scanner, so every BIN_LO or BIN_HI read that reaches
 the port while the scanner walks the bins adds one cycle to the scan and to
 the wait. Statistics reads do not delay the scan, because the scanner reads
@@ -898,7 +901,7 @@ a write answered OKAY to a router MAP or a histogram MAP_CONFIG or MAP_OFFSET
 register (section 5). A timer or command swap is a token in the sample stream,
 so every sample before it is counted in the old bank and every sample after it
 in the new one. A timer or command swap is held while the scanner is still
-busy with the previous frozen bank.
+busy with the previous frozen bank, and while a map commit is queued.
 
 A map commit swaps at the generation boundary instead. Samples of the new and
 later generations go to the new bank, samples of older generations to the old

@@ -147,7 +147,8 @@ The registers are listed in the table below.
      - COMMIT
      - WO
      - 0
-     - [0] REQUEST, write 1 to queue a commit
+     - [0] REQUEST, write 1 to queue a commit. A queued map commit is
+       accepted ahead of a waiting router swap (section 5).
    * - 0x014
      - COMMIT_STATUS
      - RO

@@ -33,16 +33,16 @@ Histogram bank swaps are issued by the interval timer, by a write of 1 to
 ``CONTROL.SWAP`` and by a commit with the map-swap flag. A timer or command swap
 sends a freeze of the active bank and then an open of the other bank with the
 next interval number, and every later sample goes to the new bank. It waits
-while the histogram scanner is busy, while a map swap is splitting the banks,
-and for 8 cycles after any freeze, to let the scanner report busy. Several
-requests while one waits give one swap. A map-swap commit with generation S
-opens the other bank at once with the next interval number. Samples of
-generation S and newer go to the new bank, and older samples to the old bank,
-until ``LIVE_FLOOR`` is not older than S. The old bank is then frozen. A map
-swap also serves a waiting timer or command swap. Every swap restarts the
-interval timer. A new INTERVAL_PERIOD applies to the running interval, so the
-timer requests a swap once the cycles since the last swap reach it, at once
-if they already have.
+while the histogram scanner is busy, while a map commit is queued, while a map
+swap is splitting the banks, and for 8 cycles after any freeze, to let the
+scanner report busy. Several requests while one waits give one swap. A
+map-swap commit with generation S opens the other bank at once with the next
+interval number. Samples of generation S and newer go to the new bank, and
+older samples to the old bank, until ``LIVE_FLOOR`` is not older than S. The
+old bank is then frozen. A map swap also serves a waiting timer or command
+swap. Every swap restarts the interval timer. A new INTERVAL_PERIOD applies to
+the running interval, so the timer requests a swap once the cycles since the
+last swap reach it, at once if they already have.
 
 From the cycle a timer or command swap is issued until 8 cycles after its
 freeze has left, the router reports the settings slot of generation G + 1 as
@@ -68,7 +68,7 @@ The registers are listed in the table below. In offsets, s is the source
      - WO
      - 0
      - [0] CLEAR, write 1 to clear every counter. [1] SWAP, write 1 to request
-       a bank swap.
+       a bank swap. A queued map commit goes first and serves the request.
    * - 0x0004
      - STATUS
      - RO
@@ -81,7 +81,9 @@ The registers are listed in the table below. In offsets, s is the source
      - INTERVAL_PERIOD
      - RW
      - 0
-     - [31:0] core cycles between timer swaps, 0 turns the timer off
+     - [31:0] core cycles between timer swaps, 0 turns the timer off. Any
+       period is allowed, because a timer swap never goes ahead of a queued
+       map commit.
    * - 0x0010
      - SAMPLES
      - RO
