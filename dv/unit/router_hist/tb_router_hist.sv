@@ -136,17 +136,17 @@ module tb_router_hist;
       @(negedge clk);
     end
     if (model_generation == generation_before) begin
-      check(0, $sformatf("%s: map commit not accepted after %0d cycles", label,
-                         cycle - handshake_cycle));
+      check(0, $sformatf(
+            "%s: map commit not accepted after %0d cycles", label, cycle - handshake_cycle));
       write_ok(ROUTER_PERIOD, 32'd0);
       while (model_generation == generation_before) @(negedge clk);
     end
     measured = commit_cycle - handshake_cycle + COMMIT_LEAD;
     read_reg(REG_LATENCY, data);
-    check(int'(data) == measured, $sformatf("%s: latency register %0d, measured %0d", label, data,
-                                            measured));
-    check(measured <= MAP_LATENCY_LIMIT, $sformatf("%s: map commit latency %0d, limit %0d", label,
-                                                   measured, MAP_LATENCY_LIMIT));
+    check(int'(data) == measured, $sformatf(
+          "%s: latency register %0d, measured %0d", label, data, measured));
+    check(measured <= MAP_LATENCY_LIMIT, $sformatf(
+          "%s: map commit latency %0d, limit %0d", label, measured, MAP_LATENCY_LIMIT));
   endtask
 
   task automatic wait_router_idle();
@@ -168,10 +168,14 @@ module tb_router_hist;
     logic [31:0] status;
     write_ok(ROUTER_PERIOD, 32'd0);
     for (int k = 0; k < 3; k++) begin
+      // A map write not yet committed must not hold the first swap
       wait_router_idle();
+      write_map($urandom_range(NUM_SOURCES - 1), $urandom_range(CFG.num_hists - 1));
       freezes_before = freezes;
       write_ok(ROUTER_CONTROL, 32'h2);
-      swap_cycle  = cycle;
+      swap_cycle = cycle;
+      read_reg(ROUTER_STATUS, status);
+      check(!status[STATUS_SWAP_PENDING], "command swap held with the scanner idle");
       second_swap = SCAN_CYCLES / 4 + $urandom_range(100);
       while (freezes == freezes_before) @(negedge clk);
       while (!scan_busy) @(negedge clk);
@@ -189,8 +193,8 @@ module tb_router_hist;
       // Only the map swap opens a bank until the next request
       wait_router_idle();
       repeat (100) @(negedge clk);
-      check(opens == opens_after, $sformatf("%0d bank opens after the map swap, expected none",
-                                            opens - opens_after));
+      check(opens == opens_after, $sformatf(
+            "%0d bank opens after the map swap, expected none", opens - opens_after));
     end
   endtask
 
