@@ -117,6 +117,7 @@ module tb_gate_reset;
       .reg_rsp        (544'h0),
       .commit         (),
       .live_floor     (),
+      .map_queued     (),
       .barrier_done   (1'b0),
       .barrier_pending(),
       .generation     (),

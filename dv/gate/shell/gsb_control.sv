@@ -43,6 +43,7 @@ module gsb_control
     input  logic        [NUM_SLOTS-1:0] slot_busy,
     input  logic                        scan_busy,
     output logic        [    GEN_W-1:0] live_floor,
+    output logic                        map_queued,
 
     // Interrupts
     input  gsb_irq_src_t irq_src,
@@ -102,6 +103,7 @@ module gsb_control
       .slot_busy      (slot_busy),
       .scan_busy      (scan_busy),
       .live_floor     (live_floor),
+      .map_queued     (map_queued),
       .irq_src        (irq_src),
       .irq            (irq)
   );

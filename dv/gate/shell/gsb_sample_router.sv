@@ -18,6 +18,7 @@ module gsb_sample_router
     input gsb_commit_t             commit,
     input logic        [GEN_W-1:0] generation,
     input logic        [GEN_W-1:0] live_floor,
+    input logic                    map_queued,
 
     // Correlator and probe samples
     input  logic        csmp_valid,
@@ -56,6 +57,7 @@ module gsb_sample_router
       .commit    (commit),
       .generation(generation),
       .live_floor(live_floor),
+      .map_queued(map_queued),
       .csmp_valid(csmp_valid),
       .csmp      (csmp),
       .csmp_ready(csmp_ready),
