@@ -70,110 +70,122 @@ Runs
 The runs of ``dv/top/top_sys/runs`` are listed below. Each run checks every
 frame, sample and counter of its traffic in addition to its own purpose.
 
-===============  =============================================================
-Run              Purpose
-===============  =============================================================
-basic            mixed ticks, copies and orders on every header shape of the
-                 frame set, with FCS, runt and code errors
-worst            eight ports of 64-byte frames at line rate for 14 us with a
-                 10 us age limit, no table full and no ingress overrun
-commit           a commit under full load and a shadow write right after it,
-                 commit latency against 64 core cycles
-commit_b2b       two and three commits back to back under full load
-commit_busy      eight commits under full load, each followed at once by a
-                 shadow write and measured in COMMIT_LATENCY against 64 core
-                 cycles, and COMMIT_COUNT
-expiry           orders around the deadline and the reclaim of their ticks
-swap             command swap inside a same-bin burst on all eight ports
-step             two steps with ticks in flight, and a backward step right
-                 after a commit, with the step flag of every sample
-port_reset       each port reset alone in mid-frame, a STATUS read in the
-                 first core cycle after it and a start character in the first
-                 port cycle after it, which is ignored
-flush            port reset inside a long tick that an order waits for
-backstep         the core clock held for 1.25 us while orders of one port
-                 wait on long ticks of two others, so that every replica is
-                 set back. An order taken during the hold waits in a retry
-                 slot for a tick with an earlier SOF taken after the set, and
-                 the next order of its ring carries an earlier SOF than it.
-                 The correlator counters must match exactly, LOCKED must be
-                 clear on every port, and the frozen histogram is read back,
-                 all within a 100,000-cycle watchdog
-core_reset       core reset alone in mid-traffic, an ID read in the first core
-                 cycle after it and a start character right after it, which is
-                 ignored, then GENERATION, COMMIT_COUNT, COMMIT_LATENCY_MAX,
-                 SCRATCH, shadow and active group settings and every
-                 correlator counter at their reset values
-commit_reset     commit while an order port is in reset, and a port reset
-                 released during a barrier
-release_commit   a commit swept across the first core cycles after a port
-                 release, and a second commit after a release while the
-                 barrier of a commit issued during the reset holds the SYNC
-                 back, each barrier within the ``wait_barrier`` bound
-reset_storm_a    13 constrained-random port resets under traffic, each
-                 placed in a frame's header window, past it, at its end,
-                 between frames, near a commit or on a sweep cycle, with
-                 exact correlator counters, a flush token per reset and a
-                 tick and order pair through the port after each one
-reset_storm_b    the same with another seed
-review           restart generation, an order waiting on a retracted copy, and
-                 a fresh tick after an expired one
-map_commit       a commit that changes histogram maps in mid-interval
-pps              ``pps_out`` at a whole second reached by a step, its width,
-                 and a ``pps_in`` edge detected in the apply cycle of a step
-sweep_race       twelve ticks that become reclaimable 1 to 6.5 ns before the
-                 sweeper reaches their bucket pair, each with four orders
-                 aimed at that cycle, exact EXPIRED and UNMATCHED and no sample
-random_a to c    constrained-random settings, scenario and frames, with a
-                 commit and a bank swap during the traffic
-ingress_64       line rate on every port with bursts of four commits, exact
-                 port counters, no overrun and no cut frame
-ingress_jumbo    9,216-byte ticks and orders among 64-byte frames with commit
-                 bursts while jumbo frames are in flight
-table_full       40 ticks on one bucket pair, exact TABLE_FULL, STASH_PEAK,
-                 EXPIRED after one sweep, and a refill after the sweep
-shapes           non-IP ticks and orders with 0 to 2 VLAN tags, ICMP ticks,
-                 demoted non-IP ticks, IPv4 fragments and other L4 protocols
-ip_options       ICMP ticks with IPv4 options (IHL 6, 8 and 14) and 0 to 2
-                 VLAN tags in group 1, answered by TCP orders, so every sample
-                 depends on the payload offset behind the options
-sweep_wide       the sweep race with the four orders of each trial aimed from
-                 four cycles before the sweep cycle to three after it, 16
-                 trials
-sweep_hold       orders on a bucket pair placed 22 to 1 cycles before its sweep
-                 cycle, so that their operations hold the sweep issue, and
-                 three more aimed 1 to 3 cycles after it, 44 trials with exact
-                 SAMPLES, UNMATCHED and EXPIRED
-pps_epoch        ``pps_in`` detected from one cycle before a step's apply
-                 cycle to two cycles after it, over four forward and four
-                 backward steps, with CAP_U, CAP_W and CAP_EPOCH
-unaligned        one write and one read with address bits 1:0 set in every
-                 block, each port included, after traffic and a bank swap
-regmap           every register address of ``sw/gsb_regs.h`` at the reduced
-                 sizes answers OKAY, and the words around the registers answer
-                 the error of the specification
-regmap_a to l    one read of every aligned word of one mapped block per run
-                 (blocks 0x0 to 0xB), OKAY exactly at the header addresses and
-                 the error of the specification with zero data elsewhere
-port_counters    frames with FCS, runt, code, preamble and oversize errors and
-                 gap error words on every port, each port with its own
-                 MAX_LENGTH, exact port and classifier counters
-irq_sources      each interrupt source of the control unit that ``top_sys``
-                 can raise, twice, seen in IRQ_STATUS and on ``irq``, masked by
-                 IRQ_ENABLE and cleared by writing 1
-rate             a rate change armed in wall time, PPS captures before and
-                 after it against the programmed increments, then traffic
-                 timed at the new rate
-interval_swap    interval timer swaps across traffic, the spacing of the
-                 frozen intervals against INTERVAL_PERIOD, SWAPS, and every
-                 sample counted in exactly one interval
-wall_negative    steps that take W below -1 s and below 0, ``pps_out`` at both
-                 whole seconds, a step armed at a STEP_TIME below zero, the
-                 snapshot, CAP_U and CAP_W in two's complement
-no_map_swap      commits of ring thresholds and quantile fractions alone, one
-                 of them during a scan, keep the interval and are not held,
-                 then a MAP written with its own value swaps the banks
-===============  =============================================================
+======================  =============================================================
+Run                     Purpose
+======================  =============================================================
+basic                   mixed ticks, copies and orders on every header shape of the
+                        frame set, with FCS, runt and code errors
+worst                   eight ports of 64-byte frames at line rate for 14 us with a
+                        10 us age limit, no table full and no ingress overrun
+commit                  a commit under full load and a shadow write right after it,
+                        commit latency against 64 core cycles
+commit_b2b              two and three commits back to back under full load
+commit_busy             eight commits under full load, each followed at once by a
+                        shadow write and measured in COMMIT_LATENCY against 64 core
+                        cycles, and COMMIT_COUNT
+expiry                  orders around the deadline and the reclaim of their ticks
+swap                    command swap inside a same-bin burst on all eight ports
+step                    two steps with ticks in flight, and a backward step right
+                        after a commit, with the step flag of every sample
+port_reset              each port reset alone in mid-frame, a STATUS read in the
+                        first core cycle after it and a start character in the first
+                        port cycle after it, which is ignored
+flush                   port reset inside a long tick that an order waits for
+backstep                the core clock held for 1.25 us while orders of one port
+                        wait on long ticks of two others, so that every replica is
+                        set back. An order taken during the hold waits in a retry
+                        slot for a tick with an earlier SOF taken after the set, and
+                        the next order of its ring carries an earlier SOF than it.
+                        The correlator counters must match exactly, LOCKED must be
+                        clear on every port, and the frozen histogram is read back,
+                        all within a 100,000-cycle watchdog
+core_reset              core reset alone in mid-traffic, an ID read in the first core
+                        cycle after it and a start character right after it, which is
+                        ignored, then GENERATION, COMMIT_COUNT, COMMIT_LATENCY_MAX,
+                        SCRATCH, shadow and active group settings and every
+                        correlator counter at their reset values
+commit_reset            commit while an order port is in reset, and a port reset
+                        released during a barrier
+release_commit          a commit swept across the first core cycles after a port
+                        release, and a second commit after a release while the
+                        barrier of a commit issued during the reset holds the SYNC
+                        back, each barrier within the ``wait_barrier`` bound
+reset_storm_a           13 constrained-random port resets under traffic, each
+                        placed in a frame's header window, past it, at its end,
+                        between frames, near a commit or on a sweep cycle, with
+                        exact correlator counters, a flush token per reset and a
+                        tick and order pair through the port after each one
+reset_storm_b           the same with another seed
+review                  restart generation, an order waiting on a retracted copy, and
+                        a fresh tick after an expired one
+map_commit              a commit that changes histogram maps in mid-interval
+pps                     ``pps_out`` at a whole second reached by a step, its width,
+                        and a ``pps_in`` edge detected in the apply cycle of a step
+sweep_race              twelve ticks that become reclaimable 1 to 6.5 ns before the
+                        sweeper reaches their bucket pair, each with four orders
+                        aimed at that cycle, exact EXPIRED and UNMATCHED and no sample
+random_a to c           constrained-random settings, scenario and frames, with a
+                        commit and a bank swap during the traffic
+ingress_64              line rate on every port with bursts of four commits, exact
+                        port counters, no overrun and no cut frame
+ingress_jumbo           9,216-byte ticks and orders among 64-byte frames with commit
+                        bursts while jumbo frames are in flight
+table_full              40 ticks on one bucket pair, exact TABLE_FULL, STASH_PEAK,
+                        EXPIRED after one sweep, and a refill after the sweep
+shapes                  non-IP ticks and orders with 0 to 2 VLAN tags, ICMP ticks,
+                        demoted non-IP ticks, IPv4 fragments and other L4 protocols
+ip_options              ICMP ticks with IPv4 options (IHL 6, 8 and 14) and 0 to 2
+                        VLAN tags in group 1, answered by TCP orders, so every sample
+                        depends on the payload offset behind the options
+sweep_wide              the sweep race with the four orders of each trial aimed from
+                        four cycles before the sweep cycle to three after it, 16
+                        trials
+sweep_hold              orders on a bucket pair placed 22 to 1 cycles before its sweep
+                        cycle, so that their operations hold the sweep issue, and
+                        three more aimed 1 to 3 cycles after it, 44 trials with exact
+                        SAMPLES, UNMATCHED and EXPIRED
+pps_epoch               ``pps_in`` detected from one cycle before a step's apply
+                        cycle to two cycles after it, over four forward and four
+                        backward steps, with CAP_U, CAP_W and CAP_EPOCH
+unaligned               one write and one read with address bits 1:0 set in every
+                        block, each port included, after traffic and a bank swap
+regmap                  every register address of ``sw/gsb_regs.h`` at the reduced
+                        sizes answers OKAY, and the words around the registers answer
+                        the error of the specification
+regmap_a to l           one read of every aligned word of one mapped block per run
+                        (blocks 0x0 to 0xB), OKAY exactly at the header addresses and
+                        the error of the specification with zero data elsewhere
+port_counters           frames with FCS, runt, code, preamble and oversize errors and
+                        gap error words on every port, each port with its own
+                        MAX_LENGTH, exact port and classifier counters
+irq_sources             each interrupt source of the control unit that ``top_sys``
+                        can raise, twice, seen in IRQ_STATUS and on ``irq``, masked by
+                        IRQ_ENABLE and cleared by writing 1
+rate                    a rate change armed in wall time, PPS captures before and
+                        after it against the programmed increments, then traffic
+                        timed at the new rate
+interval_swap           interval timer swaps across traffic, the spacing of the
+                        frozen intervals against INTERVAL_PERIOD, SWAPS, and every
+                        sample counted in exactly one interval
+wall_negative           steps that take W below -1 s and below 0, ``pps_out`` at both
+                        whole seconds, a step armed at a STEP_TIME below zero, the
+                        snapshot, CAP_U and CAP_W in two's complement
+no_map_swap             commits of ring thresholds and quantile fractions alone, one
+                        of them during a scan, keep the interval and are not held,
+                        then a MAP written with its own value swaps the banks
+map_commit_queued       a map commit written behind a command swap that waits for
+                        the scan of the bank frozen by a first command swap. The
+                        commit must be accepted, and COMMIT_LATENCY must read,
+                        within the map commit bound, the map swap must serve the
+                        waiting swap, and every sample must be counted once
+map_commit_interval     a map commit written during a scan while INTERVAL_PERIOD
+                        is half a scan, accepted within the map commit bound,
+                        and a shadow write right behind it that must be answered
+max_length_in_frame     MAX_LENGTH lowered from 9,216 to 1,518 with RX_ENABLE
+                        clear while a 3,356-byte tick arrives, which must end
+                        good and give its sample, and the frames after it
+                        judged by the new limit
+======================  =============================================================
 
 The ``backstep`` run sets the replicas back by holding ``clk_core`` low for
 600 cycles. A replica is set back only when it leads U by 256 ns or more at a
@@ -460,6 +472,57 @@ of source 1 is written with the value it holds, which must set MAP_DIRTY, and
 its commit must increment SWAPS and INTERVAL, flip ACTIVE_BANK, set SPLIT_GEN
 to the new generation and freeze the previous interval. A third burst is then
 checked against the model.
+
+The map commit bound is one scan (NUM_HISTS x 531 core cycles, 2,124 in the
+reduced build), plus the 64 cycles that the interface specification allows a
+map commit held by the scanner beyond it, plus the 35 cycles from the COMMIT
+write to T_c of a commit with a free slot and no hold. It is 2,223 core cycles
+in the reduced build and 17,091 at full size. Both map commit runs take the
+histogram count from CONFIG0.
+
+The ``map_commit_queued`` run waits for idle banks and sends 70 tick groups
+300 ns apart. After 1,500 core cycles a command swap freezes the first
+interval and starts a scan, and a quarter scan later a second command swap
+must show SWAP_PENDING. MAP of source 1 is then moved to histogram 2 and
+COMMIT is written, which must be answered OKAY. GENERATION is polled until it
+moves, which must happen within the bound, and COMMIT_LATENCY and
+COMMIT_LATENCY_MAX must not exceed it. Right after acceptance SWAP_PENDING
+must be clear and SPLIT_GEN must hold the new generation. After the traffic
+has drained, SWAPS and INTERVAL must have moved by two, FROZEN_INTERVAL must
+name the interval after the one active at the start, and COMMIT_COUNT must be
+one. The interval of the old map and the last interval must each match the
+model bin by bin.
+
+Both map commit runs poll FROZEN_INTERVAL every 24 cycles. Each frozen
+interval must follow the previous one by one, and a read of any other number
+fails the run. The COUNT of every histogram is read as soon as its interval
+is seen frozen, and the sums over all intervals must equal, per histogram,
+the samples that the map of their generation sends there, and in all the
+correlator's SAMPLES, the router's HIST_SAMPLES and the model's count. SWAPS
+must equal the intervals frozen, and SWAP_CONFLICTS must stay zero.
+
+The ``map_commit_interval`` run sets INTERVAL_PERIOD to half a scan, which
+starts a timer swap and its scan at once, and writes MAP and COMMIT an eighth
+of a scan later. A write of THRESHOLD 0 is issued on its own thread right
+after the COMMIT write. The commit must be accepted within the bound, and the
+threshold write must be answered within the bound plus 200 cycles for the
+classifier copy. An unanswered write ends the run, because it holds the
+write channel. Otherwise the traffic drains, the timer is turned off and a
+command swap closes the last interval. The run has a watchdog of 150,000 core
+cycles.
+
+The ``max_length_in_frame`` run sets MAX_LENGTH to 9,216 on every port with
+RX_ENABLE clear and sends a good 3,356-byte tick on port 0, with its order on
+port 4 after the tick. 150 ns after the tick's SOF the host writes
+CONTROL = 2, MAX_LENGTH = 1,518 and CONTROL = 3 to port 0, and the tick must
+still be on the wire when the last write is answered. The tick must end good,
+and its order must give one sample with the model's latency. A 1,518-byte
+and a 1,600-byte frame and a 64-byte tick, with its order on port 5, follow
+on port 0. Port 0 must count four frames, three of them good and one
+OVERSIZE, and the 1,600-byte frame adds the 1,520 bytes up to the end of the
+word in which it passed the limit. The probe EtherType is not changed during
+a frame in this run, because the words of a probe frame reach only the probe
+checker, whose stimulus and model belong to ``top_probe``.
 
 A histogram index at or past the reduced build's histogram count is expected
 to answer SLVERR, as the register map section of the interface specification
@@ -1467,8 +1530,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
        sample counted twice or lost
      - frozen interval numbers and spacing, SWAPS, counts over all
        intervals, frozen bins and statistics of each swap
-     - interval_swap, swap, map_commit, no_map_swap, random_a to c,
-       top_dma/basic
+     - interval_swap, swap, map_commit, no_map_swap, map_commit_queued,
+       map_commit_interval, random_a to c, top_dma/basic
    * - Requirements 4, ingress never stalls, histograms never drop, the DMA
        counts its drops
      - port counters with no overrun or cut, histogram counts, DROP_FULL and
@@ -1478,7 +1541,7 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Units, port front end
      - FRAMES, GOOD_FRAMES, BYTES and every error counter, MAX_LENGTH, gap
        errors
-     - port_counters, ingress_64, ingress_jumbo
+     - port_counters, ingress_64, ingress_jumbo, max_length_in_frame
    * - Units, time base
      - captures against the programmed rate, step offsets, CAP_U, CAP_W and
        CAP_EPOCH, ``pps_out`` timing and width, record wall time across a
