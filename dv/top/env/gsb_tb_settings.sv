@@ -4,24 +4,23 @@
 
 class gsb_settings_test extends gsb_corr_load_test;
 
-  // Scan and commit figures of the Interface Specification
-  localparam int HIST_BINS = 512;
+  // Scan and commit figures
+  localparam int HIST_BINS               = 512;
   localparam int SCAN_CYCLES_PER_BIN_ROW = 19;
-  localparam int SCAN_SLACK_CYCLES = 64;
-  localparam int FREE_SLOT_CYCLES = 35;
-  localparam int COMMIT_LEAD_CYCLES = 32;
+  localparam int SCAN_SLACK_CYCLES       = 64;
+  localparam int FREE_SLOT_CYCLES        = 35;
 
   // Testbench margins
-  localparam int BARRIER_ALLOWANCE = 200;
-  localparam int LATE_COMMIT_SCANS = 5;
-  localparam int SCAN_START_LIMIT = 400;
+  localparam int BARRIER_ALLOWANCE       = 200;
+  localparam int LATE_COMMIT_SCANS       = 5;
+  localparam int SCAN_START_LIMIT        = 400;
 
   // Port settings run
-  localparam int JUMBO_LIMIT = 9216;
-  localparam int STANDARD_LIMIT = 1518;
-  localparam int LONG_TICK_BYTES = 3356;
-  localparam int OVER_LIMIT_BYTES = 1600;
-  localparam realtime HOST_DELAY_NS = 150.0;
+  localparam int JUMBO_LIMIT             = 9216;
+  localparam int STANDARD_LIMIT          = 1518;
+  localparam int LONG_TICK_BYTES         = 3356;
+  localparam int OVER_LIMIT_BYTES        = 1600;
+  localparam realtime HOST_DELAY_NS      = 150.0;
 
   int      scan_cycles;
   int      frozen_seen;
@@ -145,9 +144,9 @@ class gsb_settings_test extends gsb_corr_load_test;
       env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_BANK1_INTERVAL), bank1);
       odd_frozen_reads++;
       if (odd_frozen_reads <= 8)
-        $display("cycle %0d: FROZEN_INTERVAL %0d after interval %0d, STATUS 0x%02h, BANK0_INTERVAL %0d, BANK1_INTERVAL %0d",
-                 core_cycle(), interval[15:0], last_interval, status[7:0], bank0[15:0],
-                 bank1[15:0]);
+        $display({"cycle %0d: FROZEN_INTERVAL %0d after interval %0d, STATUS 0x%02h, ",
+                  "BANK0_INTERVAL %0d, BANK1_INTERVAL %0d"}, core_cycle(), interval[15:0],
+                 last_interval, status[7:0], bank0[15:0], bank1[15:0]);
       return;
     end
     for (int h = 0; h < CFG_HISTS_TB; h++) begin
@@ -188,8 +187,8 @@ class gsb_settings_test extends gsb_corr_load_test;
     compare({what, ": router SWAPS against the frozen intervals"}, 64'(value - swaps_before),
             64'(frozen_seen));
     if (odd_frozen_reads != 0)
-      env.fail($sformatf("%s: FROZEN_INTERVAL read %0d times as neither the last nor the next interval",
-                         what, odd_frozen_reads));
+      env.fail($sformatf("%s: %0d reads of FROZEN_INTERVAL out of sequence", what,
+                         odd_frozen_reads));
     env.bus.rd(reg_addr(GSB_BLK_ROUTER, GSB_ROUTER_SWAP_CONFLICTS), value);
     compare({what, ": router SWAP_CONFLICTS"}, 64'(value), 0);
   endtask
