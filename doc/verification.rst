@@ -538,7 +538,8 @@ the 100 us age limit (1,563 units of 64 ns). The long case runs outside CI
 as ``make full_long`` on the same build, with 120 us of traffic from four
 distinct tick feeds, so that it reaches steady state over more than one age
 limit. Both require no table-full count, no ingress overrun and no lost
-tick, order or histogram count.
+tick, order or histogram count. The ``max_length_in_frame`` run of
+``top_sys`` also runs on this build, with the same checks.
 
 Cover points
 ============
