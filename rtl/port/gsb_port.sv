@@ -199,7 +199,9 @@ module gsb_port
   logic [LEN_W-1:0] max_length;
   logic [     15:0] probe_type;
 
-  // Quasi-static: changed only while the receiver is disabled
+  // Quasi-static. The receiver holds MAX_LENGTH and PROBE_ETHERTYPE from an
+  // accepted start to the frame end, so they may change once RX_ENABLE is
+  // clear.
   gsb_sync #(
       .WIDTH      (CFG_W),
       .RESET_VALUE({1'b0, 1'b0, LEN_W'(1518), ETH_PROBE_DFLT})
@@ -471,6 +473,34 @@ module gsb_port
 
   a_replica_always_ready :
   assert property (@(posedge clk_port) disable iff (!port_rst_n) replica_ready);
+
+  // The settings bits may resolve a port cycle apart. RX_ENABLE and the
+  // settings it guards must change at least three core cycles apart, so a
+  // start accepted next to a write sees every bit settled.
+  logic              rx_enable_seen_q;
+  logic [LEN_W+15:0] guarded_seen_q;
+  logic              enable_change;
+  logic              guarded_change;
+  logic [       1:0] enable_recent_q;
+  logic [       1:0] guarded_recent_q;
+
+  assign enable_change  = rx_enable_core != rx_enable_seen_q;
+  assign guarded_change = {max_length_core, probe_type_core} != guarded_seen_q;
+
+  always_ff @(posedge clk_core) begin
+    rx_enable_seen_q <= rx_enable_core;
+    guarded_seen_q   <= {max_length_core, probe_type_core};
+    enable_recent_q  <= {enable_recent_q[0], enable_change};
+    guarded_recent_q <= {guarded_recent_q[0], guarded_change};
+  end
+
+  a_settings_apart_from_enable :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      guarded_change |-> !enable_change && enable_recent_q == '0);
+
+  a_enable_apart_from_settings :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      enable_change |-> guarded_recent_q == '0);
 
   a_no_transfer_in_reset :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)

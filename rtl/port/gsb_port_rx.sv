@@ -130,6 +130,8 @@ module gsb_port_rx
   // --------------------------------------------------------------------------
   // Frame state machine
   // --------------------------------------------------------------------------
+  logic      [  LEN_W-1:0] frame_max_length_q;
+  logic      [       15:0] frame_probe_type_q;
   rx_state_e               state_q;
   rx_state_e               state_next;
   logic      [INDEX_W-1:0] index_q;
@@ -159,7 +161,7 @@ module gsb_port_rx
 
     count                            = BYTE_CNT_W'(first_r);
     sum                              = length_q + LEN_W'(count);
-    oversize                         = sum > max_length;
+    oversize                         = sum > frame_max_length_q;
     end_here                         = (first_r != J_W'(LANES)) || oversize;
 
     end_fields.last                  = end_here;
@@ -238,6 +240,18 @@ module gsb_port_rx
     end
   end
 
+  // Settings of the frame, taken at its accepted start. The host may change
+  // them once RX_ENABLE is clear, while this frame is still arriving.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_max_length_q <= '0;
+      frame_probe_type_q <= '0;
+    end else if (item_next.kind == ITEM_START) begin
+      frame_max_length_q <= max_length;
+      frame_probe_type_q <= probe_type;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Item pipeline: end resolution, CRC and timestamp
   // --------------------------------------------------------------------------
@@ -260,6 +274,7 @@ module gsb_port_rx
   logic                       crc_residue_ok;
   logic                       residue_ok_g;
   logic                       bad_fcs_g;
+  logic                       probe_match_e;
 
   always_comb begin
     item_d_resolved = item_d;
@@ -271,17 +286,22 @@ module gsb_port_rx
     end
   end
 
+  // The probe EtherType is compared at stage d, one stage ahead of its use. A
+  // start just after a short frame takes its own settings before the second
+  // word of that frame reaches stage e.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      item_d <= '0;
-      item_e <= '0;
-      item_f <= '0;
-      item_g <= '0;
+      item_d        <= '0;
+      item_e        <= '0;
+      item_f        <= '0;
+      item_g        <= '0;
+      probe_match_e <= 1'b0;
     end else begin
-      item_d <= item_next;
-      item_e <= item_d_resolved;
-      item_f <= item_e;
-      item_g <= item_f;
+      item_d        <= item_next;
+      item_e        <= item_d_resolved;
+      item_f        <= item_e;
+      item_g        <= item_f;
+      probe_match_e <= {item_d.data[39:32], item_d.data[47:40]} == frame_probe_type_q;
     end
   end
 
@@ -367,8 +387,7 @@ module gsb_port_rx
   assign bad_fcs_g = item_g.kind == ITEM_DATA && item_g.terminated && !residue_ok_g;
 
   assign probe_e = item_e.kind == ITEM_DATA && item_e.index == INDEX_W'(1) &&
-                   item_e.bytes >= BYTE_CNT_W'(6) &&
-                   {item_e.data[39:32], item_e.data[47:40]} == probe_type;
+                   item_e.bytes >= BYTE_CNT_W'(6) && probe_match_e;
 
   assign gap_total = (gap_count_q == '1) ? gap_count_q : gap_count_q + GAP_ERR_W'(item_g.gap);
   assign room = rec_free >= REC_CW'(ROOM);
@@ -474,6 +493,10 @@ module gsb_port_rx
 `ifndef SYNTHESIS
   a_no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> !rec_full);
+
+  a_settings_held_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q != RX_IDLE |-> item_next.kind != ITEM_START);
 
   a_start_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pre_r |-> state_q == RX_IDLE);
