@@ -55,10 +55,16 @@ Clock-domain crossings
 Besides the three asynchronous FIFOs of each port, only single status bits
 (replica lock, SYNC seen) and the port's static settings cross between
 domains, each bit through a synchronizer of two flops. The settings bits are
-not sampled together, which is safe because static settings are changed only
-while their function is disabled (see Configuration, commit and
-generations). A FIFO passes its gray-coded pointers through synchronizers
-and is read by the other domain directly from its storage.
+not sampled together and can resolve one port cycle apart. Static settings
+are changed only while their function is disabled (see Configuration, commit
+and generations). The receiver takes MAX_LENGTH and PROBE_ETHERTYPE from the
+synchronizers at an accepted start character and holds them to the frame end.
+Every bit has settled by then, because these two settings and ``RX_ENABLE``
+change at least three core cycles apart, which is more than one port period
+plus the 2.083 ns allowed between bits. The AXI4-Lite slave issues one access
+at a time, so its writes reach a port at least four core cycles apart. A FIFO
+passes its gray-coded pointers through synchronizers and is read by the other
+domain directly from its storage.
 
 The crossings are timed against the constraints below. A crossing that
 misses them is corrected in the RTL.

@@ -1151,6 +1151,20 @@ token must be offered within 5 core clock edges of the release. The run
 which must be received and counted with a good verdict, then sends frames
 that must be refused without a window, a count or a gap error.
 
+The run ``port_rx/settings_in_frame`` follows the host procedure for a
+setting (``RX_ENABLE`` clear, write, ``RX_ENABLE`` set) inside a frame. It
+lowers MAX_LENGTH from 9216 to 1518 about 150 ns into a good 3,356-byte
+frame, and changes PROBE_ETHERTYPE from 0x88B5 to 0x1234 inside a 1,500-byte
+probe frame. Both frames must end good with the values they started with (no
+OVERSIZE count, 188 probe words), and the frames after them, in every start
+lane and back to back, must be judged with the new values. The run
+``port_rx/probe_type_edge`` issues the same writes 0 to 6 port cycles after
+the start word of a 200-byte probe frame, 28 times, so that the new
+EtherType can reach the port before the frame's second word. An accepted
+frame must give a good verdict and its 25 probe words, and a refused one
+nothing. The run fails unless both cases occur and at least one accepted
+frame saw the change within four port cycles of its start.
+
 The run ``port_overrun/marker_refused_start`` holds the window lane while
 minimum frames arrive back to back, so the record FIFO refuses their STARTs
 for room, and places a T_c inside the stream (two T_c 2 ns apart in the later

@@ -12,7 +12,9 @@ Each port front end owns 1 KiB of block ``BLK_PORT`` (byte base 0x20000).
 Port p starts at 0x20000 + p x 0x400, and the offsets below are relative to
 that start. The block has no shadow registers, because the port settings are
 static. The maximum length and the probe EtherType may only be changed while
-``RX_ENABLE`` is clear.
+``RX_ENABLE`` is clear. A frame is judged to its end with the MAX_LENGTH and
+PROBE_ETHERTYPE in force at its accepted start character, so a frame still
+arriving when they are changed keeps the values it started with.
 
 The registers of one port are listed in the following table.
 

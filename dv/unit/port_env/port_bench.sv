@@ -310,6 +310,9 @@ module port_bench;
   bit                  m_enable = 1;
   int                  m_max = 1518;
   logic         [15:0] m_probe_type = ETH_PROBE_DFLT;
+  // Settings in force at the accepted start of the current frame
+  int                  m_frame_max;
+  logic         [15:0] m_frame_probe_type;
   logic         [ 7:0] m_tag = 0;
   logic         [ 7:0] m_gen = 0;
   // Commits announced to the port and not yet reached, oldest first
@@ -352,7 +355,7 @@ module port_bench;
     e.start_in_frame = start_in_frame;
     e.runt           = terminated && length < 64;
     e.bad_fcs        = terminated && length > 0 && crc_of(m_bytes, length) != CRC_RESIDUE;
-    probe            = length >= 14 && {m_bytes[12], m_bytes[13]} == m_probe_type;
+    probe            = length >= 14 && {m_bytes[12], m_bytes[13]} == m_frame_probe_type;
 
     w                = '0;
     w.port           = PORT;
@@ -440,6 +443,8 @@ module port_bench;
               m_pre_count = 0;
               m_pre_ok    = 1;
               m_oversize  = 0;
+              m_frame_max = m_max;
+              m_frame_probe_type = m_probe_type;
               m_bytes.delete();
               m_sof.u      = now.u + TIME_W'(LANE_OFFSET[lane]);
               m_sof.epoch  = now.epoch;
@@ -480,7 +485,7 @@ module port_bench;
             end
           end else begin
             m_bytes.push_back(b);
-            if (m_bytes.size() > m_max) m_oversize = 1;
+            if (m_bytes.size() > m_frame_max) m_oversize = 1;
             if (m_oversize && (m_bytes.size() % 8) == 0) begin
               model_end(0, 0, 0);
               m_state = M_DISC;

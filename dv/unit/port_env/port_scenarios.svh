@@ -1636,6 +1636,222 @@
     finish_run(1);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Settings changed while a frame arrives
+  // --------------------------------------------------------------------------
+  // The host procedure: RX_ENABLE clear, new value, RX_ENABLE set. A frame
+  // is judged with the MAX_LENGTH and PROBE_ETHERTYPE in force at its
+  // accepted start, the frames after it with the new values.
+  localparam logic [15:0] PROBE_TYPE_OTHER = 16'h1234;
+
+  task automatic change_setting(int offset, logic [31:0] value);
+    reg_write(R_CONTROL, 32'h2);
+    m_enable = 0;
+    reg_write(offset, value);
+    if (offset == R_MAX_LENGTH) m_max = value;
+    else m_probe_type = value[15:0];
+    reg_write(R_CONTROL, 32'h3);
+    repeat (10) @(posedge clk_port);
+    m_enable = 1;
+  endtask
+
+  task automatic read_moves(output logic [31:0] good, output logic [31:0] oversize);
+    reg_read(R_GOOD_LO, good);
+    reg_read(R_OVERSIZE, oversize);
+  endtask
+
+  task automatic run_settings_in_frame();
+    logic [31:0] good;
+    logic [31:0] oversize;
+    logic [31:0] good_after;
+    logic [31:0] oversize_after;
+    int          pwords;
+    sync_port(8'd60);
+    set_max_length(9216);
+    for (int i = 0; i < 6; i++) send_frame($urandom_range(300, 64), pick_type(30));
+    wait_drained();
+    read_moves(good, oversize);
+
+    // A 3,356-byte tick, MAX_LENGTH set to 1518 about 150 ns after its SOF
+    send_frame(3356, ETH_IPV4);
+    repeat (58) @(posedge clk_port);
+    if (stim.q.size() < 8 * 300) fail("the tick is not in progress at the MAX_LENGTH change");
+    change_setting(R_MAX_LENGTH, 1518);
+    wait_drained();
+    read_moves(good_after, oversize_after);
+    if (good_after != good + 1 || oversize_after != oversize)
+      fail($sformatf("tick: GOOD_FRAMES +%0d OVERSIZE +%0d, expected +1 and +0",
+                     good_after - good, oversize_after - oversize));
+
+    // Frames after the change see 1518, in every lane and back to back
+    read_moves(good, oversize);
+    for (int lane = 0; lane < 8; lane++) begin
+      align_to(lane);
+      send_frame(1518, ETH_IPV4);
+      send_frame(1519, ETH_IPV4);
+    end
+    send_frame(3356, ETH_IPV4);
+    wait_drained();
+    read_moves(good_after, oversize_after);
+    if (good_after != good + 8 || oversize_after != oversize + 9)
+      fail($sformatf("after the change: GOOD_FRAMES +%0d OVERSIZE +%0d, expected +8 and +9",
+                     good_after - good, oversize_after - oversize));
+
+    // A 1,500-byte probe frame, PROBE_ETHERTYPE changed while it arrives.
+    // Every word of it goes to the probe lane.
+    pwords = pwords_received;
+    send_frame(1500, ETH_PROBE_DFLT);
+    repeat (40) @(posedge clk_port);
+    if (stim.q.size() < 8 * 100) fail("the probe frame is not in progress at the change");
+    change_setting(R_PROBE_TYPE, PROBE_TYPE_OTHER);
+    wait_drained();
+    if (pwords_received - pwords != 188)
+      fail($sformatf("probe frame: %0d probe words, expected 188", pwords_received - pwords));
+
+    // The next frames are judged with the new EtherType
+    pwords = pwords_received;
+    send_frame(300, PROBE_TYPE_OTHER);
+    send_frame(300, ETH_PROBE_DFLT);
+    align_to(5);
+    send_frame(200, PROBE_TYPE_OTHER);
+    wait_drained();
+    if (pwords_received - pwords != 38 + 25)
+      fail($sformatf("after the change: %0d probe words, expected 63", pwords_received - pwords));
+    finish_run();
+  endtask
+
+  // A probe frame whose start is accepted in the last port cycles before
+  // the RX_ENABLE clear arrives, with PROBE_ETHERTYPE changed right after.
+  // The change then reaches the port before the frame's second word. Whether
+  // a start that close to the write is accepted is left open, so each trial
+  // is checked on what came out. The lockstep model is held meanwhile.
+  localparam int EDGE_LENGTH = 200;
+  localparam int EDGE_WORDS = EDGE_LENGTH / 8;
+
+  bit          edge_watch = 0;
+  int          edge_windows;
+  int          edge_verdicts;
+  int          edge_good;
+  int          edge_pwords;
+  int          edge_eofs;
+  int          edge_accept_cycle;
+  int          edge_change_cycle;
+  int          edge_port_cycle = 0;
+  logic [15:0] edge_type_seen;
+
+  always @(posedge clk_core) begin
+    if (edge_watch && rst_core_n) begin
+      if (win_valid && win_ready && !win.marker) edge_windows++;
+      if (vrd_valid && vrd_ready && vrd.kind == VERDICT_END) begin
+        edge_verdicts++;
+        if (vrd.good) edge_good++;
+      end
+      if (pword_valid) begin
+        edge_pwords++;
+        if (pword.eof) edge_eofs++;
+      end
+    end
+  end
+
+  // Port cycles of the accepted start and of the change as the receiver
+  // sees them, used only to show that the sweep reached the close case
+  always @(posedge clk_port) begin
+    edge_port_cycle++;
+    if (edge_watch) begin
+      if (u_dut.u_rx.pre_r && u_dut.rx_enable) edge_accept_cycle = edge_port_cycle;
+      if (u_dut.probe_type != edge_type_seen && edge_change_cycle < 0)
+        edge_change_cycle = edge_port_cycle;
+    end
+  end
+
+  task automatic run_probe_type_edge();
+    logic [15:0] current;
+    logic [15:0] next;
+    logic [31:0] frames;
+    logic [31:0] frames_after;
+    int          accepted = 0;
+    int          refused = 0;
+    int          close = 0;
+    sync_port(8'd70);
+    for (int i = 0; i < 6; i++) send_frame($urandom_range(300, 64), pick_type(30));
+    wait_drained();
+    check_accounting();
+    reg_read(R_FRAMES_LO, frames);
+
+    model_hold = 1'b1;
+    checking   = 0;
+    current    = ETH_PROBE_DFLT;
+    for (int round = 0; round < 4; round++) begin
+      for (int delay = 0; delay <= 6; delay++) begin
+        next              = (current == ETH_PROBE_DFLT) ? PROBE_TYPE_OTHER : ETH_PROBE_DFLT;
+        edge_windows      = 0;
+        edge_verdicts     = 0;
+        edge_good         = 0;
+        edge_pwords       = 0;
+        edge_eofs         = 0;
+        edge_accept_cycle = -1;
+        edge_change_cycle = -1;
+        edge_type_seen    = current;
+        edge_watch        = 1;
+
+        // The start word is driven at the next port edge
+        repeat ($urandom_range(3, 0)) @(posedge clk_core);
+        @(negedge clk_port);
+        send_frame(EDGE_LENGTH, current);
+        @(posedge clk_port);
+        repeat (delay) @(posedge clk_port);
+        reg_write(R_CONTROL, 32'h2);
+        reg_write(R_PROBE_TYPE, 32'(next));
+        reg_write(R_CONTROL, 32'h3);
+        while (stim.q.size() != 0) @(posedge clk_port);
+        repeat (300) @(posedge clk_port);
+        edge_watch = 0;
+
+        if (edge_windows == 0) begin
+          refused++;
+          if (edge_verdicts != 0 || edge_pwords != 0)
+            fail($sformatf("delay %0d: refused frame left %0d verdicts and %0d probe words",
+                           delay, edge_verdicts, edge_pwords));
+        end else begin
+          accepted++;
+          if (edge_change_cycle >= 0 && edge_change_cycle - edge_accept_cycle <= 4) close++;
+          if (edge_windows != 1 || edge_verdicts != 1 || edge_good != 1)
+            fail($sformatf("delay %0d: %0d windows, %0d verdicts, %0d good, expected one each",
+                           delay, edge_windows, edge_verdicts, edge_good));
+          if (edge_pwords != EDGE_WORDS || edge_eofs != 1)
+            fail($sformatf(
+                 "delay %0d: %0d probe words with %0d ends, expected %0d and 1 for EtherType %h",
+                 delay, edge_pwords, edge_eofs, EDGE_WORDS, current));
+        end
+        current = next;
+      end
+    end
+    $display("probe EtherType edge: %0d accepted (%0d with the change within 4 port cycles), %0d refused",
+             accepted, close, refused);
+    if (close == 0) fail("no accepted frame saw the change reach the port before its second word");
+    if (refused == 0) fail("the sweep refused no frame, so it did not reach the RX_ENABLE edge");
+
+    // Back in the model: the accepted frames advanced the tag and counters
+    reg_read(R_FRAMES_LO, frames_after);
+    if (frames_after - frames != accepted)
+      fail($sformatf("FRAMES +%0d over the sweep, %0d frames accepted", frames_after - frames,
+                     accepted));
+    m_tag = m_tag + 8'(accepted);
+    m_counts.frames += accepted;
+    m_counts.good += accepted;
+    m_counts.bytes += accepted * EDGE_LENGTH;
+    m_probe_type = current;
+    model_hold = 1'b0;
+    checking = 1;
+    restart_accounting();
+
+    // The frames after the sweep are judged with the EtherType last written
+    for (int i = 0; i < 10; i++) begin
+      send_frame($urandom_range(300, 64), ($urandom_range(1, 0) != 0) ? current : ETH_IPV4);
+    end
+    finish_run();
+  endtask
+
   // Core reset alone with entries in the frame-record FIFO
   task automatic run_core_reset();
     logic [31:0] rdata;
@@ -1840,6 +2056,8 @@
       "preamble_cut_b2b":    run_preamble_cut_b2b();
       "marker_refused_start": run_marker_refused_start();
       "reset_status":        run_reset_status();
+      "settings_in_frame":   run_settings_in_frame();
+      "probe_type_edge":     run_probe_type_edge();
       default:               fail({"unknown scenario ", name});
     endcase
   endtask
