@@ -67,7 +67,8 @@ quantile (0 to 3) and b the bin (0 to 511).
      - FROZEN_INTERVAL
      - RO
      - 0
-     - [15:0] interval number of the frozen bank
+     - [15:0] interval number of the frozen bank. Reads 0 while FROZEN_VALID
+       is clear.
    * - 0x0400 + (4h + k) * 4
      - QUANTILE_RESULT
      - RO

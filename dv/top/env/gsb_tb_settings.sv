@@ -139,6 +139,10 @@ class gsb_settings_test extends gsb_corr_load_test;
     env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_FROZEN_INTERVAL), interval);
     if ((status & GSB_HIST_STATUS_FROZEN_VALID) == 0 || int'(interval[15:0]) == last_interval)
       return;
+
+    // FROZEN_INTERVAL reads 0 while no bank is frozen, which a swap issued
+    // between the two reads brings about
+    if (interval[15:0] == 16'h0 && ((last_interval + 1) & 16'hFFFF) != 0) return;
     if (int'(interval[15:0]) != ((last_interval + 1) & 16'hFFFF)) begin
       env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_BANK0_INTERVAL), bank0);
       env.bus.rd(reg_addr(GSB_BLK_HIST, GSB_HIST_BANK1_INTERVAL), bank1);
