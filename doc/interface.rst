@@ -600,10 +600,13 @@ widths, so A is not after B when (B - A) modulo 2^n is below 2^(n-1).
   limit of the tick's group in its generation, in 64 ns units (15 bits, up to
   2.09 ms). The deadline is fixed at insert.
 * The deadline has passed at time X when d64(X) is not before the deadline.
-* A way is reclaimable when its deadline plus the guard (64 units, 4.1 us,
-  more than a 9,216-byte frame plus pipeline delay) has passed at the core's
-  current U. Every operation frees reclaimable ways of the buckets it
-  touches in its own write-back, and an insert treats them as empty. A sweeper
+* A way is reclaimable when its deadline and its deadline plus the guard
+  (64 units, 4.1 us, more than a 9,216-byte frame plus pipeline delay) have
+  both passed at the core's current U. The first test is needed because the
+  deadline plus the guard of an age limit above 32,703 units lies more than
+  half the serial range after the tick. Every operation frees reclaimable
+  ways of the buckets it touches in its own write-back, and an insert treats
+  them as empty. A sweeper
   visits one bucket pair per bank every 64 core cycles and the stash, and
   frees what other operations left.
 * A freed VALID entry whose matched flag is clear is counted as an expired

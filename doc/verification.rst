@@ -1224,6 +1224,13 @@ corr_table/mark_behind    an order of port 6 waits on a tick of port 0 (1 us age
                           took a long tick with an earlier SOF. The order must
                           count as unmatched and the tick as expired, with the
                           samples and counters of the model of the marks
+corr_table/age_top        age limits of 32,767, 32,740 and 32,704 units, each with
+                          a tick answered by three orders 1.0 to 1.6 us later
+                          and an unmatched tick, and for 32,767 a tick sent to
+                          the stash by eight others on its bucket pair. Every
+                          order must give its sample, nothing may expire within
+                          2 ms, and the unmatched ticks must count in EXPIRED
+                          once their deadline plus the guard has passed
 ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
                           clear and their commit is accepted within 64 cycles
                           while the scanner is busy, a write of its own value to

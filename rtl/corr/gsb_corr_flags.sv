@@ -135,7 +135,10 @@ module gsb_corr_flags
       match_key = match_key && (st.group == op.group);
       is_valid = st.state == ENTRY_VALID;
       is_pending = st.state == ENTRY_PENDING;
-      reclaim = is_valid && passed64(now64, st.deadline + DEADLINE_W'(GUARD64));
+      // The deadline itself must have passed too, because the guard takes an
+      // age limit near its top past half the serial range of the compare.
+      reclaim = is_valid && passed64(now64, st.deadline) &&
+          passed64(now64, st.deadline + DEADLINE_W'(GUARD64));
       stale = is_pending &&
           passed64(now64, time64(TICK_TIME_W'(st.tick_time)) + DEADLINE_W'(STALE64));
       present = (is_valid && !reclaim) || (is_pending && !stale);

@@ -313,7 +313,8 @@ module corr_env
     foreach (keys[i]) begin
       m_entry_t e;
       e = table_m[keys[i]];
-      if (e.state == M_VALID && passed(n64, e.deadline + 16'(GUARD64))) begin
+      if (e.state == M_VALID && passed(n64, e.deadline) && passed(n64, e.deadline + 16'(GUARD64)))
+      begin
         if (!e.matched) c_expired++;
         m_del(keys[i]);
       end else if (e.state == M_PENDING && passed(n64, d64(e.t16) + 16'(2 * GUARD64))) begin
@@ -1244,7 +1245,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 37;
+  localparam int NUM_CASES = 40;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1284,7 +1285,10 @@ module corr_env
         "wait on a tick whose mark was taken",
         "step back with every retry slot taken",
         "step back ahead of a tick whose mark was taken",
-        "step back behind a tick whose mark was taken"
+        "step back behind a tick whose mark was taken",
+        "age limits at the top of the range",
+        "age limits at the top, 2 ms",
+        "age limits at the top, expiry"
     };
     return names[c];
   endfunction
@@ -1696,6 +1700,39 @@ module corr_env
         add_frame(0, 0, k5, 2, t0 + 1500 * NS16, 64, 1, 0, 2'd0, 1'b0, 4 * US16);
         add_frame(0, 0, k6, 2, t0 + 1700 * NS16, 9000, 1, 0, 2'd0, 1'b0, 4 * US16);
       end
+      // Age limits of 32,767, 32,740 and 32,704 units (groups 6 to 8): the
+      // reclaim point lies past half the 16-bit serial range after the tick,
+      // so it must not read as passed. Three orders per tick, one unmatched
+      // tick per group, and a tick of group 6 sent to the stash by eight
+      // fillers on its bucket pair. Nothing expires in the first 2 ms.
+      37: begin
+        bit [63:0] k_stash;
+        int ages[3] = '{32767, 32740, 32704};
+        for (int g = 0; g < 3; g++) add_commit(t0 + longint'(g) * NS16, 6 + g, 1, ages[g], 0);
+        for (int g = 0; g < 3; g++) begin
+          bit [63:0] k_tick, k_lone;
+          longint unsigned tb;
+          k_tick = new_key();
+          k_lone = new_key();
+          tb = t0 + 100 * NS16 + longint'(g) * 5 * US16;
+          add_frame(0, 0, k_tick, 6 + g, tb, 64, 1);
+          add_frame(0, 1, k_lone, 6 + g, tb + 200 * NS16, 64, 1);
+          add_frame(1, 4, k_tick, 6 + g, tb + 1000 * NS16, 64, 1);
+          add_frame(1, 5, k_tick, 6 + g, tb + 1300 * NS16, 64, 1);
+          add_frame(1, 6, k_tick, 6 + g, tb + 1600 * NS16, 64, 1);
+        end
+        k_stash = new_key();
+        for (int i = 0; i < 2 * WAYS; i++) begin
+          bit [63:0] k;
+          k = {k_stash[63:40] + 24'(i + 1), k_stash[39:0]};
+          add_frame(0, i % 4, k, 6, t0 + 20 * US16 + longint'(i) * 100 * NS16, 64, 1);
+        end
+        add_frame(0, 0, k_stash, 6, t0 + 22 * US16, 64, 1);
+        add_frame(1, 7, k_stash, 6, t0 + 23 * US16, 64, 1);
+        add_simple(EV_IDLE, t0 + 30 * US16, 0, 1000 * US16);
+      end
+      38: add_simple(EV_IDLE, now16 + 10 * NS16, 0, 1000 * US16);
+      39: add_simple(EV_IDLE, now16 + 10 * NS16, 0, 200 * US16);
       13: random_traffic(frames_total);
       15: add_simple(EV_IDLE, now16 + 100 * NS16, 0, 300 * US16);
       default: ;
