@@ -232,9 +232,10 @@ and its registers, C34 from a reading of ring retirement after a coarse
 set of a port replica, C35 from an analysis of waits between rings
 after such a set, C36 from a review of the sample router and the
 histogram engine against their chapters, C37 from a second review of the
-probe generator and checker, and C38 to C42 from reviews of the port, the
-classifier, the commit logic and the record DMA against their chapters. Each
-fix of C1 to C3, C5, C6, C17 to C22 and C24 to C42 has a test that failed on
+probe generator and checker, C38 to C42 from reviews of the port, the
+classifier, the commit logic and the record DMA against their chapters, and
+C43 and C44 from top-level runs written from the interface specification. Each
+fix of C1 to C3, C5, C6, C17 to C22 and C24 to C44 has a test that failed on
 the earlier design. C4 needed no fix, and for
 C7 to C16 and C23 the test or run named covers the case in the present
 design. The cases are listed below.
@@ -791,6 +792,33 @@ design. The cases are listed below.
        which also clears the moderation state.
      - Unit test ``dma`` (run ``moderation_disable``), which failed on the
        earlier design with four errors.
+   * - C43
+     - A group with an age limit above 32,703 units. The reclaim point, the
+       deadline plus the guard, lies more than half the 16-bit serial range
+       after the tick, so the reclaim compare read it as passed at once and
+       the order's own lookup freed the VALID tick. The order counted as
+       unmatched.
+     - serious
+     - A way or stash entry is reclaimable only when its deadline has passed
+       as well as its deadline plus the guard.
+     - Unit test ``corr_table`` (run ``age_top``), which failed on the
+       earlier design with 7 of 10 samples missing.
+   * - C44
+     - Orders for one key at line rate, 64-byte frames on one port or on
+       four. Every operation waited while any operation in the pipeline used
+       its buckets, so operations on one bucket pair issued once in P + 1
+       cycles, and an order (lookup and order commit) took 16 cycles at full
+       size against a frame every 12.9 cycles. The bank queue filled, the
+       intake waited past its budget of 20 cycles and port record FIFOs
+       overflowed.
+     - serious
+     - Only inserts, tick commits and retracts hold their buckets, up to
+       their write-back. The write-backs of other operations are forwarded
+       as state and matched flags to the later operations on the same rows,
+       so operations on one bucket pair issue one per cycle.
+     - Unit tests ``corr_table`` and ``corr_full`` (runs ``one_key`` and
+       ``one_key4``), which failed on the earlier design with descriptors
+       up to 52 us behind the line rate and waits of up to 78 cycles.
 
 Specification review
 ====================

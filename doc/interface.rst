@@ -702,14 +702,30 @@ Bank pipeline and result queue
 
 Each bank issues at most one operation per core cycle, taken from its queue
 or, once every 64 core cycles, from the sweeper. An operation is issued when
-no operation in the pipeline uses either of its buckets, no write-back holds
-the sub-array it reads, and a result credit is free. It then passes P = L + 4
-stages up to its write-back, where L is the number of levels of the
-four-input selection tree over the 2W + S slots of a bucket pair and the
-stash (W ways a half, S stash entries). Lookups and order commits leave a
-result in the bank's result queue. The merge takes one result per core cycle
-from the four banks in round-robin order, and takes a result that carries a
-sample only while the sample FIFO has room for it.
+no insert, tick commit or retract that uses either of its buckets is in the
+pipeline short of its write-back, no write-back holds the sub-array it reads,
+and a result credit is free. It then passes P = L + 4 stages up to its
+write-back, where L is the number of levels of the four-input selection tree
+over the 2W + S slots of a bucket pair and the stash (W ways a half, S stash
+entries). Lookups and order commits leave a result in the bank's result
+queue. The merge takes one result per core cycle from the four banks in
+round-robin order, and takes a result that carries a sample only while the
+sample FIFO has room for it.
+
+A lookup, an order commit or a sweep changes only the state and the matched
+flag of stored ticks, so the next operation on its buckets is issued in the
+following cycle. Every write-back is forwarded to the later operations in the
+pipeline that read the same row, as the state and matched flag of each of its
+ways, and a matched flag that a write-back sets in the stash is forwarded in
+the same way. Such an operation keeps the candidates and the earliest
+candidate that it found in the table as read, and decides and writes back
+with the forwarded state and matched flags. It does not free or count as
+expired a way that a forwarded write-back has freed. An operation issued in
+the cycle of a write-back to the row it reads takes the written row, because
+that write-back holds the sub-array. Operations on one bucket pair are
+therefore issued one per core cycle, except that an operation after an
+insert, tick commit or retract on the same buckets is issued P cycles
+after it at the earliest.
 
 Every issued operation holds one credit of the result queue from its issue
 until the merge takes its result, or until its write-back when it gives no

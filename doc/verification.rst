@@ -581,9 +581,9 @@ classifier one per cycle, and the wait would otherwise be counted in the
 latency of every port but the first.
 
 The ``late`` bins need a sweep that is issued after its cycle. A sweep is
-issued only when no operation in the bank pipeline uses its bucket pair, so an
-operation on the pair issued in the last few cycles before the sweep cycle
-holds the sweep, and the sweeper is still on the pair one or two cycles later.
+held while an insert, tick commit or retract on its bucket pair is in the bank
+pipeline short of its write-back, and the sweeper is then still on the pair
+one or two cycles later. Lookups and order commits do not hold it.
 Each order gives two operations on its pair, the lookup when its descriptor is
 taken and the order commit after its verdict. The specification does not give
 the delay from the descriptor to either issue, so the ``sweep_hold`` run
@@ -1231,6 +1231,14 @@ corr_table/age_top        age limits of 32,767, 32,740 and 32,704 units, each wi
                           order must give its sample, nothing may expire within
                           2 ms, and the unmatched ticks must count in EXPIRED
                           once their deadline plus the guard has passed
+corr_table/one_key        a committed tick, then 2,000 back-to-back 64-byte orders
+                          for its key on one port (one every 26.88 ns), and in
+                          run ``one_key4`` 500 on each of four ports (0.62
+                          operations per cycle on one bucket pair). Every order
+                          must give its sample, the counters and each bank's
+                          BANK_OPS less its sweeps must equal the model's, and no
+                          descriptor or verdict may wait more than 20 core cycles
+                          at the intake. ``corr_full`` has the same two runs
 ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
                           clear and their commit is accepted within 64 cycles
                           while the scanner is busy, a write of its own value to

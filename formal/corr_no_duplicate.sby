@@ -9,25 +9,24 @@
 # Task two_ways has two, which adds a second level to the selection tree and
 # a choice of free way.
 #
-# Every key of the harness maps to right bucket 0, so the interlock
-# serializes all operations, and each one holds the bucket pair from its
-# issue to the issue of the next, six cycles with one way and seven with two.
-# The first operation issues in cycle 3 and is checked as the second one
-# issues against the row it wrote. Clocked assertions and covers are sampled
-# one cycle late in this flow. A duplicate resolution needs two inserts and
-# two tick commits of one key, so the first one is checked at step 28 with
-# one way and step 32 with two (both reached by corr_no_duplicate_cover), and
-# the bounds of 29 and 33 hold it and run every operation before it through
-# the whole pipeline. The sweeper first issues in cycle 64, outside both
-# bounds.
+# Every key of the harness maps to right bucket 0. An insert, tick commit or
+# retract holds the bucket pair up to its write-back, five cycles with one way
+# and six with two, and a lookup or order commit is followed in the next
+# cycle, its write-back forwarded. The first operation issues in cycle 3.
+# Clocked assertions and covers are sampled one cycle late in this flow. A
+# duplicate resolution needs two inserts and two tick commits of one key, so
+# the first one is checked at step 25 with one way and step 29 with two (both
+# reached by corr_no_duplicate_cover), and the bounds of 27 and 31 hold it
+# and run every operation before it through the whole pipeline. The sweeper
+# first issues in cycle 64, outside both bounds.
 [tasks]
 one_way
 two_ways
 
 [options]
 mode bmc
-one_way: depth 29
-two_ways: depth 33
+one_way: depth 27
+two_ways: depth 31
 timeout 900
 
 [engines]

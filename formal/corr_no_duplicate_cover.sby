@@ -2,7 +2,7 @@
 # corr_no_duplicate_cover.sby : reachability of the correlator check
 # ============================================================================
 # An order matched to a committed tick and the first duplicate resolution
-# are reached at steps 22 and 28 with one way a half, and at steps 25 and 32
+# are reached at steps 20 and 25 with one way a half, and at steps 23 and 29
 # with two, inside the bounds of corr_no_duplicate. The one-level selection
 # tree of one way leaves a one-entry carry array, which the BTOR writer
 # cannot take, so memories are mapped to flops first.
@@ -12,8 +12,8 @@ two_ways
 
 [options]
 mode cover
-one_way: depth 29
-two_ways: depth 33
+one_way: depth 27
+two_ways: depth 31
 timeout 900
 
 [engines]

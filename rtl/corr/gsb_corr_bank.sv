@@ -59,6 +59,15 @@ module gsb_corr_bank
 
   typedef logic [LBW-1:0] bucket_t;
 
+  // State and matched flag of every way of a row, the only fields that a
+  // lookup, order commit or sweep changes
+  typedef struct packed {
+    gsb_entry_state_e state;
+    logic             matched;
+  } way_dynamic_t;
+
+  typedef way_dynamic_t [WAYS-1:0] row_dynamic_t;
+
   // Field functions select part of their argument
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SUBARRAY_W-1:0] sub_of(bucket_t bucket);
@@ -76,7 +85,37 @@ module gsb_corr_bank
   function automatic bucket_t right_of(logic [KEY_W-1:0] key);
     return key[RIGHT_IDX_LSB+:LBW];
   endfunction
+
+  function automatic row_dynamic_t dynamic_of(logic [ROW_BITS-1:0] row);
+    row_dynamic_t dynamic;
+    for (int w = 0; w < WAYS; w++) begin
+      gsb_entry_t way;
+      way = gsb_entry_t'(row[w*ENTRY_W+:ENTRY_W]);
+      dynamic[w].state = way.state;
+      dynamic[w].matched = way.matched;
+    end
+    return dynamic;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [ROW_BITS-1:0] with_dynamic(logic [ROW_BITS-1:0] row,
+                                                       row_dynamic_t dynamic);
+    logic [ROW_BITS-1:0] result;
+    result = row;
+    for (int w = 0; w < WAYS; w++) begin
+      gsb_entry_t way;
+      way = gsb_entry_t'(row[w*ENTRY_W+:ENTRY_W]);
+      way.state = dynamic[w].state;
+      way.matched = dynamic[w].matched;
+      result[w*ENTRY_W+:ENTRY_W] = way;
+    end
+    return result;
+  endfunction
+
+  // Operations that add, commit or free a tick hold their buckets
+  function automatic logic holds_buckets(gsb_op_e op);
+    return (op == OP_INSERT) || (op == OP_TICK_COMMIT) || (op == OP_RETRACT);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Operation queue
@@ -113,6 +152,7 @@ module gsb_corr_bank
   bucket_t                    sweep_bucket_q;
 
   logic                       stage_valid_q   [DEPTH];
+  logic                       stage_holds_q   [DEPTH];
   corr_req_t                  stage_req_q     [DEPTH];
   bucket_t                    stage_left_q    [DEPTH];
   bucket_t                    stage_right_q   [DEPTH];
@@ -121,6 +161,7 @@ module gsb_corr_bank
   bucket_t                    issue_left;
   bucket_t                    issue_right;
   logic                       issue_candidate;
+  logic      [           1:0] same_row;
   logic                       hazard;
   logic                       conflict;
   logic                       credit_ok;
@@ -144,18 +185,26 @@ module gsb_corr_bank
     issue_right     = sweep_due_q ? sweep_bucket_q : right_of(queue_head.op.key);
     issue_candidate = !init_q && (sweep_due_q || !queue_empty);
 
+    // An insert, tick commit or retract holds its buckets up to its
+    // write-back. Other operations change only state and matched flags, which
+    // are forwarded, so the next operation on their buckets follows at once.
     hazard          = 1'b0;
     in_flight       = '0;
     for (int k = 0; k < DEPTH; k++) begin
       if (stage_valid_q[k]) begin
         in_flight += 1'b1;
-        if ((stage_left_q[k] == issue_left) || (stage_right_q[k] == issue_right)) hazard = 1'b1;
+        if (stage_holds_q[k] && (k < DEPTH - 1) &&
+            ((stage_left_q[k] == issue_left) || (stage_right_q[k] == issue_right)))
+          hazard = 1'b1;
       end
     end
 
-    // A write-back owns its sub-array for the cycle, so a read there waits
-    conflict = (wb_we_q[0] && (wb_sub_q[0] == sub_of(issue_left))) ||
-        (wb_we_q[1] && (wb_sub_q[1] == sub_of(issue_right)));
+    // A write-back owns its sub-array for the cycle, so a read there waits,
+    // except a read of the row being written, which takes the written row
+    same_row[0] = wb_we_q[0] && (stage_left_q[WRITE] == issue_left);
+    same_row[1] = wb_we_q[1] && (stage_right_q[WRITE] == issue_right);
+    conflict = (wb_we_q[0] && (wb_sub_q[0] == sub_of(issue_left)) && !same_row[0]) ||
+        (wb_we_q[1] && (wb_sub_q[1] == sub_of(issue_right)) && !same_row[1]);
     credit_ok = (out_count + in_flight) < OW'(OUT_DEPTH);
     issue = issue_candidate && !hazard && !conflict && credit_ok;
   end
@@ -189,10 +238,17 @@ module gsb_corr_bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int k = 0; k < DEPTH; k++) stage_valid_q[k] <= 1'b0;
+      for (int k = 0; k < DEPTH; k++) begin
+        stage_valid_q[k] <= 1'b0;
+        stage_holds_q[k] <= 1'b0;
+      end
     end else begin
       stage_valid_q[0] <= issue;
-      for (int k = 1; k < DEPTH; k++) stage_valid_q[k] <= stage_valid_q[k-1];
+      stage_holds_q[0] <= issue && holds_buckets(issue_req.op.op);
+      for (int k = 1; k < DEPTH; k++) begin
+        stage_valid_q[k] <= stage_valid_q[k-1];
+        stage_holds_q[k] <= stage_holds_q[k-1];
+      end
     end
   end
 
@@ -215,11 +271,24 @@ module gsb_corr_bank
   logic [ROW_BITS-1:0] read_row [2];
 
   for (genvar h = 0; h < 2; h++) begin : g_half
-    bucket_t read_bucket;
-    bucket_t held_bucket;
+    bucket_t                read_bucket;
+    bucket_t                held_bucket;
+    logic                   taken_q;
+    logic    [ROW_BITS-1:0] taken_row_q;
 
     assign read_bucket = (h == 0) ? issue_left : issue_right;
     assign held_bucket = (h == 0) ? stage_left_q[0] : stage_right_q[0];
+
+    // The last row written in this half, read instead of the array by an
+    // operation issued in the cycle of that write
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) taken_q <= 1'b0;
+      else taken_q <= issue && same_row[h];
+    end
+
+    always_ff @(posedge clk) begin
+      if (wb_we_q[h]) taken_row_q <= wb_data_q[h];
+    end
 
     for (genvar s = 0; s < NUM_SUB; s++) begin : g_sub
       logic                ram_en;
@@ -262,7 +331,7 @@ module gsb_corr_bank
       );
     end
 
-    assign read_row[h] = ram_rdata[h][sub_of(held_bucket)];
+    assign read_row[h] = taken_q ? taken_row_q : ram_rdata[h][sub_of(held_bucket)];
   end
 
   // --------------------------------------------------------------------------
@@ -382,10 +451,97 @@ module gsb_corr_bank
   end
 
   // --------------------------------------------------------------------------
+  // Write-back forwarding
+  // --------------------------------------------------------------------------
+
+  // Each write-back after an operation's read reaches it as the state and
+  // matched flags of the written row, and a matched flag set in the stash
+  // after its snapshot as a mask bit. Entry [k] belongs to the operation in
+  // stage k + 1. The flags and the selection tree keep the values as read,
+  // which stays exact because an operation that changes more holds its
+  // buckets (see the issue rule).
+  logic                  forward_valid_q[DECIDE] [2];
+  row_dynamic_t          forward_row_q  [DECIDE] [2];
+  logic         [NS-1:0] stash_set_q    [DECIDE];
+  logic         [   1:0] stage_hit      [DECIDE];
+  logic         [   1:0] decide_hit_q;
+  row_dynamic_t          wb_dynamic     [     2];
+  logic         [NS-1:0] stash_set;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) wb_dynamic[h] = dynamic_of(wb_data_q[h]);
+    for (int k = 0; k < DECIDE; k++) begin
+      stage_hit[k][0] = wb_we_q[0] && (stage_left_q[k] == stage_left_q[WRITE]);
+      stage_hit[k][1] = wb_we_q[1] && (stage_right_q[k] == stage_right_q[WRITE]);
+    end
+    for (int j = 0; j < NS; j++) begin
+      stash_set[j] = (stash_write_a_q.valid && (32'(stash_write_a_q.index) == j) &&
+                      (stash_write_a_q.state == ENTRY_VALID) && stash_write_a_q.matched) ||
+          (stash_write_b_q.valid && (32'(stash_write_b_q.index) == j) &&
+           (stash_write_b_q.state == ENTRY_VALID) && stash_write_b_q.matched);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < DECIDE; k++) begin
+        forward_valid_q[k][0] <= 1'b0;
+        forward_valid_q[k][1] <= 1'b0;
+      end
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        forward_valid_q[0][h] <= stage_hit[0][h];
+        for (int k = 1; k < DECIDE; k++) begin
+          forward_valid_q[k][h] <= stage_hit[k][h] || forward_valid_q[k-1][h];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      forward_row_q[0][h] <= wb_dynamic[h];
+      for (int k = 1; k < DECIDE; k++) begin
+        forward_row_q[k][h] <= stage_hit[k][h] ? wb_dynamic[h] : forward_row_q[k-1][h];
+      end
+    end
+    stash_set_q[0] <= stash_set;
+    for (int k = 1; k < DECIDE; k++) stash_set_q[k] <= stash_set_q[k-1] | stash_set;
+  end
+
+  // Rows and winner as they stand at the decision. The write-back of the
+  // operation just ahead is applied here, its match registered a cycle early.
+  carry_t                         decide;
+  logic       [1:0][ROW_BITS-1:0] decide_rows;
+  corr_tick_t                     decide_win;
+
+  always_comb begin
+    logic         [NS-1:0] stash_now;
+    row_dynamic_t          rows_now  [2];
+    for (int h = 0; h < 2; h++) begin
+      decide_rows[h] = decide.rows[h];
+      if (decide_hit_q[h]) begin
+        decide_rows[h] = with_dynamic(decide.rows[h], wb_dynamic[h]);
+      end else if (forward_valid_q[DECIDE-1][h]) begin
+        decide_rows[h] = with_dynamic(decide.rows[h], forward_row_q[DECIDE-1][h]);
+      end
+    end
+    stash_now   = stash_set_q[DECIDE-1] | stash_set;
+    rows_now[0] = dynamic_of(decide_rows[0]);
+    rows_now[1] = dynamic_of(decide_rows[1]);
+    decide_win  = win_tick;
+    for (int i = 0; i < NW; i++) begin
+      if ((32'(win_index) == i) && rows_now[i/WAYS][i%WAYS].matched) decide_win.matched = 1'b1;
+    end
+    for (int j = 0; j < NS; j++) begin
+      if ((32'(win_index) == NW + j) && stash_now[j]) decide_win.matched = 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
 
-  carry_t                  decide;
   corr_req_t               decide_req;
   gsb_entry_t              ways_next   [NW];
   logic              [1:0] row_changed;
@@ -404,7 +560,7 @@ module gsb_corr_bank
       .CFG(CFG)
   ) u_decide (
       .req        (decide_req),
-      .rows       (decide.rows),
+      .rows       (decide_rows),
       .reclaim    (decide.reclaim),
       .stale      (decide.stale),
       .free       (decide.free),
@@ -412,7 +568,7 @@ module gsb_corr_bank
       .own_index  (decide.own_index),
       .win_found  (win_found),
       .win_index  (win_index),
-      .win_tick   (win_tick),
+      .win_tick   (decide_win),
       .ways_next  (ways_next),
       .row_changed(row_changed),
       .write_a    (write_a),
@@ -443,10 +599,15 @@ module gsb_corr_bank
       stash_write_b_q <= '0;
       stash_alloc_q   <= 1'b0;
       wb_events_q     <= '0;
+      decide_hit_q    <= '0;
     end else begin
-      wb_valid_q    <= stage_valid_q[DECIDE];
-      wb_we_q[0]    <= stage_valid_q[DECIDE] && row_changed[0];
-      wb_we_q[1]    <= stage_valid_q[DECIDE] && row_changed[1];
+      wb_valid_q <= stage_valid_q[DECIDE];
+      wb_we_q[0] <= stage_valid_q[DECIDE] && row_changed[0];
+      wb_we_q[1] <= stage_valid_q[DECIDE] && row_changed[1];
+      decide_hit_q[0] <= stage_valid_q[DECIDE] && row_changed[0] &&
+          (stage_left_q[DECIDE] == stage_left_q[DECIDE-1]);
+      decide_hit_q[1] <= stage_valid_q[DECIDE] && row_changed[1] &&
+          (stage_right_q[DECIDE] == stage_right_q[DECIDE-1]);
       wb_rsp_push_q <= stage_valid_q[DECIDE] && rsp_push;
       stash_write_a_q <= '0;
       stash_write_b_q <= '0;
@@ -555,6 +716,23 @@ module gsb_corr_bank
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // A lookup, order commit or sweep leaves every field of its ways but the
+  // state and the matched flag as it found them
+  logic reader_keeps_entries;
+
+  always_comb begin
+    reader_keeps_entries = 1'b1;
+    for (int i = 0; i < NW; i++) begin
+      gsb_entry_t found;
+      gsb_entry_t kept;
+      found = gsb_entry_t'(decide_rows[i/WAYS][(i%WAYS)*ENTRY_W+:ENTRY_W]);
+      kept = ways_next[i];
+      kept.state = found.state;
+      kept.matched = found.matched;
+      if (kept != found) reader_keeps_entries = 1'b0;
+    end
+  end
+
   a_ways_are_four :
   assert property (@(posedge clk) WAYS == (1 << WAY_W));
 
@@ -577,8 +755,17 @@ module gsb_corr_bank
   a_no_op_during_clear :
   assert property (@(posedge clk) disable iff (!rst_n) init_q |-> !issue);
 
-  a_one_op_per_bucket :
+  a_held_buckets :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !hazard);
+
+  a_reader_keeps_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage_valid_q[DECIDE] && !stage_holds_q[DECIDE] |-> reader_keeps_entries);
+
+  a_forward_hit_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_hit_q == {wb_we_q[1] && (stage_right_q[DECIDE] == stage_right_q[WRITE]),
+                     wb_we_q[0] && (stage_left_q[DECIDE] == stage_left_q[WRITE])});
 
   a_queue_bank :
   assert property (@(posedge clk) disable iff (!rst_n)

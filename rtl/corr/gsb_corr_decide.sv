@@ -60,10 +60,12 @@ module gsb_corr_decide
     events.stale   = '0;
     events.expired = '0;
 
-    // Reclaim in the write-back
+    // Reclaim in the write-back. A way that a forwarded write-back has
+    // already freed is neither freed nor counted again.
     for (int i = 0; i < NW; i++) begin
       ways_next[i] = way_of(i);
-      if (reclaim[i] || stale[i]) begin
+      if ((reclaim[i] && (ways_next[i].state == ENTRY_VALID)) ||
+          (stale[i] && (ways_next[i].state == ENTRY_PENDING))) begin
         ways_next[i].state  = ENTRY_FREE;
         row_changed[i/WAYS] = 1'b1;
         if (reclaim[i] && !ways_next[i].matched) events.expired += 1'b1;

@@ -75,9 +75,11 @@ module gsb_corr_stash
     end else begin
       changed_q <= written | apply;
       for (int j = 0; j < NS; j++) begin
-        reclaim_q[j] <= (entry_q[j].state == ENTRY_VALID) &&
-            passed64(now64, entry_q[j].deadline) &&
-            passed64(now64, entry_q[j].deadline + DEADLINE_W'(GUARD64));
+        reclaim_q[j] <= (entry_q[j].state == ENTRY_VALID) && passed64(
+            now64, entry_q[j].deadline
+        ) && passed64(
+            now64, entry_q[j].deadline + DEADLINE_W'(GUARD64)
+        );
         stale_q[j] <= (entry_q[j].state == ENTRY_PENDING) && passed64(
             now64, time64(TICK_TIME_W'(entry_q[j].tick_time)) + DEADLINE_W'(STALE64)
         );

@@ -1245,7 +1245,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 40;
+  localparam int NUM_CASES = 41;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1288,7 +1288,8 @@ module corr_env
         "step back behind a tick whose mark was taken",
         "age limits at the top of the range",
         "age limits at the top, 2 ms",
-        "age limits at the top, expiry"
+        "age limits at the top, expiry",
+        "one key at line rate"
     };
     return names[c];
   endfunction
@@ -1851,7 +1852,6 @@ module corr_env
 
   task automatic stream_traffic(int per_port, int group, longint unsigned delay16);
     longint unsigned base;
-    longint unsigned late;
     longint unsigned late_max;
     longint unsigned start_cycle;
     int stalls;
@@ -1884,81 +1884,8 @@ module corr_env
         stream.push_back(e);
       end
     end
-    stream.sort() with (item.t);
-    foreach (stream[i]) begin
-      stream[i].tag = tag_next[stream[i].port];
-      tag_next[stream[i].port]++;
-      stream_sent.push_back(0);
-    end
-
-    late_max = 0;
-    stalls = 0;
     start_cycle = cycle;
-    free_run = 1;
-    fork
-      begin : descriptors
-        int i;
-        i = 0;
-        @(posedge clk);
-        while (i < stream.size() && !abort_stream) begin
-          if (now16 >= stream[i].t) begin
-            drive_desc(stream[i].is_order, stream[i].port, stream[i].tag, stream[i].key, group,
-                       stream[i].sof16, 0, 1);
-            @(posedge clk);
-            while (!desc_ready) begin
-              stalls++;
-              @(posedge clk);
-            end
-            void'(model_desc(
-                stream[i].is_order,
-                stream[i].port,
-                stream[i].tag,
-                stream[i].key,
-                group,
-                stream[i].sof16,
-                0,
-                1
-            ));
-            late = now16 - stream[i].t;
-            if (late > late_max) late_max = late;
-            stream_sent[i] = 1;
-            i++;
-          end else begin
-            desc_valid <= 1'b0;
-            @(posedge clk);
-          end
-        end
-        desc_valid <= 1'b0;
-      end
-      begin : verdicts
-        int i;
-        i = 0;
-        @(posedge clk);
-        while (i < stream.size() && !abort_stream) begin
-          if (stream_sent[i] && now16 >= stream[i].t + NS16) begin
-            vrd_valid <= 1'b1;
-            vrd       <= '0;
-            vrd.kind  <= VERDICT_END;
-            vrd.port  <= 3'(stream[i].port);
-            vrd.tag   <= stream[i].tag;
-            vrd.good  <= 1'b1;
-            do @(posedge clk); while (!vrd_ready);
-            model_verdict(stream[i].port, stream[i].tag, 1);
-            i++;
-          end else begin
-            vrd_valid <= 1'b0;
-            @(posedge clk);
-          end
-        end
-        vrd_valid <= 1'b0;
-      end
-      begin : abort
-        if (abort_after > 0) begin
-          repeat (abort_after) @(posedge clk);
-          abort_stream = 1;
-        end
-      end
-    join
+    drive_stream(group, stalls, late_max);
     if (abort_stream) begin
       stream.delete();
       stream_sent.delete();
@@ -1982,6 +1909,167 @@ module corr_env
     // the descriptor lane must keep pace: no more than one frame time behind
     if (late_max > FRAME16)
       fail($sformatf("descriptors fell %0d ns behind the line rate", late_max / NS16));
+    stream.delete();
+    stream_sent.delete();
+  endtask
+
+  // Longest wait of one descriptor and of one verdict at the intake, in core
+  // cycles, of the last stream
+  int desc_wait_max;
+  int vrd_wait_max;
+
+  // Descriptors and verdicts of the stream list at their times, with the
+  // time base running at the core clock
+  task automatic drive_stream(int group, output int stalls, output longint unsigned late_max);
+    longint unsigned late;
+    stream.sort() with (item.t);
+    foreach (stream[i]) begin
+      stream[i].tag = tag_next[stream[i].port];
+      tag_next[stream[i].port]++;
+      stream_sent.push_back(0);
+    end
+
+    late_max = 0;
+    stalls = 0;
+    desc_wait_max = 0;
+    vrd_wait_max = 0;
+    free_run = 1;
+    fork
+      begin : descriptors
+        int i;
+        int waited;
+        i = 0;
+        @(posedge clk);
+        while (i < stream.size() && !abort_stream) begin
+          if (now16 >= stream[i].t) begin
+            drive_desc(stream[i].is_order, stream[i].port, stream[i].tag, stream[i].key, group,
+                       stream[i].sof16, 0, 1);
+            @(posedge clk);
+            waited = 0;
+            while (!desc_ready) begin
+              stalls++;
+              waited++;
+              @(posedge clk);
+            end
+            if (waited > desc_wait_max) desc_wait_max = waited;
+            void'(model_desc(
+                stream[i].is_order,
+                stream[i].port,
+                stream[i].tag,
+                stream[i].key,
+                group,
+                stream[i].sof16,
+                0,
+                1
+            ));
+            late = now16 - stream[i].t;
+            if (late > late_max) late_max = late;
+            stream_sent[i] = 1;
+            i++;
+          end else begin
+            desc_valid <= 1'b0;
+            @(posedge clk);
+          end
+        end
+        desc_valid <= 1'b0;
+      end
+      begin : verdicts
+        int i;
+        int waited;
+        i = 0;
+        @(posedge clk);
+        while (i < stream.size() && !abort_stream) begin
+          if (stream_sent[i] && now16 >= stream[i].t + NS16) begin
+            vrd_valid <= 1'b1;
+            vrd       <= '0;
+            vrd.kind  <= VERDICT_END;
+            vrd.port  <= 3'(stream[i].port);
+            vrd.tag   <= stream[i].tag;
+            vrd.good  <= 1'b1;
+            waited = -1;
+            do begin
+              @(posedge clk);
+              waited++;
+            end while (!vrd_ready);
+            if (waited > vrd_wait_max) vrd_wait_max = waited;
+            model_verdict(stream[i].port, stream[i].tag, 1);
+            i++;
+          end else begin
+            vrd_valid <= 1'b0;
+            @(posedge clk);
+          end
+        end
+        vrd_valid <= 1'b0;
+      end
+      begin : abort
+        if (abort_after > 0) begin
+          repeat (abort_after) @(posedge clk);
+          abort_stream = 1;
+        end
+      end
+    join
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Orders for one key at line rate
+  // --------------------------------------------------------------------------
+
+  // Intake budget of the verdict lane for a wait on a bank queue
+  localparam int INTAKE_WAIT_MAX = 20;
+
+  // One committed tick, then back-to-back 64-byte orders for its key on each
+  // order port, one every 26.88 ns a port. Every operation goes to one bucket
+  // pair, so the bank must issue them at line rate. Every order gives a
+  // sample, and no descriptor or verdict waits past the intake budget.
+  task automatic one_key_traffic(int per_port, int ports, int group);
+    bit [63:0] k;
+    bit [7:0] tag;
+    longint unsigned base;
+    longint unsigned late_max;
+    longint unsigned start_cycle;
+    int stalls;
+
+    reg_write(R_CONTROL, 32'd1);
+    zero_counts();
+
+    k = new_key();
+    send_desc(0, 0, k, group, now16, tag);
+    send_verdict(0, tag, 1);
+    advance_to(now16 + 500 * NS16);
+
+    base = now16 + 100 * NS16;
+    for (int i = 0; i < per_port; i++) begin
+      for (int p = 1; p <= ports; p++) begin
+        stream_t e;
+        e = '{
+            t: 0,
+            port: p,
+            is_order: 1,
+            key: k,
+            sof16: base + longint'(i) * FRAME16 + longint'(p) * 29,
+            tag: 0
+        };
+        e.t = e.sof16 + 64 * BYTE16;
+        stream.push_back(e);
+      end
+    end
+
+    start_cycle = cycle;
+    drive_stream(group, stalls, late_max);
+    settle();
+    free_run = 0;
+
+    $display(
+        "one key: %0d orders on %0d ports in %0d cycles, %0d descriptor stall cycles, longest waits %0d (descriptor) and %0d (verdict) cycles",
+        stream.size(), ports, cycle - start_cycle, stalls, desc_wait_max, vrd_wait_max);
+    if (desc_wait_max > INTAKE_WAIT_MAX)
+      fail($sformatf("one key: a descriptor waited %0d cycles, budget %0d", desc_wait_max,
+                     INTAKE_WAIT_MAX));
+    if (vrd_wait_max > INTAKE_WAIT_MAX)
+      fail($sformatf("one key: a verdict waited %0d cycles, budget %0d", vrd_wait_max,
+                     INTAKE_WAIT_MAX));
+    if (late_max > FRAME16)
+      fail($sformatf("one key: descriptors fell %0d ns behind the line rate", late_max / NS16));
     stream.delete();
     stream_sent.delete();
   endtask
@@ -2371,6 +2459,8 @@ module corr_env
       plan.push_back(26);
     end else if (test == "merge_wait") begin
       plan.push_back(27);
+    end else if (test == "one_key") begin
+      plan.push_back(40);
     end else if (test == "reset") begin
       // stream aborted by a core reset, then a directed case on the fresh core
       abort_after = 3000;
@@ -2407,6 +2497,13 @@ module corr_env
         if (!$value$plusargs("group=%d", group)) group = 0;
         if (!$value$plusargs("count=%d", count)) count = 48;
         merge_wait_traffic(count, group);
+      end else if (c == 40) begin
+        int per_port, ports, group;
+        if (!$value$plusargs("group=%d", group)) group = 2;
+        if (!$value$plusargs("per_port=%d", per_port)) per_port = 2000;
+        if (!$value$plusargs("ports=%d", ports)) ports = 1;
+        one_key_traffic(per_port, ports, group);
+        ops_checked = 1;
       end else if (c == 23) begin
         counter_high_word();
       end else if (c == 16) begin
