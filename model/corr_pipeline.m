@@ -1,19 +1,26 @@
 -- ============================================================================
--- corr_pipeline.m : bank read, decide, write-back pipeline by cycle
+-- corr_pipeline.m : bank issue, forwarding and write-back by cycle
 -- ============================================================================
 
--- Ways 0 and 1 form the left bucket, ways 2 and 3 the right bucket, way 4 is
--- the stash. Tick numbers follow SOF order. Every deadline compare uses the
--- time the operation was issued.
+-- Ways 0 and 1 form the left row, ways 2 and 3 the right row, way 4 is the
+-- stash. Every key maps to this bucket pair. Tick numbers follow SOF order.
+-- The pipeline has the stages of a one-level selection tree: stage 0 holds
+-- the rows read at issue, stage 1 takes the flag time, stage DECIDE decides
+-- and stage WRITE writes back.
 
 const
-  OPS   : 5;
-  TICKS : 3;
-  KEYS  : 2;
-  TIMES : 3;
+  OPS    : 4;
+  TICKS  : 3;
+  KEYS   : 2;
+  TIMES  : 3;
+  DEPTH  : 5;
+  DECIDE : 3;
+  WRITE  : 4;
 
 type
   way_t    : 0..4;
+  row_t    : 0..1;
+  stage_t  : 0..DEPTH-1;
   tick_t   : 0..TICKS;
   new_t    : 0..TICKS-1;
   key_t    : 0..KEYS-1;
@@ -34,133 +41,174 @@ type
 
   table_t : array [way_t] of entry_r;
 
+  -- now is the SOF time, at the flag time (stage 1) of the operation
   op_r : record
     kind : kind_t;
     key  : key_t;
     tick : tick_t;
     now  : time_t;
+    at   : time_t;
   end;
 
+  -- Conditional stash write: applied only while the entry still holds the
+  -- expected state and tick
+  stash_write_r : record
+    valid   : boolean;
+    expect  : state_t;
+    tick    : tick_t;
+    state   : state_t;
+    matched : boolean;
+  end;
+
+  -- Result of one operation: whole rows, stash writes, allocation and answer
   write_r : record
-    count  : 0..2;
-    way    : array [0..1] of way_t;
-    value  : array [0..1] of entry_r;
-    answer : answer_t;
-    tick   : tick_t;
+    rows    : table_t;
+    row_we  : array [row_t] of boolean;
+    stash   : array [0..1] of stash_write_r;
+    alloc   : boolean;
+    entry   : entry_r;
+    answer  : answer_t;
+    tick    : tick_t;
+    expired : 0..4;
+  end;
+
+  stage_r : record
+    op      : op_r;
+    view    : table_t;
+    forward : array [row_t] of boolean;
+    matched : boolean;
+    result  : write_r;
   end;
 
 var
   queue   : op_r;
-  read    : op_r;
-  decide  : op_r;
-  snap    : table_t;
-  write   : op_r;
-  wb      : write_r;
+  stage   : array [stage_t] of stage_r;
   mem     : table_t;
   shadow  : table_t;
+  expired : 0..8;
+  counted : 0..8;
   issued  : count_t;
   life    : array [new_t] of life_t;
   next    : 0..TICKS;
   now     : time_t;
 
 -- ----------------------------------------------------------------------------
--- Serial semantics of one operation
+-- Table functions
 -- ----------------------------------------------------------------------------
+
+function row_of(x : way_t) : row_t;
+begin
+  return (x < 2) ? 0 : 1;
+end;
 
 function reclaimable(e : entry_r; at : time_t) : boolean;
 begin
   return e.state = VALID & e.deadline < at;
 end;
 
-function live(e : entry_r; at : time_t) : boolean;
+function present(e : entry_r; at : time_t) : boolean;
 begin
-  return e.state != FREE & !reclaimable(e, at) & e.deadline >= at;
+  return e.state = PENDING | (e.state = VALID & !reclaimable(e, at));
 end;
 
-function written(w : write_r; x : way_t) : boolean;
+function live(e : entry_r; o : op_r) : boolean;
 begin
-  for i := 0 to 1 do
-    if i < w.count then
-      if w.way[i] = x then
-        return true;
-      end;
-    end;
-  end;
-  return false;
-end;
-
-procedure store(var w : write_r; x : way_t; e : entry_r);
-begin
-  assert w.count < 2 "more than two ways written";
-  w.way[w.count]   := x;
-  w.value[w.count] := e;
-  w.count          := w.count + 1;
-end;
-
-procedure free_way(var w : write_r; x : way_t);
-var e : entry_r;
-begin
-  undefine e;
-  e.state := FREE;
-  store(w, x, e);
-end;
-
-function usable(e : entry_r; at : time_t) : boolean;
-begin
-  return e.state = FREE | reclaimable(e, at);
+  return present(e, o.at) & e.deadline >= o.now;
 end;
 
 function find_tick(t : table_t; k : tick_t) : 0..5;
 begin
   for x : way_t do
-    if t[x].state = PENDING then
-      if t[x].tick = k then
-        return x;
-      end;
+    if t[x].state = PENDING & t[x].tick = k then
+      return x;
     end;
   end;
   return 5;
 end;
 
-procedure serial(o : op_r; t : table_t; var w : write_r);
-var cl, cr  : 0..2;
-    x, p    : 0..5;
-    e       : entry_r;
-    best    : 0..TICKS;
-    pending : boolean;
+-- Earliest candidate of an order, or earliest live VALID copy of a tick
+function earliest(t : table_t; o : op_r; key : key_t; valid_only : boolean) : 0..5;
+var x : 0..5;
+begin
+  x := 5;
+  for y : way_t do
+    if live(t[y], o) & t[y].key = key & (!valid_only | t[y].state = VALID) then
+      if x = 5 then
+        x := y;
+      elsif t[y].tick < t[x].tick then
+        x := y;
+      end;
+    end;
+  end;
+  return x;
+end;
+
+function fresh(o : op_r) : entry_r;
+var e : entry_r;
+begin
+  e.state    := PENDING;
+  e.key      := o.key;
+  e.tick     := o.tick;
+  e.matched  := false;
+  e.deadline := (o.now + 1 < TIMES) ? o.now + 1 : TIMES - 1;
+  return e;
+end;
+
+function free_entry() : entry_r;
+var e : entry_r;
+begin
+  undefine e;
+  e.state := FREE;
+  return e;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Serial semantics: the shadow table, one operation at a time
+-- ----------------------------------------------------------------------------
+
+-- The stash allocates only into an entry that it has freed, so the shadow
+-- takes the stash's own free state for an insert that reaches it
+procedure serial(o : op_r; stash_free : boolean; var t : table_t; var w : write_r);
+var cl, cr : 0..2;
+    x, p   : 0..5;
+    e      : entry_r;
 begin
   undefine w;
-  w.count  := 0;
-  w.answer := DONE;
+  w.answer  := DONE;
+  w.expired := 0;
+
+  -- reclaim of the bucket ways at the flag time
+  for y : way_t do
+    if y < 4 & reclaimable(t[y], o.at) then
+      if !t[y].matched then w.expired := w.expired + 1; end;
+      t[y] := free_entry();
+    end;
+  end;
 
   switch o.kind
   case INSERT:
-    -- emptier bucket, ties to the left, then the stash
     cl := 0;
     cr := 0;
     for y : way_t do
-      if usable(t[y], o.now) then
-        if y < 2 then cl := cl + 1; elsif y < 4 then cr := cr + 1; end;
+      if y < 4 & t[y].state = FREE then
+        if y < 2 then cl := cl + 1; else cr := cr + 1; end;
       end;
     end;
     x := 5;
     for y : way_t do
-      if x = 5 & usable(t[y], o.now) then
-        if (y < 2 & cl > 0 & cl >= cr) | (y >= 2 & y < 4 & cr > cl)
-           | (y = 4 & cl = 0 & cr = 0) then
+      if x = 5 & y < 4 & t[y].state = FREE then
+        if (y < 2 & cl > 0 & cl >= cr) | (y >= 2 & cr > cl) then
           x := y;
         end;
       end;
     end;
+    if x = 5 & cl = 0 & cr = 0 & stash_free then
+      x := 4;
+    end;
     if x = 5 then
       w.answer := FULL;
     else
-      e.state    := PENDING;
-      e.key      := o.key;
-      e.tick     := o.tick;
-      e.matched  := false;
-      e.deadline := (o.now + 1 < TIMES) ? o.now + 1 : TIMES - 1;
-      store(w, x, e);
+      t[x] := fresh(o);
     end;
 
   case COMMIT:
@@ -168,27 +216,15 @@ begin
     if x = 5 then
       w.answer := FULL;
     else
-      -- earliest live VALID copy of the same key
-      p := 5;
-      for y : way_t do
-        if t[y].state = VALID & live(t[y], o.now) then
-          if t[y].key = t[x].key then
-            if p = 5 then p := y; elsif t[y].tick < t[p].tick then p := y; end;
-          end;
-        end;
-      end;
+      p := earliest(t, o, t[x].key, true);
       if p = 5 then
-        e := t[x];
-        e.state := VALID;
-        store(w, x, e);
+        t[x].state := VALID;
       elsif t[p].tick < o.tick then
-        free_way(w, x);
+        t[x] := free_entry();
       else
-        e := t[x];
-        e.state   := VALID;
-        e.matched := t[p].matched;
-        store(w, x, e);
-        free_way(w, p);
+        t[x].state   := VALID;
+        t[x].matched := t[p].matched;
+        t[p] := free_entry();
       end;
     end;
 
@@ -197,57 +233,195 @@ begin
     if x = 5 then
       w.answer := FULL;
     else
-      free_way(w, x);
+      t[x] := free_entry();
     end;
 
   case ORDER, LOOKUP:
-    -- earliest candidate, and whether it is PENDING
-    best    := TICKS;
-    pending := false;
-    x       := 5;
-    for y : way_t do
-      if live(t[y], o.now) then
-        if t[y].key = o.key & t[y].tick < best then
-          best    := t[y].tick;
-          pending := t[y].state = PENDING;
-          x       := y;
-        end;
-      end;
-    end;
-    if best = TICKS then
+    x := earliest(t, o, o.key, false);
+    if x = 5 then
       w.answer := (o.kind = ORDER) ? UNMATCHED : NONE;
-    elsif pending then
+    elsif t[x].state = PENDING then
       w.answer := WAIT;
-      w.tick   := best;
+      w.tick   := t[x].tick;
     elsif o.kind = LOOKUP then
       w.answer := NONE;
     elsif t[x].matched then
       w.answer := REPEAT;
-      w.tick   := best;
+      w.tick   := t[x].tick;
     else
       w.answer := SAMPLE;
-      w.tick   := best;
-      e := t[x];
-      e.matched := true;
-      store(w, x, e);
+      w.tick   := t[x].tick;
+      t[x].matched := true;
     end;
 
   case SWEEP:
   end;
+end;
 
-  -- leftover write slots free reclaimable ways, lowest first
-  for y : way_t do
-    if w.count < 2 & reclaimable(t[y], o.now) & !written(w, y) then
-      free_way(w, y);
+-- ----------------------------------------------------------------------------
+-- Bank decision as built
+-- ----------------------------------------------------------------------------
+
+-- view: rows and stash as read; rows: view with state and matched of every
+-- forwarded row replaced by the written values; stash_matched: a matched flag
+-- set in the stash after the read.
+procedure slot_write(var w : write_r; var s : 0..2; x : way_t; expect : state_t;
+                     tick : tick_t; state : state_t; matched : boolean);
+begin
+  if x < 4 then
+    w.rows[x].state   := state;
+    w.rows[x].matched := matched;
+    if state = FREE then
+      w.rows[x] := free_entry();
     end;
+    w.row_we[row_of(x)] := true;
+  else
+    w.stash[s].valid   := true;
+    w.stash[s].expect  := expect;
+    w.stash[s].tick    := tick;
+    w.stash[s].state   := state;
+    w.stash[s].matched := matched;
+    s := s + 1;
   end;
 end;
 
-procedure apply(var t : table_t; w : write_r);
+procedure bank_decide(o : op_r; view : table_t; rows : table_t;
+                      stash_matched : boolean; var w : write_r);
+var cl, cr  : 0..2;
+    x, p    : 0..5;
+    s       : 0..2;
+    matched : boolean;
 begin
+  undefine w;
+  w.rows := rows;
+  for r : row_t do w.row_we[r] := false; end;
+  for i := 0 to 1 do w.stash[i].valid := false; end;
+  w.alloc   := false;
+  w.answer  := DONE;
+  w.expired := 0;
+  s := 0;
+
+  -- reclaim flags of the read view, applied only to ways still VALID
+  for y : way_t do
+    if y < 4 & reclaimable(view[y], o.at) & rows[y].state = VALID then
+      if !rows[y].matched then w.expired := w.expired + 1; end;
+      w.rows[y] := free_entry();
+      w.row_we[row_of(y)] := true;
+    end;
+  end;
+
+  switch o.kind
+  case INSERT:
+    cl := 0;
+    cr := 0;
+    for y : way_t do
+      if y < 4 & !present(view[y], o.at) then
+        if y < 2 then cl := cl + 1; else cr := cr + 1; end;
+      end;
+    end;
+    x := 5;
+    for y : way_t do
+      if x = 5 & y < 4 & !present(view[y], o.at) then
+        if (y < 2 & cl > 0 & cl >= cr) | (y >= 2 & cr > cl) then
+          x := y;
+        end;
+      end;
+    end;
+    if x = 5 then
+      w.alloc := true;
+      w.entry := fresh(o);
+    else
+      w.rows[x] := fresh(o);
+      w.row_we[row_of(x)] := true;
+    end;
+
+  case COMMIT:
+    x := find_tick(view, o.tick);
+    if x = 5 then
+      w.answer := FULL;
+    else
+      p := earliest(view, o, view[x].key, true);
+      if p = 5 then
+        slot_write(w, s, x, PENDING, o.tick, VALID, false);
+      else
+        matched := view[p].matched;
+        if p < 4 then
+          matched := matched | rows[p].matched;
+        else
+          matched := matched | stash_matched;
+        end;
+        if view[p].tick < o.tick then
+          slot_write(w, s, x, PENDING, o.tick, FREE, false);
+        else
+          slot_write(w, s, x, PENDING, o.tick, VALID, matched);
+          slot_write(w, s, p, VALID, view[p].tick, FREE, matched);
+        end;
+      end;
+    end;
+
+  case RETRACT:
+    x := find_tick(view, o.tick);
+    if x = 5 then
+      w.answer := FULL;
+    else
+      slot_write(w, s, x, PENDING, o.tick, FREE, false);
+    end;
+
+  case ORDER, LOOKUP:
+    x := earliest(view, o, o.key, false);
+    if x = 5 then
+      w.answer := (o.kind = ORDER) ? UNMATCHED : NONE;
+    elsif view[x].state = PENDING then
+      w.answer := WAIT;
+      w.tick   := view[x].tick;
+    elsif o.kind = LOOKUP then
+      w.answer := NONE;
+    else
+      matched := view[x].matched;
+      if x < 4 then
+        matched := matched | rows[x].matched;
+      else
+        matched := matched | stash_matched;
+      end;
+      w.tick := view[x].tick;
+      if matched then
+        w.answer := REPEAT;
+      else
+        w.answer := SAMPLE;
+        slot_write(w, s, x, VALID, view[x].tick, VALID, true);
+      end;
+    end;
+
+  case SWEEP:
+  end;
+end;
+
+-- Write-back into the table: whole rows, then the stash
+procedure write_back(var t : table_t; var w : write_r);
+var e : entry_r;
+begin
+  for x : way_t do
+    if x < 4 & w.row_we[row_of(x)] then
+      t[x] := w.rows[x];
+    end;
+  end;
   for i := 0 to 1 do
-    if i < w.count then
-      t[w.way[i]] := w.value[i];
+    if w.stash[i].valid then
+      if t[4].state = w.stash[i].expect & t[4].tick = w.stash[i].tick then
+        if w.stash[i].state = FREE then
+          t[4] := free_entry();
+        else
+          t[4].state   := w.stash[i].state;
+          t[4].matched := w.stash[i].matched;
+        end;
+      end;
+    end;
+  end;
+  if w.alloc then
+    if t[4].state = FREE then
+      t[4] := w.entry;
+    else
+      w.answer := FULL;
     end;
   end;
 end;
@@ -264,6 +438,16 @@ begin
          & a.deadline = b.deadline;
 end;
 
+-- The stash frees its reclaimable entry on its own, so an entry that is
+-- reclaimable now counts as free in either table
+function same_stash(a : entry_r; b : entry_r; at : time_t) : boolean;
+begin
+  if (a.state = FREE | reclaimable(a, at)) & (b.state = FREE | reclaimable(b, at)) then
+    return true;
+  end;
+  return same_entry(a, b);
+end;
+
 function same_answer(a : write_r; b : write_r) : boolean;
 begin
   if a.answer != b.answer then
@@ -275,52 +459,48 @@ begin
   return true;
 end;
 
--- a bucket write-back occupies the sub-arrays that a new read needs
-function bucket_write(w : write_r) : boolean;
+function holds(k : kind_t) : boolean;
 begin
-  for i := 0 to 1 do
-    if i < w.count then
-      if w.way[i] < 4 then
-        return true;
-      end;
-    end;
-  end;
-  return false;
+  return k = INSERT | k = COMMIT | k = RETRACT;
 end;
 
 -- ----------------------------------------------------------------------------
 -- Start state
 -- ----------------------------------------------------------------------------
 
--- One way of each bucket holds an older tick, one of each key, that becomes
--- reclaimable after the first time step, so that the third insert reaches
--- the stash.
+-- Every way holds an older tick, so that an insert before the first time
+-- step reaches the stash. Ways 1 and 3 become reclaimable after the first
+-- step and ways 0 and 2 after the second. Way 1 is matched.
 procedure prefill();
 begin
+  mem[4] := free_entry();
   for x : way_t do
-    undefine mem[x];
-    mem[x].state := FREE;
-  end;
-  for x := 1 to 3 by 2 do
-    mem[x].state    := VALID;
-    mem[x].key      := (x = 1) ? 0 : KEYS - 1;
-    mem[x].tick     := TICKS;
-    mem[x].matched  := true;
-    mem[x].deadline := 0;
+    if x < 4 then
+      mem[x].state    := VALID;
+      mem[x].key      := (x < 2) ? 0 : KEYS - 1;
+      mem[x].tick     := TICKS;
+      mem[x].matched  := (x = 1);
+      mem[x].deadline := (x = 1 | x = 3) ? 0 : 1;
+    end;
   end;
   shadow := mem;
+end;
+
+procedure clear_stage(k : stage_t);
+begin
+  undefine stage[k];
 end;
 
 startstate "start"
 begin
   undefine queue;
-  undefine read;
-  undefine decide;
-  undefine snap;
-  undefine write;
-  undefine wb;
+  for k : stage_t do
+    clear_stage(k);
+  end;
   prefill();
-  issued := 0;
+  expired := 0;
+  counted := 0;
+  issued  := 0;
   for k : new_t do
     life[k] := UNUSED;
   end;
@@ -332,72 +512,72 @@ end;
 -- Bank queue: operations in classifier order
 -- ----------------------------------------------------------------------------
 
-procedure issue(k : kind_t);
+procedure enqueue(k : kind_t);
 begin
   queue.kind := k;
   queue.now  := now;
   issued := issued + 1;
 end;
 
-function can_issue() : boolean;
+function can_enqueue() : boolean;
 begin
   return isundefined(queue.kind) & issued < OPS;
 end;
 
 ruleset k : key_t do
-  rule "issue insert"
-    can_issue() & next < TICKS
+  rule "queue insert"
+    can_enqueue() & next < TICKS
   ==>
   begin
-    issue(INSERT);
+    enqueue(INSERT);
     queue.key  := k;
     queue.tick := next;
     life[next] := INSERTED;
     next := next + 1;
   end;
 
-  rule "issue order commit"
-    can_issue()
+  rule "queue order commit"
+    can_enqueue()
   ==>
   begin
-    issue(ORDER);
+    enqueue(ORDER);
     queue.key := k;
   end;
 
-  rule "issue lookup"
-    can_issue()
+  rule "queue lookup"
+    can_enqueue()
   ==>
   begin
-    issue(LOOKUP);
+    enqueue(LOOKUP);
     queue.key := k;
   end;
 end;
 
 ruleset t : new_t do
-  rule "issue tick commit"
-    can_issue() & life[t] = INSERTED
+  rule "queue tick commit"
+    can_enqueue() & life[t] = INSERTED
   ==>
   begin
-    issue(COMMIT);
+    enqueue(COMMIT);
     queue.tick := t;
     life[t] := CLOSED;
   end;
 
-  rule "issue retract"
-    can_issue() & life[t] = INSERTED
+  rule "queue retract"
+    can_enqueue() & life[t] = INSERTED
   ==>
   begin
-    issue(RETRACT);
+    enqueue(RETRACT);
     queue.tick := t;
     life[t] := CLOSED;
   end;
 end;
 
-rule "issue sweep"
-  can_issue()
+rule "queue sweep"
+  can_enqueue()
 ==>
 begin
-  issue(SWEEP);
+  enqueue(SWEEP);
 end;
 
 rule "time passes"
@@ -411,61 +591,122 @@ end;
 -- One clock cycle
 -- ----------------------------------------------------------------------------
 
-rule "cycle"
-  !isundefined(queue.kind) | !isundefined(read.kind)
-  | !isundefined(decide.kind) | !isundefined(write.kind)
-==>
-var view    : table_t;
-    before  : table_t;
-    next_wb : write_r;
-    check   : write_r;
-    stall   : boolean;
+function busy() : boolean;
 begin
-  before := mem;
-
-  -- stage D: stash from the flops, forward the write-back in flight, decide
-  -- The stash is read here and not in stage R because a stash-only write-back
-  -- does not stall the read and would otherwise be missed.
-  undefine next_wb;
-  if !isundefined(decide.kind) then
-    view    := snap;
-    view[4] := before[4];
-    if !isundefined(write.kind) then
-      apply(view, wb);
+  if !isundefined(queue.kind) then
+    return true;
+  end;
+  for k : stage_t do
+    if !isundefined(stage[k].op.kind) then
+      return true;
     end;
-    serial(decide, view, next_wb);
+  end;
+  return false;
+end;
+
+rule "cycle"
+  busy()
+==>
+var w       : write_r;
+    check   : write_r;
+    rows    : table_t;
+    wrote   : array [row_t] of boolean;
+    set     : boolean;
+    hazard  : boolean;
+    stash_written : boolean;
+    stash_free    : boolean;
+begin
+  -- stage WRITE: write-back, then retire against the serial shadow
+  for r : row_t do wrote[r] := false; end;
+  set := false;
+  stash_written := false;
+  if !isundefined(stage[WRITE].op.kind) then
+    w := stage[WRITE].result;
+    for r : row_t do wrote[r] := w.row_we[r]; end;
+    stash_written := w.alloc;
+    for i := 0 to 1 do
+      if w.stash[i].valid then
+        stash_written := true;
+        if w.stash[i].state = VALID & w.stash[i].matched then
+          set := true;
+        end;
+      end;
+    end;
+    stash_free := mem[4].state = FREE;
+    write_back(mem, w);
+    expired := expired + w.expired;
+    serial(stage[WRITE].op, stash_free, shadow, check);
+    counted := counted + check.expired;
+    assert same_answer(check, w) "answer differs from serial execution";
+    assert expired = counted "expired count differs from serial execution";
+    for x : way_t do
+      if x < 4 then
+        assert same_entry(mem[x], shadow[x]) "row differs from serial execution";
+      else
+        assert same_stash(mem[x], shadow[x], now) "stash differs from serial execution";
+      end;
+    end;
   end;
 
-  -- stage R: the read waits while a write-back uses the same sub-arrays
-  stall := !isundefined(read.kind) & !isundefined(write.kind)
-           & bucket_write(wb);
+  -- stash reclaim on its own, in a cycle without a stash write
+  if reclaimable(mem[4], now) & !stash_written then
+    mem[4] := free_entry();
+  end;
 
-  -- stage W: write-back, then retire against the serial shadow
-  if !isundefined(write.kind) then
-    apply(mem, wb);
-    serial(write, shadow, check);
-    assert same_answer(check, wb) "answer differs from serial execution";
-    apply(shadow, check);
+  -- forwarding into every operation from stage 0 to DECIDE
+  for k : stage_t do
+    if k <= DECIDE & !isundefined(stage[k].op.kind) then
+      for r : row_t do
+        if wrote[r] then stage[k].forward[r] := true; end;
+      end;
+      if set then stage[k].matched := true; end;
+    end;
+  end;
+
+  -- stage DECIDE: rows as read with forwarded state and matched flags
+  if !isundefined(stage[DECIDE].op.kind) then
+    rows := stage[DECIDE].view;
     for x : way_t do
-      assert same_entry(mem[x], shadow[x]) "table differs from serial execution";
+      if x < 4 & stage[DECIDE].forward[row_of(x)] then
+        if mem[x].state = FREE then
+          rows[x] := free_entry();
+        else
+          rows[x].state   := mem[x].state;
+          rows[x].matched := mem[x].matched;
+        end;
+      end;
+    end;
+    bank_decide(stage[DECIDE].op, stage[DECIDE].view, rows, stage[DECIDE].matched,
+                stage[DECIDE].result);
+  end;
+
+  -- stage 1 takes the flag time
+  if !isundefined(stage[1].op.kind) then
+    stage[1].op.at := now;
+  end;
+
+  -- issue: an insert, tick commit or retract holds the pair up to its
+  -- write-back, and a read of a row being written takes the written row
+  hazard := false;
+  for k : stage_t do
+    if k < WRITE & !isundefined(stage[k].op.kind) then
+      if holds(stage[k].op.kind) then hazard := true; end;
     end;
   end;
 
   -- advance
-  write := decide;
-  wb    := next_wb;
-  if stall then
-    undefine decide;
-    undefine snap;
-  else
-    decide := read;
-    if isundefined(read.kind) then
-      undefine snap;
-    else
-      snap := before;
-      undefine snap[4];
-    end;
-    read := queue;
+  for k := WRITE to 1 by -1 do
+    stage[k] := stage[k-1];
+  end;
+  undefine stage[WRITE].view;
+  undefine stage[WRITE].forward;
+  undefine stage[WRITE].matched;
+  clear_stage(0);
+  if !isundefined(queue.kind) & !hazard then
+    stage[0].op   := queue;
+    stage[0].view := mem;
+    for r : row_t do stage[0].forward[r] := false; end;
+    stage[0].matched := false;
     undefine queue;
   end;
 end;
@@ -474,18 +715,21 @@ end;
 -- Invariants
 -- ----------------------------------------------------------------------------
 
+-- The older ticks of the start state are no copies of each other
 invariant "no two live VALID copies of one key"
   forall a : way_t do forall b : way_t do
-    (a < b & mem[a].state = VALID & mem[b].state = VALID)
-      -> (mem[a].key != mem[b].key | !live(mem[a], now) | !live(mem[b], now))
+    (a < b & mem[a].state = VALID & mem[b].state = VALID
+       & mem[a].tick != TICKS & mem[b].tick != TICKS)
+      -> (mem[a].key != mem[b].key | reclaimable(mem[a], now) | reclaimable(mem[b], now))
   end end;
 
 rule "drained"
-  isundefined(queue.kind) & isundefined(read.kind)
-  & isundefined(decide.kind) & isundefined(write.kind) & issued = OPS
+  !busy() & issued = OPS
 ==>
 begin
-  issued := 0;
+  issued  := 0;
+  expired := 0;
+  counted := 0;
   for k : new_t do
     life[k] := UNUSED;
   end;
