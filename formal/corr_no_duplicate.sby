@@ -11,21 +11,25 @@
 #
 # Every key of the harness maps to right bucket 0. An insert, tick commit or
 # retract holds the bucket pair up to its write-back, five cycles with one way
-# and six with two, and a lookup or order commit is followed in the next
-# cycle, its write-back forwarded. The first operation issues in cycle 3.
+# and six with two, and a lookup or order commit holds nothing, its
+# write-back forwarded. The first operation issues in cycle 3.
 # Clocked assertions and covers are sampled one cycle late in this flow. A
 # duplicate resolution needs two inserts and two tick commits of one key, so
 # the first one is checked at step 25 with one way and step 29 with two (both
 # reached by corr_no_duplicate_cover), and the bounds of 27 and 31 hold it
 # and run every operation before it through the whole pipeline. The sweeper
-# first issues in cycle 64, outside both bounds.
+# first issues in cycle 64, outside both bounds. A one-entry queue takes a
+# push every other cycle at most, so task one_way_queue2 has two entries and
+# lets lookups and order commits issue in consecutive cycles.
 [tasks]
 one_way
 two_ways
+one_way_queue2
 
 [options]
 mode bmc
 one_way: depth 27
+one_way_queue2: depth 27
 two_ways: depth 31
 timeout 900
 
@@ -34,6 +38,7 @@ abc bmc3
 
 [script]
 one_way: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv
+one_way_queue2: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv -G QUEUE_DEPTH=2
 two_ways: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv -G WAYS=2
 prep -top gsb_corr_dup_fv
 

@@ -27,8 +27,8 @@ module gsb_corr_dup_fv
 
   // One bank: four buckets a half, so one row per sub-array, and one stash
   // entry. With one way, two inserts of one key fill both halves. A queue of
-  // one operation keeps the bank busy, because the interlock spaces the
-  // operations of the harness six or more cycles apart.
+  // one operation keeps the bank busy behind inserts, tick commits and
+  // retracts, which hold the bucket pair for five or more cycles.
   localparam gsb_cfg_t CFG = '{
       num_ports: GSB_CFG_SMALL.num_ports,
       num_rules: GSB_CFG_SMALL.num_rules,
