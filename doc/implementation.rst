@@ -177,13 +177,13 @@ Model checks
 ------------
 
 ``make model`` runs the two Murphi models of the correlator with one verifier
-thread per core. The results of its run on commit 686699f are given below.
+thread per core. The results of its run on commit ba6a727 are given below.
 
 ==================  ==============  =========  ============  ===============
 Model               States          Time (s)   Limit (s)     Result
 ==================  ==============  =========  ============  ===============
-``corr_protocol``   445,505         6          300           no error found
-``corr_pipeline``   2,080,362       18         300           no error found
+``corr_protocol``   445,505         4          300           no error found
+``corr_pipeline``   3,347,701       23         300           no error found
 ==================  ==============  =========  ============  ===============
 
 Further seeds and the full-size run
@@ -382,10 +382,11 @@ each cover task reaches every cover point.
        write-back
      - abc bmc3 (cover by btormc)
      - one bank, 4 buckets a half, 1 or 2 ways, 1 stash entry, 1-entry
-       queue, 3 ticks in flight over 4 keys
-     - 29 (1 way), 33 (2 ways)
-     - 71 s (50 s), 166 s (128 s)
-     - 62 s (44 s), 134 s (149 s)
+       queue (2 entries in a third task with 1 way), 3 ticks in flight
+       over 4 keys
+     - 27 (1 way), 31 (2 ways)
+     - 60 s (55 s), 144 s (135 s), 373 s (324 s) with the two-entry queue
+     - 199 s (136 s)
    * - ``hist_no_lost_increment``
      - no lost histogram increment through forwarding and a bank swap
      - abc pdr
@@ -395,19 +396,21 @@ each cover task reaches every cover point.
      - 2 s (0 s)
 
 The bounds of ``corr_no_duplicate`` cover the first duplicate resolution and
-the whole pipeline. All keys of the harness share right bucket 0, so the
-interlock issues one operation every six cycles with one way and every seven
-with two, from cycle 3. A duplicate resolution needs two inserts and two tick
-commits of one key. The check of the fourth operation is sampled at step 28
-with one way and step 32 with two (one cycle after it occurs), so bounds of
-29 and 33 steps include it. The cover run reaches it at those steps, and
-reaches an order matched to a committed tick at steps 22 and 25.
+the whole pipeline. All keys of the harness share right bucket 0. An insert,
+tick commit or retract holds the pair for five cycles with one way and six
+with two, from cycle 3, and lookups and order commits hold nothing. A
+duplicate resolution needs two inserts and two tick commits of one key. The
+check of the fourth operation is sampled at step 25 with one way and step 29
+with two (one cycle after it occurs), so bounds of 27 and 31 steps include
+it. The cover run reaches it at those steps, and reaches an order matched to
+a committed tick at steps 20 and 23.
 
 One way a half is the smallest size at which two inserts of one key collide
 and a third tick goes to the stash. Two ways add a second level to the
-selection tree and a choice of free way. A one-entry queue does not slow the
-issue of the harness operations, and an insert waits in it a few cycles at
-most. The harness keeps only the low 7 bits of its time count to keep
+selection tree and a choice of free way. A one-entry queue takes a push every
+other cycle at most, so the third task (one way, 27 steps) has a two-entry
+queue, which lets lookups and order commits issue in consecutive cycles and
+meet the write-back forwarded from the operation just ahead. The harness keeps only the low 7 bits of its time count to keep
 full-width time adders out of the solver, and an assertion of the harness
 checks that the count cannot overflow within the bounds.
 
