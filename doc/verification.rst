@@ -597,8 +597,8 @@ EXPIRED is read after the last trial's sweep cycle and before any trial pair
 is swept again, and it must equal the number of trials whichever operation
 frees each tick. The run also prints, from the sweep position probe, the timer
 of the last cycle each sweeper spent on its trial pair. In the run with seed
-49 the sweepers left 22 of the 44 trial pairs at timer 0, 2 at timer 1, 5 at
-timer 2 and 15 at timers 3 to 6.
+49 the sweepers left all 44 trial pairs at timer 0, because its orders do not
+hold the sweep.
 
 The ``pps_epoch`` run places a ``pps_in`` edge so that it is detected in the
 cycle before a step's apply cycle, in the apply cycle, or one or two cycles
@@ -644,12 +644,13 @@ this plan.
 Over every top-level test (``top_sys``, ``top_probe``, ``top_dma``,
 ``top_full`` and ``top_env``), with their fixed seeds, the 128 bins of this
 plan outside ``cg_reset_storm`` and of the probe and DMA cover points below
-are hit (``make coverage TESTS="top_sys top_probe top_dma top_full
+must be hit (``make coverage TESTS="top_sys top_probe top_dma top_full
 top_env"``). The 15 bins of ``cg_reset_storm`` are hit by the two
 ``reset_storm`` runs, read from their own coverage files, and ``make
-coverage`` over the whole suite hits all 143 bins. The unit tests hold
+coverage`` over the whole suite must hit all 143 bins. The unit tests hold
 no cover points. The ``late[1]`` and ``late[2]`` bins of ``cg_sweep`` are hit
-by the ``sweep_hold`` run alone (22 and 10 descriptors).
+by none of ``sweep_hold``, ``sweep_race`` and ``sweep_wide`` (a known issue),
+and ``late[0]`` is hit by all three (28, 11 and 8 descriptors).
 
 Probe and record DMA runs
 =========================
