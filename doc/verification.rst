@@ -645,9 +645,9 @@ classifier one per cycle, and the wait would otherwise be counted in the
 latency of every port but the first.
 
 The ``late`` bins need a sweep that is issued after its cycle. A sweep is
-issued only when no operation in the bank pipeline uses its bucket pair, so an
-operation on the pair issued in the last few cycles before the sweep cycle
-holds the sweep, and the sweeper is still on the pair one or two cycles later.
+held while an insert, tick commit or retract on its bucket pair is in the bank
+pipeline short of its write-back, and the sweeper is then still on the pair
+one or two cycles later. Lookups and order commits do not hold it.
 Each order gives two operations on its pair, the lookup when its descriptor is
 taken and the order commit after its verdict. The specification does not give
 the delay from the descriptor to either issue, so the ``sweep_hold`` run
@@ -661,8 +661,8 @@ EXPIRED is read after the last trial's sweep cycle and before any trial pair
 is swept again, and it must equal the number of trials whichever operation
 frees each tick. The run also prints, from the sweep position probe, the timer
 of the last cycle each sweeper spent on its trial pair. In the run with seed
-49 the sweepers left 22 of the 44 trial pairs at timer 0, 2 at timer 1, 5 at
-timer 2 and 15 at timers 3 to 6.
+49 the sweepers left all 44 trial pairs at timer 0, because its orders do not
+hold the sweep.
 
 The ``pps_epoch`` run places a ``pps_in`` edge so that it is detected in the
 cycle before a step's apply cycle, in the apply cycle, or one or two cycles
@@ -708,12 +708,13 @@ this plan.
 Over every top-level test (``top_sys``, ``top_probe``, ``top_dma``,
 ``top_full`` and ``top_env``), with their fixed seeds, the 128 bins of this
 plan outside ``cg_reset_storm`` and of the probe and DMA cover points below
-are hit (``make coverage TESTS="top_sys top_probe top_dma top_full
+must be hit (``make coverage TESTS="top_sys top_probe top_dma top_full
 top_env"``). The 15 bins of ``cg_reset_storm`` are hit by the two
 ``reset_storm`` runs, read from their own coverage files, and ``make
-coverage`` over the whole suite hits all 143 bins. The unit tests hold
+coverage`` over the whole suite must hit all 143 bins. The unit tests hold
 no cover points. The ``late[1]`` and ``late[2]`` bins of ``cg_sweep`` are hit
-by the ``sweep_hold`` run alone (22 and 10 descriptors).
+by none of ``sweep_hold``, ``sweep_race`` and ``sweep_wide`` (a known issue),
+and ``late[0]`` is hit by all three (28, 11 and 8 descriptors).
 
 Probe and record DMA runs
 =========================
@@ -1302,6 +1303,21 @@ corr_table/mark_behind    an order of port 6 waits on a tick of port 0 (1 us age
                           took a long tick with an earlier SOF. The order must
                           count as unmatched and the tick as expired, with the
                           samples and counters of the model of the marks
+corr_table/age_top        age limits of 32,767, 32,740 and 32,704 units, each with
+                          a tick answered by three orders 1.0 to 1.6 us later
+                          and an unmatched tick, and for 32,767 a tick sent to
+                          the stash by eight others on its bucket pair. Every
+                          order must give its sample, nothing may expire within
+                          2 ms, and the unmatched ticks must count in EXPIRED
+                          once their deadline plus the guard has passed
+corr_table/one_key        a committed tick, then 2,000 back-to-back 64-byte orders
+                          for its key on one port (one every 26.88 ns), and in
+                          run ``one_key4`` 500 on each of four ports (0.62
+                          operations per cycle on one bucket pair). Every order
+                          must give its sample, the counters and each bank's
+                          BANK_OPS less its sweeps must equal the model's, and no
+                          descriptor or verdict may wait more than 20 core cycles
+                          at the intake. ``corr_full`` has the same two runs
 ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
                           clear and their commit is accepted within 64 cycles
                           while the scanner is busy, a write of its own value to

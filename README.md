@@ -134,6 +134,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Commit write to generation boundary under full load | 64 core cycles | 35 cycles (register), 36 with a DMA ring full | `make test` (`top_sys`, `top_dma`) |
 | Eight ports of 64-byte frames at line rate, reduced size | nothing lost | 0 table full, 0 ingress overruns, bank use 0.31 to 0.33 | `make test` (`top_sys` run `worst`) |
 | Full-size table at full rate, 100 us age limit | about 30% load, nothing lost | 0.28 to 0.30 operations per cycle per bank, 0 table full | `make test` (`corr_full` run `stream`) |
+| Full-size table, orders for one key at line rate on four ports | nothing lost, intake waits within 20 cycles | 2,000 samples of 2,000 orders, longest intake wait 0 cycles | `make test` (`corr_full` run `one_key4`) |
 | Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns (earlier RTL) | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 0 dropped, 31 bursts outstanding at peak | `make test` (`dma`, `top_dma`) |
 | Histograms recomputed from the DMA records with NumPy | exact | 0 differences | `make test` (`top_dma` run `basic`) |
@@ -159,7 +160,8 @@ The known issues are listed below, each with its reason.
 | Layouts of an earlier RTL | The passing layouts of `gsb_sample_router`, `gsb_port_rx`, `gsb_port_asm`, `gsb_probe_chk` and `gsb_cls_exit` predate small logic fixes in their units (design review C36 to C42 and R14 to R15), which have not been laid out. |
 | CI past the half-hour aim | The last `.ci/run` took 4,462 s of wall time on four cores, 3,314 s of it in the test phase. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
-| Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 29 and 33 cycles, and sweeps are checked only in simulation. |
+| Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 27 and 31 cycles, and sweeps are checked only in simulation. |
+| Two late sweep bins not reached | Lookups and order commits do not hold a sweep, so the holding orders of `top_sys` run `sweep_hold` leave every trial pair at timer 0, and bins `late[1]` and `late[2]` of `cg_sweep`, which only that run reached, get no hit there. The run needs an insert, tick commit or retract on the pair just before the sweep cycle. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router, and longer sequences are checked only in simulation. |
 | Intake stalls at the layout configuration | The four-entry bank queue of `GSB_CFG_LAYOUT` stalls the correlator intake one cycle per sweep in a one-bank burst (`corr_layout` run `burst`, a listed known failure). |
 | Frames in the first 54 ns after a SYNC are refused | The port refuses start characters in the port cycle in which it takes its SYNC and in the 20 after it, while the replica loads the core time. |
