@@ -173,6 +173,16 @@ wall_negative    steps that take W below -1 s and below 0, ``pps_out`` at both
 no_map_swap      commits of ring thresholds and quantile fractions alone, one
                  of them during a scan, keep the interval and are not held,
                  then a MAP written with its own value swaps the banks
+age_max          ticks of a first-match and an all-match group at AGE_LIMIT
+                 32,767, 32,740 and 32,704, each answered by one order 1.0,
+                 1.3 or 1.6 us later, one sample per order with the latency
+                 of the model in SAMPLES and the frozen bins, no UNMATCHED
+                 and no EXPIRED
+one_key_rate     one tick of an all-match group answered by 2,000 64-byte
+                 orders of its key back to back at line rate on port 1, no
+                 INGRESS_OVERRUNS on any port and 2,000 samples
+one_key_ports    the same with 64 orders on each of ports 1 and 2 at once
+one_key_four     the same with 64 orders on each of ports 4 to 7 at once
 ===============  =============================================================
 
 The ``backstep`` run sets the replicas back by holding ``clk_core`` low for
@@ -460,6 +470,43 @@ of source 1 is written with the value it holds, which must set MAP_DIRTY, and
 its commit must increment SWAPS and INTERVAL, flip ACTIVE_BANK, set SPLIT_GEN
 to the new generation and freeze the previous interval. A third burst is then
 checked against the model.
+
+The ``age_max`` run commits each age limit to groups 1 and 2 and reads it back
+from GROUP_ACTIVE before any tick is sent. The deadline d64(tick) + A + 1 lies
+2.09 ms after the tick at the largest limit, so every order of the run is a
+candidate and must give one sample. The three ``one_key`` runs program group 0
+as all-match with AGE_LIMIT 3,000 (192 us), one tick rule and one order rule,
+and map it to histogram 0 as a linear map of 128 ns bins, so the 54 us burst
+of ``one_key_rate`` spreads over about 420 bins. Each order frame takes 84
+bytes on the wire (start and preamble, 64 bytes, terminate and 11 idles), one
+frame every 26.88 ns. The specification puts no limit on the number of orders
+of one key, and the ingress must take them all.
+
+These runs check their outcome at the ports as well as on the channels. SAMPLES
+must equal the number of orders sent, UNMATCHED, REPEATS, EXPIRED,
+TABLE_FULL, DUPLICATES and RETRACTS must be zero, and the port counters must
+show every frame sent and no overrun. The frozen bank of each mapped histogram
+must hold one count per order. Each bin must hold at least the samples whose
+model latency, widened by 1 ns and one sample unit, falls inside it, and at
+most those that may fall inside it.
+
+The four runs fail on the present RTL. The table below gives the expected
+outcome of each run and the outcome seen in the reduced build, for the
+stimulus given in the table of runs.
+
+===============  =========================  ==================================
+Run              Expected                   Seen
+===============  =========================  ==================================
+age_max          18 samples, UNMATCHED 0,   6 samples (AGE_LIMIT 32,704 only),
+                 EXPIRED 0                  UNMATCHED 12, EXPIRED 12
+one_key_rate     2,000 samples, no overrun  1,921 samples, 79 INGRESS_OVERRUNS
+                                            on port 1, RECORD_PEAK 117
+one_key_ports    128 samples, no overrun    114 samples, 7 INGRESS_OVERRUNS on
+                                            each port, RECORD_PEAK 118
+one_key_four     256 samples, no overrun    146 samples, 27 or 28
+                                            INGRESS_OVERRUNS on each port,
+                                            RECORD_PEAK 117
+===============  =========================  ==================================
 
 A histogram index at or past the reduced build's histogram count is expected
 to answer SLVERR, as the register map section of the interface specification
@@ -1473,8 +1520,9 @@ by testbench and run, and ``top_sys`` is left out of the names.
        counts its drops
      - port counters with no overrun or cut, histogram counts, DROP_FULL and
        DROP_STAGING against the records offered
-     - ingress_64, ingress_jumbo, worst, top_dma/overload,
-       top_dma/burst_limit, top_dma/full_commit
+     - ingress_64, ingress_jumbo, worst, one_key_rate, one_key_ports,
+       one_key_four, top_dma/overload, top_dma/burst_limit,
+       top_dma/full_commit
    * - Units, port front end
      - FRAMES, GOOD_FRAMES, BYTES and every error counter, MAX_LENGTH, gap
        errors
@@ -1495,8 +1543,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Units, correlator
      - UNMATCHED, EXPIRED, TABLE_FULL, STASH_PEAK, DUPLICATES, REPEATS,
        RETRACTS and SAMPLES, histogram read-back
-     - basic, expiry, review, flush, table_full, sweep_race, sweep_wide,
-       sweep_hold, backstep
+     - basic, expiry, age_max, review, flush, table_full, sweep_race,
+       sweep_wide, sweep_hold, backstep
    * - Units, probe generator
      - every transmitted probe frame on ``xgmii_txd`` (length, EtherType,
        sequence, timestamp, PRBS, FCS), generator counters
@@ -1531,8 +1579,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
    * - Acceptance 3, targets
      - probe latency error, no count lost at line rate, COMMIT_LATENCY,
        generation of every record
-     - top_probe/latency, worst, top_full/worst_short, commit_busy,
-       top_dma/basic
+     - top_probe/latency, worst, top_full/worst_short, one_key_rate,
+       commit_busy, top_dma/basic
    * - Acceptance 4, corner cases
      - EXPIRED, UNMATCHED and SAMPLES of the sweep trials, frozen bins
        around a same-bin burst, step flag and epoch of records across a
