@@ -490,23 +490,26 @@ must hold one count per order. Each bin must hold at least the samples whose
 model latency, widened by 1 ns and one sample unit, falls inside it, and at
 most those that may fall inside it.
 
-The four runs fail on the present RTL. The table below gives the expected
-outcome of each run and the outcome seen in the reduced build, for the
-stimulus given in the table of runs.
+The four runs fail on the present RTL, and so do ``age_max``,
+``one_key_rate`` and ``one_key_ports`` of ``dv/top/top_full``. The table below
+gives the expected outcome of each run and the outcome seen in each build, for
+the stimulus given in the table of runs. Each one-key figure is the count of
+samples, then INGRESS_OVERRUNS and RECORD_PEAK of each order port.
 
-===============  =========================  ==================================
-Run              Expected                   Seen
-===============  =========================  ==================================
-age_max          18 samples, UNMATCHED 0,   6 samples (AGE_LIMIT 32,704 only),
-                 EXPIRED 0                  UNMATCHED 12, EXPIRED 12
-one_key_rate     2,000 samples, no overrun  1,921 samples, 79 INGRESS_OVERRUNS
-                                            on port 1, RECORD_PEAK 117
-one_key_ports    128 samples, no overrun    114 samples, 7 INGRESS_OVERRUNS on
-                                            each port, RECORD_PEAK 118
-one_key_four     256 samples, no overrun    146 samples, 27 or 28
-                                            INGRESS_OVERRUNS on each port,
-                                            RECORD_PEAK 117
-===============  =========================  ==================================
+=============  ===================  ====================  ====================
+Run            Expected             Reduced size          Full size
+=============  ===================  ====================  ====================
+age_max        18 samples,          6 samples (AGE_LIMIT  6 samples (AGE_LIMIT
+               UNMATCHED 0,         32,704 only),         32,704 only),
+               EXPIRED 0            UNMATCHED 12,         UNMATCHED 12,
+                                    EXPIRED 12            EXPIRED 12
+one_key_rate   2,000 samples, no    1,921, 79, 117        1,718, 282, 114
+               overrun
+one_key_ports  128 samples, no      114, 7, 118           108, 10, 118
+               overrun
+one_key_four   256 samples, no      146, 27 or 28, 117    not run
+               overrun
+=============  ===================  ====================  ====================
 
 A histogram index at or past the reduced build's histogram count is expected
 to answer SLVERR, as the register map section of the interface specification
@@ -522,7 +525,8 @@ the 100 us age limit (1,563 units of 64 ns). The long case runs outside CI
 as ``make full_long`` on the same build, with 120 us of traffic from four
 distinct tick feeds, so that it reaches steady state over more than one age
 limit. Both require no table-full count, no ingress overrun and no lost
-tick, order or histogram count.
+tick, order or histogram count. The runs ``age_max``, ``one_key_rate`` and
+``one_key_ports`` are also run at the full size.
 
 Cover points
 ============
