@@ -234,8 +234,8 @@ after such a set, C36 from a review of the sample router and the
 histogram engine against their chapters, C37 from a second review of the
 probe generator and checker, C38 to C42 from reviews of the port, the
 classifier, the commit logic and the record DMA against their chapters, and
-C43 and C44 from top-level runs written from the interface specification. Each
-fix of C1 to C3, C5, C6, C17 to C22 and C24 to C44 has a test that failed on
+C43 to C46 from top-level runs written from the interface specification. Each
+fix of C1 to C3, C5, C6, C17 to C22 and C24 to C46 has a test that failed on
 the earlier design. C4 needed no fix, and for
 C7 to C16 and C23 the test or run named covers the case in the present
 design. The cases are listed below.
@@ -802,7 +802,8 @@ design. The cases are listed below.
      - A way or stash entry is reclaimable only when its deadline has passed
        as well as its deadline plus the guard.
      - Unit test ``corr_table`` (run ``age_top``), which failed on the
-       earlier design with 7 of 10 samples missing.
+       earlier design with 7 of 10 samples missing, and ``top_sys`` and
+       ``top_full`` run ``age_max``, which gave 6 of 18 samples.
    * - C44
      - Orders for one key at line rate, 64-byte frames on one port or on
        four. Every operation waited while any operation in the pipeline used
@@ -818,7 +819,38 @@ design. The cases are listed below.
        so operations on one bucket pair issue one per cycle.
      - Unit tests ``corr_table`` and ``corr_full`` (runs ``one_key`` and
        ``one_key4``), which failed on the earlier design with descriptors
-       up to 52 us behind the line rate and waits of up to 78 cycles.
+       up to 52 us behind the line rate and waits of up to 78 cycles, and
+       ``top_sys`` runs ``one_key_rate``, ``one_key_ports`` and
+       ``one_key_four`` (also the first two in ``top_full``), which lost 79,
+       14 and 110 orders to INGRESS_OVERRUNS at the reduced size.
+   * - C45
+     - A map commit written while a command or timer swap waits for the
+       scanner. The waiting swap was issued at the first free scanner cycle
+       and started a new scan, which held the map commit for a second whole
+       scan (COMMIT_LATENCY 3,758 against a bound of 2,223 at the reduced
+       size). With INTERVAL_PERIOD under one scan the commit was never
+       accepted, and every later shadow write waited without a response.
+     - serious
+     - The control unit tells the router that a map commit is queued, and
+       the router then issues no timer or command swap, so the map commit
+       takes the scanner's next free cycle and its map swap serves the
+       waiting swap.
+     - Unit test ``router_hist`` (runs ``swap_wait`` and
+       ``short_interval``) and ``top_sys`` runs ``map_commit_queued`` and
+       ``map_commit_interval``, which failed on the earlier design.
+   * - C46
+     - MAX_LENGTH lowered, with RX_ENABLE clear as the port registers
+       require, while a long frame is still arriving. The receiver compared
+       every word of the frame with the setting as it crossed into the port
+       clock, bit by bit, so the frame was cut as oversize by a limit set
+       after its start, and for one port cycle by a mix of old and new bits.
+       PROBE_ETHERTYPE had the same fault at the second word.
+     - serious
+     - The receiver takes MAX_LENGTH and PROBE_ETHERTYPE at an accepted
+       start character and judges the whole frame with them.
+     - Unit test ``port_rx`` (run ``settings_in_frame``) and ``top_sys``
+       and ``top_full`` run ``max_length_in_frame``, which failed on the
+       earlier design with the tick cut at 1,520 bytes and its sample lost.
 
 Specification review
 ====================
