@@ -854,14 +854,14 @@ that of the core.
      - full
      - 2
      - own flop, 15 ps margin
-     - 5,039
-     - 1,501
-     - 35%
-     - +711.6 (WC)
+     - 4,670
+     - 1,400
+     - 36%
+     - +806.4 (WC)
      - 0
-     - +15.1 (BC)
+     - +11.0 (BC)
      - 0
-     - 10
+     - 22
      - pass
    * - gsb_probe_gen
      - layout (2 lanes)
@@ -878,16 +878,16 @@ that of the core.
      - pass
    * - gsb_sample_router
      - layout (4 histograms, 2 probe lanes, 4-entry input FIFOs)
-     - 6
-     - clock source, no margin
-     - 29,912
-     - 6,974
-     - 53%
-     - +300.9 (WC)
+     - 4
+     - own flop, 15 ps margin
+     - 25,773
+     - 7,015
+     - 48%
+     - +413.1 (WC)
      - 0
-     - +22.0 (BC)
+     - +10.4 (BC)
      - 0
-     - 147
+     - 48
      - pass
    * - gsb_port_rx
      - layout (port sub-module, port clock)
@@ -1131,13 +1131,9 @@ and ``gsb_cls_exit``, whose RTL has had small logic fixes since (design review
 C36 to C40, R15 and, for the router, its register decode). The runs were
 recorded as follows:
 
-* The ``gsb_control`` layout ran on commit fe1650e, with two cores, in
-  11 min and 3.6 GB.
-* The ``gsb_sample_router`` layout ran on an earlier RTL, with six cores, in
-  2 h 29 min and 8.6 GB. That RTL predates one changed line of the router's
-  register decode (address bits 1:0 now take part in it) and the sizing of
-  its map registers by the probe stream count, which leaves the same
-  registers at the layout configuration.
+* The ``gsb_control`` and ``gsb_sample_router`` layouts ran on commit
+  d59a32c, side by side, with two and four cores, in 22 min and 3.6 GB and
+  in 48 min and 8.0 GB.
 * The ``gsb_port_rx``, ``gsb_port_tx`` and ``gsb_time_replica`` layouts ran
   with four cores, in 50, 49 and 63 min and 5.3, 3.3 and 4.8 GB.
 * The ``gsb_dma`` layout ran with four cores, in about 3 h 45 min and
@@ -1266,7 +1262,7 @@ index that each compares.
      - ``gsb_corr_bank``
      - 199,522 (49,833 to 49,943 each)
      - 81.6%
-     - 50,088
+     - 55,983
      - 1,062
      - 45%
    * - ``gsb_corr_regs`` (``u_regs``)
@@ -1293,7 +1289,9 @@ index that each compares.
      -
 
 The ring row predates the tick marks, which give each ring a further RAM
-macro (6 in the ring of the layout table, 5 before).
+macro (6 in the ring of the layout table, 5 before). The cells in the unit
+predate the write-back forwarding of the bank, which took the bank alone
+from 50,633 to 55,983 cells, past the size of one layout on this machine.
 
 The bank queue is cut to 4 entries and the stash to 2 because with 16 and 4
 each bank is 69,911 to 70,308 cells (flow synthesis of the whole correlator,

@@ -505,7 +505,9 @@ is never held by the scanner. A map commit is held while the scanner is still
 reading the previous frozen bank. Without host reads of the frozen bins, a
 scan takes exactly CFG.num_hists x (CFG.num_bins + 19) core cycles from
 ``hist_swap`` to ``quantile_ready``, and the commit waits at most that time
-plus 64 core cycles (about 17,000 cycles at full size). A queued map commit
+plus 64 core cycles (about 17,000 cycles at full size). A map commit that
+follows an earlier map swap before the older generations of that swap have
+drained (section 9.2) waits for the drain as well. A queued map commit
 takes the first cycle in which the scanner is free ahead of a waiting timer or
 command swap, and its map swap also serves that swap, so the bound holds for
 every INTERVAL_PERIOD. The host takes the bin

@@ -131,9 +131,11 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 |---|---|---|---|
 | One-way probe latency through a fixed delay, ports at +100 and -100 ppm | within 1 ns after lock | 0.438 ns worst | `make test` (`top_probe`) |
 | PRBS bit errors in locked words | exact | exact on every lane, relock after bursts | `make test` (`top_probe`, `probe_chk`) |
-| Commit write to generation boundary under full load | 64 core cycles | 35 cycles (register), 36 with a DMA ring full | `make test` (`top_sys`, `top_dma`) |
+| Commit write to generation boundary under full load, no map change | 64 core cycles | 35 cycles (register), 36 with a DMA ring full | `make test` (`top_sys`, `top_dma`) |
+| Map commit while the histogram scanner reads the frozen bank | 64 core cycles | missed: 1,620 cycles behind a waiting command swap and 1,891 under a half-scan interval timer, within the specification's bound of one scan plus 64 cycles of wait and 35 of commit (2,223 at the reduced size) | `make test` (`top_sys` runs `map_commit_queued`, `map_commit_interval`) |
 | Eight ports of 64-byte frames at line rate, reduced size | nothing lost | 0 table full, 0 ingress overruns, bank use 0.31 to 0.33 | `make test` (`top_sys` run `worst`) |
 | Full-size table at full rate, 100 us age limit | about 30% load, nothing lost | 0.28 to 0.30 operations per cycle per bank, 0 table full | `make test` (`corr_full` run `stream`) |
+| Orders for one key at line rate, 64-byte frames on one, two and four ports | nothing lost | 2,000, 128 and 256 samples, 0 ingress overruns | `make test` (`top_sys` runs `one_key_rate`, `one_key_ports`, `one_key_four`) |
 | Full-size table, orders for one key at line rate on four ports | nothing lost, intake waits within 20 cycles | 2,000 samples of 2,000 orders, longest intake wait 0 cycles | `make test` (`corr_full` run `one_key4`) |
 | Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns (earlier RTL) | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 0 dropped, 31 bursts outstanding at peak | `make test` (`dma`, `top_dma`) |
@@ -158,6 +160,7 @@ The known issues are listed below, each with its reason.
 | Units and sub-modules without a finished layout | The correlator bank and the classifier rule registers have not been laid out to the end, for lack of machine time and memory. |
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
 | Layouts of an earlier RTL | The passing layouts of `gsb_sample_router`, `gsb_port_rx`, `gsb_port_asm`, `gsb_probe_chk` and `gsb_cls_exit` predate small logic fixes in their units (design review C36 to C42 and R14 to R15), which have not been laid out. |
+| Map commits wait for the histogram scanner | A commit that changes a router or histogram map swaps banks, and is held while the quantile scanner reads the previous frozen bank, for up to one scan plus 64 core cycles (2,188 at the reduced size, 17,056 at full size), and, when it follows another map commit closely, also while the older generations of that swap drain. This misses the 64-cycle commit target of the requirements. Meeting it needs a bank that is always free for a map commit (a third bank of every histogram), which has not been built. |
 | CI past the half-hour aim | The last `.ci/run` took 4,462 s of wall time on four cores, 3,314 s of it in the test phase. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 27 and 31 cycles, and sweeps are checked only in simulation. |
