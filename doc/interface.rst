@@ -901,9 +901,10 @@ flight, because the guard is longer than the delay from an order's SOF to its
 last table operation. The exception follows a coarse set that moves a replica
 back, after which an order can wait past the guard (section "Rings, waiting
 and flush tokens") and count as unmatched when it reaches the table after its
-tick is reclaimed. Two operations on one bucket never overlap in the
-pipeline with a stale view, because the later one sees the earlier one's
-write-back.
+tick is reclaimed. Two operations on one bucket never act on a stale view.
+An insert, tick commit or retract holds its buckets until its write-back, and
+the write-back of any other operation reaches the later operations on the
+same rows by forwarding.
 
 .. include:: probes.rst
 
