@@ -891,16 +891,16 @@ that of the core.
      - pass
    * - gsb_port_rx
      - layout (port sub-module, port clock)
-     - 4
-     - clock source, no margin
-     - 14,709
-     - 4,043
-     - 51%
-     - +475.4 (WC)
+     - 3
+     - own flop, 15 ps margin
+     - 13,467
+     - 4,109
+     - 48%
+     - +539.6 (WC)
      - 0
-     - +20.0 (BC)
+     - +5.8 (BC)
      - 0
-     - 47
+     - 29
      - pass
    * - gsb_port_tx
      - layout (port sub-module, port clock)
@@ -1126,16 +1126,17 @@ that of the core.
      - pass
 
 Every passing layout is of the present RTL of its unit except those of
-``gsb_sample_router``, ``gsb_port_rx``, ``gsb_port_asm``, ``gsb_probe_chk``
-and ``gsb_cls_exit``, whose RTL has had small logic fixes since (design review
-C36 to C40, R15 and, for the router, its register decode). The runs were
+``gsb_port_asm``, ``gsb_probe_chk`` and ``gsb_cls_exit``, whose RTL has had
+small logic fixes since (design review C37, C38, C40 and R15). The runs were
 recorded as follows:
 
 * The ``gsb_control`` and ``gsb_sample_router`` layouts ran on commit
   d59a32c, side by side, with two and four cores, in 22 min and 3.6 GB and
   in 48 min and 8.0 GB.
-* The ``gsb_port_rx``, ``gsb_port_tx`` and ``gsb_time_replica`` layouts ran
-  with four cores, in 50, 49 and 63 min and 5.3, 3.3 and 4.8 GB.
+* The ``gsb_port_rx`` layout ran on commit 32afbfe, with three cores, in
+  29 min and 4.7 GB.
+* The ``gsb_port_tx`` and ``gsb_time_replica`` layouts ran with four cores,
+  in 49 and 63 min and 3.3 and 4.8 GB.
 * The ``gsb_dma`` layout ran with four cores, in about 3 h 45 min and
   11.8 GB.
 * The ``gsb_cls_parse``, ``gsb_port_regs``, ``gsb_pnr_port_ptx_fifo`` and
