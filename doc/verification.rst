@@ -140,10 +140,11 @@ ip_options              ICMP ticks with IPv4 options (IHL 6, 8 and 14) and 0 to 
 sweep_wide              the sweep race with the four orders of each trial aimed from
                         four cycles before the sweep cycle to three after it, 16
                         trials
-sweep_hold              orders on a bucket pair placed 22 to 1 cycles before its sweep
-                        cycle, so that their operations hold the sweep issue, and
-                        three more aimed 1 to 3 cycles after it, 44 trials with exact
-                        SAMPLES, UNMATCHED and EXPIRED
+sweep_hold              ticks on a bucket pair placed 22 to 1 cycles before its sweep
+                        cycle, half of them with a bad FCS, so that their insert,
+                        tick commit or retract holds the sweep issue, and three
+                        orders aimed 1 to 3 cycles after it, 44 trials with exact
+                        SAMPLES, UNMATCHED, EXPIRED, RETRACTS and FCS_ERRORS
 pps_epoch               ``pps_in`` detected from one cycle before a step's apply
                         cycle to two cycles after it, over four forward and four
                         backward steps, with CAP_U, CAP_W and CAP_EPOCH
@@ -677,23 +678,57 @@ latency of every port but the first.
 
 The ``late`` bins need a sweep that is issued after its cycle. A sweep is
 held while an insert, tick commit or retract on its bucket pair is in the bank
-pipeline short of its write-back, and the sweeper is then still on the pair
-one or two cycles later. Lookups and order commits do not hold it.
-Each order gives two operations on its pair, the lookup when its descriptor is
-taken and the order commit after its verdict. The specification does not give
-the delay from the descriptor to either issue, so the ``sweep_hold`` run
-places the holding order of each trial at one of the 22 offsets from 22 to 1
-cycles before the sweep cycle, each used twice, and three more orders of the
-same key are aimed at 1, 2 and 3 cycles after the sweep cycle. Every order
-matches a live tick of group 2 (all-match) sent 600 ns before, so each gives
-one sample. A second tick of the same bank and left bucket is never ordered
-and becomes reclaimable two to three 64 ns units before the sweep cycle.
-EXPIRED is read after the last trial's sweep cycle and before any trial pair
-is swept again, and it must equal the number of trials whichever operation
-frees each tick. The run also prints, from the sweep position probe, the timer
-of the last cycle each sweeper spent on its trial pair. In the run with seed
-49 the sweepers left all 44 trial pairs at timer 0, because its orders do not
-hold the sweep.
+pipeline short of its write-back, and the sweeper then stays on the pair after
+its sweep cycle. Lookups and order commits do not hold it. Each trial of the
+``sweep_hold`` run therefore sends a holding tick of the trial's bank and left
+bucket on port 4. Its insert is issued when its descriptor is taken, and its
+tick commit, or its retract when its FCS is bad, after its verdict. The
+specification does not give the delay from the descriptor to either issue, so
+the holding tick's descriptor is aimed at one of the 22 cycles before the
+sweep cycle, each once with a good FCS and once with a bad one. Three orders
+of the trial's key are aimed at 1, 2 and 3 cycles after the sweep cycle.
+
+Every order matches a live tick of group 2 (all-match) sent 600 ns before, so
+each gives one sample. A lone tick of the same bank and left bucket is
+never ordered and becomes reclaimable two to three 64 ns units before the
+sweep cycle. EXPIRED is read after the last trial's sweep cycle and before any
+trial pair is swept again, and it must equal the number of trials whichever
+operation frees each tick. The good holding ticks are not ordered either and
+expire at the next visit of their pairs, which the run waits for. The
+counters at the end of the run must then hold the values below.
+
+==============  ========  ================================================
+Counter         Expected  Source
+==============  ========  ================================================
+SAMPLES         132       three orders in each of the 44 trials
+UNMATCHED       4         the four orders that measure the port latency
+EXPIRED         66        a lone tick per trial and the 22 good holding
+                          ticks
+RETRACTS        22        the bad holding ticks
+FCS_ERRORS      22        port 4, and 0 on every other port
+==============  ========  ================================================
+
+The run also prints, from the sweep position probe, the cycle at which each
+holding tick's descriptor was taken and the timer of the last cycle each
+sweeper spent on its trial pair. No check depends on either. In the run with
+seed 49 the holding descriptors were taken from 21 cycles before the sweep
+cycle to the sweep cycle itself, and the sweepers left 23 trial pairs at
+timer 0 and 21 at timers 1 to 5, so those sweeps were held for 1 to 5 cycles.
+
+The hits of ``cg_sweep`` in the three sweep runs with their fixed seeds are
+listed below.
+
+==========  ==========  ==========  ==========
+Bin         sweep_race  sweep_wide  sweep_hold
+==========  ==========  ==========  ==========
+early[0]    0           5           0
+early[1]    5           8           0
+early[2]    12          8           0
+in_cycle    12          9           0
+late[0]     11          8           28
+late[1]     0           0           21
+late[2]     0           0           11
+==========  ==========  ==========  ==========
 
 The ``pps_epoch`` run places a ``pps_in`` edge so that it is detected in the
 cycle before a step's apply cycle, in the apply cycle, or one or two cycles
@@ -743,9 +778,7 @@ must be hit (``make coverage TESTS="top_sys top_probe top_dma top_full
 top_env"``). The 15 bins of ``cg_reset_storm`` are hit by the two
 ``reset_storm`` runs, read from their own coverage files, and ``make
 coverage`` over the whole suite must hit all 143 bins. The unit tests hold
-no cover points. The ``late[1]`` and ``late[2]`` bins of ``cg_sweep`` are hit
-by none of ``sweep_hold``, ``sweep_race`` and ``sweep_wide`` (a known issue),
-and ``late[0]`` is hit by all three (28, 11 and 8 descriptors).
+no cover points.
 
 Probe and record DMA runs
 =========================

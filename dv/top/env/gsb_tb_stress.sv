@@ -393,36 +393,46 @@ class gsb_stress_test extends gsb_ingress_test;
     end
   endtask
 
-  // A sweep is issued only when no operation in the bank pipeline (P = 6 at
-  // the reduced size) uses its pair, so an operation on the pair issued a few
-  // cycles before the sweep cycle holds the sweep one cycle or more. Every
-  // order makes two such operations, its lookup at the descriptor and its
-  // order commit after the verdict. Their issue delays are not specified, so
-  // the holding order of each trial is placed at one of 22 offsets, 22 to 1
-  // cycles before the sweep cycle, each used twice. Three more orders on the
-  // pair reach the intake 1, 2 and 3 cycles after the sweep cycle, where the
-  // cover point sees whether the sweeper still stands on the pair.
+  // A sweep is issued only when no insert, tick commit or retract on its
+  // bucket pair is in the bank pipeline short of its write-back (P = 6 at the
+  // reduced size). Each trial sends a holding tick of the same bank and left
+  // bucket on port 4, whose insert at the descriptor and whose tick commit or
+  // retract after the verdict can each hold the sweep. Their issue delays are
+  // not specified, so the holding tick's descriptor is aimed at one of the 22
+  // cycles before the sweep cycle, once with a good FCS and once with a bad
+  // one. Three orders on the pair reach the intake 1, 2 and 3 cycles after
+  // the sweep cycle, where the cover point sees whether the sweeper still
+  // stands on the pair.
   //
   // Every order matches a live all-match tick sent 600 ns earlier and gives
-  // one sample. A second tick of the same bank and left bucket, never
-  // ordered, becomes reclaimable 2 to 3 units before the sweep cycle and must
-  // count as exactly one expired tick, whichever operation frees it.
+  // one sample. The lone tick, never ordered, becomes reclaimable 2 to 3
+  // units before the sweep cycle and must count as exactly one expired tick,
+  // whichever operation frees it. A good holding tick expires at the next
+  // visit of its pair, and a bad one is retracted.
   task automatic scenario_sweep_hold();
     int                  age = 16;
     int                  first_offset = -22;
     int                  last_offset = -1;
     int                  repeats = 2;
+    int                  holder_port = 4;
+    int                  good_holders = 0;
+    int                  bad_holders = 0;
     real                 core_period = 2.0 * real'(CORE_HALF_FS) * 1.0e-6;
     realtime             latency                                          [NUM_PORTS_TB];
     realtime             snapshot = 0;
     race_t               races                                            [           $];
     gsb_frame            lone                                             [           $];
+    gsb_frame            holders                                          [           $];
     int                  offsets                                          [           $];
+    bit                  retracted                                        [           $];
     int                  lone_number                                      [int];
+    int                  holder_number                                    [int];
     int                  held                                             [int];
+    int                  desc_offsets                                     [int];
     realtime             round = 0;
     realtime             last_visit = 0;
     logic         [31:0] first_expired = '0;
+    logic         [31:0] word = '0;
     corr_counts_t        c = '{default: 0};
     env.bring_up(age);
     env.clear_counters();
@@ -430,17 +440,22 @@ class gsb_stress_test extends gsb_ingress_test;
 
     measure_order_latency("order_all_v4", "sweep_hold", latency);
 
+    // Every offset once with a good holding tick and once with a bad one
     for (int k = 0; k < repeats; k++) begin
-      for (int h = first_offset; h <= last_offset; h++) offsets.push_back(h);
+      for (int h = first_offset; h <= last_offset; h++) begin
+        offsets.push_back(h);
+        retracted.push_back(k % 2 == 1);
+      end
     end
 
-    // Candidate lone ticks, the first number seen in each bank and bucket
+    // Lone and holding tick numbers, the first two seen in each bank and bucket
     for (int n = 0; n < 8000; n++) begin
       gsb_frame scout = env.make_frame("tick_all_v4", 850000 + n);
       int       slot;
       classify(env.active[env.generation], scout);
       slot = int'(scout.key[1:0]) * 65536 + int'(scout.key[2+:16]) % env.sweep_buckets;
       if (!lone_number.exists(slot)) lone_number[slot] = 850000 + n;
+      else if (!holder_number.exists(slot)) holder_number[slot] = 850000 + n;
     end
 
     // Trial pairs from the sweep position, at least 300 ns apart
@@ -449,7 +464,7 @@ class gsb_stress_test extends gsb_ingress_test;
     snapshot = $realtime - 0.1;
     for (int n = 0; n < 40000 && races.size() < offsets.size(); n++) begin
       race_t r = sweep_visit(env.make_frame("tick_all_v4", 800000 + n), 800000 + n, snapshot);
-      if (!lone_number.exists(r.bank * 65536 + r.bucket)) continue;
+      if (!holder_number.exists(r.bank * 65536 + r.bucket)) continue;
       if (r.visit > snapshot + 7000.0 + round - 2000.0 || sweep_clash(r, races)) continue;
       races.push_back(r);
       if (r.visit > last_visit) last_visit = r.visit;
@@ -457,7 +472,7 @@ class gsb_stress_test extends gsb_ingress_test;
     if (races.size() < offsets.size())
       env.fail($sformatf("only %0d of %0d sweep hold trials placed", races.size(), offsets.size()));
 
-    // Lone tick, live tick, holding order and three late orders
+    // Lone tick, live tick, holding tick and three late orders
     sweep_moves.delete();
     sweep_watch = 1;
     fork
@@ -467,22 +482,29 @@ class gsb_stress_test extends gsb_ingress_test;
       real      d64 = $floor(env.u_at(races[i].visit) / 64.0) - real'(age) - 1.0 - 64.0 - 3.0;
       int       slot = races[i].bank * 65536 + races[i].bucket;
       gsb_frame single = env.make_frame("tick_all_v4", lone_number[slot]);
+      err_e     err = retracted[i] ? ERR_FCS : ERR_NONE;
+      gsb_frame holder = env.make_frame("tick_all_v4", holder_number[slot], err);
       env.send((i + 2) % 4, single, env.time_of_u(d64 * 64.0 + 30.0));
       lone.push_back(single);
       races[i].tick = env.make_frame("tick_all_v4", races[i].number);
       env.send(i % 4, races[i].tick, races[i].visit - 600.0);
-      env.send(4, env.make_frame("order_all_v4", races[i].number),
-               races[i].visit - latency[4] + real'(offsets[i]) * core_period);
+      env.send(holder_port, holder,
+               races[i].visit - latency[holder_port] + real'(offsets[i]) * core_period);
+      holders.push_back(holder);
+      if (retracted[i]) bad_holders++;
+      else good_holders++;
       for (int p = 5; p < 8; p++)
       env.send(p, env.make_frame("order_all_v4", races[i].number),
                races[i].visit - latency[p] + real'(p - 4) * core_period);
     end
     env.wait_sent();
 
-    // Every lone tick reclaimable before its visit
+    // Every lone tick reclaimable before the first visit of its pair, and
+    // every good holding tick before the second
     foreach (races[i]) begin
       real    u_tick = env.model_u_est(lone[i]);
       real    u_visit = env.u_at(races[i].visit);
+      real    u_holder = env.model_u_est(holders[i]);
       longint reclaim = longint'($floor(u_tick / 64.0)) + age + 1 + GUARD_UNITS;
       if (real'(reclaim) * 64.0 > u_visit)
         env.fail($sformatf(
@@ -490,6 +512,13 @@ class gsb_stress_test extends gsb_ingress_test;
                  i,
                  real'(reclaim) * 64.0,
                  u_visit
+                 ));
+      reclaim = longint'($floor(u_holder / 64.0)) + age + 1 + GUARD_UNITS;
+      if (!retracted[i] && real'(reclaim) * 64.0 > env.u_at(races[i].visit + round - 1000.0))
+        env.fail($sformatf(
+                 "sweep hold %0d: holding tick reclaimable at U %.1f, after the next visit",
+                 i,
+                 real'(reclaim) * 64.0
                  ));
     end
 
@@ -506,26 +535,59 @@ class gsb_stress_test extends gsb_ingress_test;
     repeat (env.sweep_buckets * 64 + 1000) @(posedge env.ctl.clk_core);
     sweep_watch = 0;
 
-    // Where each sweeper left its trial pair
-    foreach (races[i]) begin
+    // Where each holding tick's descriptor was taken, and where each sweeper
+    // left its trial pair
+    foreach (holders[i]) begin
       int timer = -1;
+      int offset = 0;
+      bit found = 0;
+      foreach (env.mon.descs[d])
+      if (!found && int'(env.mon.descs[d].d.port) == holder_port &&
+            env.mon.descs[d].t > holders[i].arrival) begin
+        offset = int'((env.mon.descs[d].t - races[i].visit) / core_period);
+        found  = 1;
+      end
+      if (found) desc_offsets[offset] = desc_offsets.exists(offset) ? desc_offsets[offset] + 1 : 1;
       foreach (sweep_moves[m])
       if (timer < 0 && sweep_moves[m].bank == races[i].bank &&
             sweep_moves[m].bucket == races[i].bucket && sweep_moves[m].t > races[i].visit - 20.0)
         timer = sweep_moves[m].timer;
       held[timer] = held.exists(timer) ? held[timer] + 1 : 1;
     end
+    for (int o = first_offset - 2; o <= 2; o++)
+      if (desc_offsets.exists(o))
+        $display("sweep_hold: %0d holding ticks taken at cycle %0d", desc_offsets[o], o);
     foreach (held[t]) $display("sweep_hold: %0d trials left the pair at timer %0d", held[t], t);
 
     sb.check_all();
+
+    // The premise, from the model's own keys
+    foreach (holders[i])
+      if (int'(holders[i].key[1:0]) != races[i].bank ||
+          int'(holders[i].key[2+:16]) % env.sweep_buckets != races[i].bucket)
+        env.fail($sformatf("sweep hold %0d: holding tick outside the trial pair", i));
+
     env.read_corr(c);
-    $display("sweep_hold: %0d trials, EXPIRED %0d, UNMATCHED %0d, SAMPLES %0d", races.size(),
-             c.expired, c.unmatched, c.samples);
-    if (c.samples != 4 * races.size())
-      env.fail($sformatf("SAMPLES %0d, expected %0d", c.samples, 4 * races.size()));
+    $display("sweep_hold: %0d trials, EXPIRED %0d, UNMATCHED %0d, SAMPLES %0d, RETRACTS %0d",
+             races.size(), c.expired, c.unmatched, c.samples, c.retracts);
+    if (c.samples != 3 * races.size())
+      env.fail($sformatf("SAMPLES %0d, expected %0d", c.samples, 3 * races.size()));
     if (c.unmatched != 4) env.fail($sformatf("UNMATCHED %0d, expected 4", c.unmatched));
-    if (c.expired != races.size() || c.expired != model.exp_expired_max)
-      env.fail($sformatf("EXPIRED %0d, expected %0d", c.expired, races.size()));
+    if (c.expired != races.size() + good_holders || c.expired != model.exp_expired_max)
+      env.fail($sformatf(
+               "EXPIRED %0d, expected %0d (model %0d)",
+               c.expired,
+               races.size() + good_holders,
+               model.exp_expired_max
+               ));
+    if (c.retracts != bad_holders)
+      env.fail($sformatf("RETRACTS %0d, expected %0d", c.retracts, bad_holders));
+    for (int p = 0; p < NUM_PORTS_TB; p++) begin
+      int expected = (p == holder_port) ? bad_holders : 0;
+      env.bus.rd(reg_addr(GSB_PORT_BASE(p), GSB_PORT_FCS_ERRORS), word);
+      if (int'(word) != expected)
+        env.fail($sformatf("port %0d: FCS_ERRORS %0d, expected %0d", p, word, expected));
+    end
   endtask
 
   task run(string name);

@@ -161,7 +161,6 @@ The known issues are listed below, each with its reason.
 | CI past the half-hour aim | The last `.ci/run` took 4,462 s of wall time on four cores, 3,314 s of it in the test phase. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 27 and 31 cycles, and sweeps are checked only in simulation. |
-| Two late sweep bins not reached | Lookups and order commits do not hold a sweep, so the holding orders of `top_sys` run `sweep_hold` leave every trial pair at timer 0, and bins `late[1]` and `late[2]` of `cg_sweep`, which only that run reached, get no hit there. The run needs an insert, tick commit or retract on the pair just before the sweep cycle. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router, and longer sequences are checked only in simulation. |
 | Intake stalls at the layout configuration | The four-entry bank queue of `GSB_CFG_LAYOUT` stalls the correlator intake one cycle per sweep in a one-bank burst (`corr_layout` run `burst`, a listed known failure). |
 | Frames in the first 54 ns after a SYNC are refused | The port refuses start characters in the port cycle in which it takes its SYNC and in the 20 after it, while the replica loads the core time. |
