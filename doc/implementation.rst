@@ -102,6 +102,32 @@ the table passes in the last ``.ci/run`` (section 4.2).
      - 35 cycles (register), 32.3 to 35.8 (frames), 36 with a DMA ring full
      - ``top_sys`` runs ``commit`` and ``commit_busy``, ``top_dma`` run
        ``full_commit``
+   * - Map commit written while the scanner reads the frozen bank, reduced
+       size
+     - 64 core cycles (requirements), one scan plus 99 cycles, 2,223
+       (specification)
+     - 1,620 cycles behind a waiting command swap and 1,891 under a
+       half-scan interval timer, so the requirements' target is missed
+     - ``top_sys`` runs ``map_commit_queued`` and ``map_commit_interval``
+   * - Orders for one key at line rate, 64-byte frames, one port (2,000
+       orders), two ports and four ports (64 orders each)
+     - nothing lost
+     - 2,000, 128 and 256 samples, 0 ingress overruns, record FIFO peak 3
+       of 128, at the reduced size and (one and two ports) at full size
+     - ``top_sys`` runs ``one_key_rate``, ``one_key_ports`` and
+       ``one_key_four``, ``top_full`` runs ``one_key_rate`` and
+       ``one_key_ports``
+   * - Age limits of 32,704, 32,740 and 32,767 units, orders 1.0 to 1.6 us
+       after their ticks
+     - one sample per order
+     - 18 of 18 samples, 0 unmatched, at both sizes
+     - ``top_sys`` and ``top_full`` run ``age_max``
+   * - MAX_LENGTH lowered from 9,216 to 1,518 while a 3,356-byte tick
+       arrives
+     - the tick judged with the limit at its start
+     - tick good and its sample given, a later 1,600-byte frame counted
+       OVERSIZE, at both sizes
+     - ``top_sys`` and ``top_full`` run ``max_length_in_frame``
    * - Eight ports of 64-byte frames at line rate for 14 us, 10 us age limit
      - nothing lost
      - 0 table full, 0 ingress overruns, stash peak 0, bank use 0.31 to 0.33
