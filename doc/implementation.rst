@@ -1319,6 +1319,10 @@ The ring row predates the tick marks, which give each ring a further RAM
 macro (6 in the ring of the layout table, 5 before). The cells in the unit
 predate the write-back forwarding of the bank, which took the bank alone
 from 50,633 to 55,983 cells, past the size of one layout on this machine.
+After the flow's synthesis and floorplan of the bank with forwarding (commit
+d584fdb), before placement and without wire parasitics, the worst setup slack
+is +1,030.5 ps at WC, on an output port path. No placed or routed timing of
+the bank exists.
 
 The bank queue is cut to 4 entries and the stash to 2 because with 16 and 4
 each bank is 69,911 to 70,308 cells (flow synthesis of the whole correlator,
