@@ -299,52 +299,36 @@ does not kill it.
 Last run
 --------
 
-The last ``.ci/run`` ran on commit 0f35177, from a clean clone with an empty
-HOME, on four cores (``taskset``) of the 8-core machine. Lint, elaboration
+The last ``.ci/run`` ran on commit 456b205, from a clean clone with an empty
+HOME, on the 8-core machine with no other build beside it. Lint, elaboration
 and the proofs run beside the tests. Its phases are listed below.
 
 ==========  ==========  ========  =============================================
 Phase       Wall (s)    CPU (s)   Result
 ==========  ==========  ========  =============================================
-lint        106         79        clean
-elab        263         222       clean
-formal      491         738       every proof passes
-test        3,314       8,000     253 of 253 runs passed, builds 3,938 s and
-                                  runs 3,250 s of CPU
-coverage    7           7         every target met
-mutants     1,138       2,885     47 of 47 killed
-total       4,462       11,935    pass
+lint        60          61        clean
+elab        134         134       clean
+formal      353         820       every proof passes
+test        1,232       5,207     304 of 304 runs passed, builds 2,612 s and
+                                  runs 2,151 s of CPU
+coverage    6           6         every target met
+mutants     577         2,648     55 of 55 killed
+total       1,819       8,880     pass
 ==========  ==========  ========  =============================================
 
-The ``top_probe`` runs ``lock_commit`` and ``lock_window`` and the
-``top_sys`` run ``backstep`` were added after this run. On commit e9d1b64
-every run of ``top_sys``, ``top_dma``, ``top_probe`` and ``top_full`` was
-repeated with three jobs on its RTL and testbench, and all 75 pass.
-
-The fixes of design review C36 to C42, R14 and R15 then changed the RTL of
-eight units and added runs, and the whole ``.ci/run`` has not been repeated
-since. Its parts were run on the final RTL and testbench as follows, beside
-layout runs and split over two clones. All 77 runs of ``top_sys``,
-``top_dma``, ``top_probe`` and ``top_full`` passed on commit fe1650e, and
-every other run of ``make test`` (207 runs) passed on commits b0105e7 and
-02dfdbc, which differ from fe1650e in documents only. On the same commits
-``make lint`` and ``make elab`` were clean, ``make formal`` passed every
-proof, ``make coverage`` over the 284 runs met every target (99.2% of lines,
-98.5% of branches, 143 of 143 bins), and the 12 mutants on lines of changed
-files (``dv/mutants/run.sh`` with their names) were all killed. The other 35
-mutants were not run on the final RTL.
+Only documents changed after this run.
 
 Coverage
 --------
 
-``make coverage`` over the 253 runs of the last ``.ci/run`` meets every
+``make coverage`` over the 304 runs of the last ``.ci/run`` meets every
 target. Its figures are given below.
 
 =========================  ==========  ====================================
 Quantity                   Target      Measured
 =========================  ==========  ====================================
 RTL lines                  90%         99.2%, every unit at least 98.6%
-RTL branches               90%         98.1%, every unit at least 93.6%
+RTL branches               90%         98.3%, every unit at least 95.7%
 test-plan cover points     every bin   143 of 143 bins
 =========================  ==========  ====================================
 
@@ -355,8 +339,8 @@ produce (``ignore_bins``). The ``late[1]`` and ``late[2]`` bins of
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 47 one-line RTL faults, and
-``make mutants`` in the last ``.ci/run`` killed all 47. Rows M044 to M052
+The mutant table ``dv/mutants/mutants.tsv`` holds 55 one-line RTL faults, and
+``make mutants`` in the last ``.ci/run`` killed all 55. Rows M044 to M060
 were also run alone (``dv/mutants/run.sh <id>``), and each was killed.
 
 Formal proofs
