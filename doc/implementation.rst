@@ -1305,8 +1305,9 @@ predate the write-back forwarding of the bank, which took the bank alone
 from 50,633 to 55,983 cells, past the size of one layout on this machine.
 After the flow's synthesis and floorplan of the bank with forwarding (commit
 d584fdb), before placement and without wire parasitics, the worst setup slack
-is +1,030.5 ps at WC, on an output port path. No placed or routed timing of
-the bank exists.
+is +1,030.5 ps at WC, on an output port path, and after detailed placement
+(69,620 placed instances, estimated parasitics) it is +391.3 ps at WC.
+The bank has not been routed.
 
 The bank queue is cut to 4 entries and the stash to 2 because with 16 and 4
 each bank is 69,911 to 70,308 cells (flow synthesis of the whole correlator,
