@@ -1382,6 +1382,26 @@ corr_table/one_key        a committed tick, then 2,000 back-to-back 64-byte orde
                           BANK_OPS less its sweeps must equal the model's, and no
                           descriptor or verdict may wait more than 20 core cycles
                           at the intake. ``corr_full`` has the same two runs
+corr_table/one_tick       2,000 back-to-back 64-byte ticks of one key on one port,
+                          and in run ``one_tick4`` 500 on each of four ports
+                          with SOFs 3 ns apart (0.62 operations per cycle on
+                          one bucket pair), then one order 1 us after the last
+                          tick. Every tick after the first is a copy, so
+                          DUPLICATES must equal the number of ticks less one,
+                          with one sample and no table full or unmatched order.
+                          The counters and each bank's BANK_OPS less its sweeps
+                          must equal the model's, and no descriptor or verdict
+                          may wait more than 20 core cycles at the intake. Run
+                          ``one_tick_bad`` gives every seventh tick of
+                          ``one_tick4`` a bad FCS, and RETRACTS must count
+                          those ticks. ``corr_full`` has ``one_tick`` and
+                          ``one_tick4``
+corr_table/one_key_mixed  1,000 back-to-back ticks of one key on each of ports 0
+                          and 1 and 1,000 orders of the key on each of ports 4
+                          and 5, the orders from 200 ns after the first tick.
+                          Every order must take its sample from the first tick
+                          under all-match, with the counters, BANK_OPS and
+                          intake waits checked as for ``one_tick``
 ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
                           clear and their commit is accepted within 64 cycles
                           while the scanner is busy, a write of its own value to

@@ -1245,7 +1245,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 41;
+  localparam int NUM_CASES = 43;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1289,7 +1289,9 @@ module corr_env
         "age limits at the top of the range",
         "age limits at the top, 2 ms",
         "age limits at the top, expiry",
-        "one key at line rate"
+        "one key at line rate",
+        "ticks of one key at line rate",
+        "ticks and orders of one key at line rate"
     };
     return names[c];
   endfunction
@@ -1842,6 +1844,7 @@ module corr_env
     bit [63:0]       key;
     longint unsigned sof16;
     bit [7:0]        tag;
+    bit              good;
   } stream_t;
 
   stream_t stream           [$];
@@ -1873,7 +1876,8 @@ module corr_env
             is_order: 0,
             key: k,
             sof16: base + longint'(i) * FRAME16 + longint'(p) * 97,
-            tag: 0
+            tag: 0,
+            good: 1
         };
         e.t = e.sof16 + 64 * BYTE16;
         stream.push_back(e);
@@ -1985,14 +1989,14 @@ module corr_env
             vrd.kind  <= VERDICT_END;
             vrd.port  <= 3'(stream[i].port);
             vrd.tag   <= stream[i].tag;
-            vrd.good  <= 1'b1;
+            vrd.good  <= stream[i].good;
             waited = -1;
             do begin
               @(posedge clk);
               waited++;
             end while (!vrd_ready);
             if (waited > vrd_wait_max) vrd_wait_max = waited;
-            model_verdict(stream[i].port, stream[i].tag, 1);
+            model_verdict(stream[i].port, stream[i].tag, stream[i].good);
             i++;
           end else begin
             vrd_valid <= 1'b0;
@@ -2047,7 +2051,8 @@ module corr_env
             is_order: 1,
             key: k,
             sof16: base + longint'(i) * FRAME16 + longint'(p) * 29,
-            tag: 0
+            tag: 0,
+            good: 1
         };
         e.t = e.sof16 + 64 * BYTE16;
         stream.push_back(e);
@@ -2062,14 +2067,165 @@ module corr_env
     $display(
         "one key: %0d orders on %0d ports in %0d cycles, %0d descriptor stall cycles, longest waits %0d (descriptor) and %0d (verdict) cycles",
         stream.size(), ports, cycle - start_cycle, stalls, desc_wait_max, vrd_wait_max);
+    check_intake("one key", late_max);
+    stream.delete();
+    stream_sent.delete();
+  endtask
+
+  task automatic check_intake(string where, longint unsigned late_max);
     if (desc_wait_max > INTAKE_WAIT_MAX)
-      fail($sformatf("one key: a descriptor waited %0d cycles, budget %0d", desc_wait_max,
+      fail($sformatf("%s: a descriptor waited %0d cycles, budget %0d", where, desc_wait_max,
                      INTAKE_WAIT_MAX));
     if (vrd_wait_max > INTAKE_WAIT_MAX)
-      fail($sformatf("one key: a verdict waited %0d cycles, budget %0d", vrd_wait_max,
+      fail($sformatf("%s: a verdict waited %0d cycles, budget %0d", where, vrd_wait_max,
                      INTAKE_WAIT_MAX));
     if (late_max > FRAME16)
-      fail($sformatf("one key: descriptors fell %0d ns behind the line rate", late_max / NS16));
+      fail($sformatf("%s: descriptors fell %0d ns behind the line rate", where, late_max / NS16));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Ticks of one key at line rate
+  // --------------------------------------------------------------------------
+
+  // Ticks are numbered from 1 in SOF order over every feed port, and with
+  // bad_every set each bad_every-th one has a bad FCS
+  function automatic stream_t tick_entry(bit [63:0] key, int port, longint unsigned sof16,
+                                         int number, int bad_every);
+    stream_t e;
+    e = '{
+        t: sof16 + 64 * BYTE16,
+        port: port,
+        is_order: 0,
+        key: key,
+        sof16: sof16,
+        tag: 0,
+        good: !(bad_every > 0 && number % bad_every == 0)
+    };
+    return e;
+  endfunction
+
+  // Counters read from the core against the figures the stimulus gives under
+  // all-match
+  task automatic check_key_counts(string where, int duplicates, int retracts, int samples);
+    bit [31:0] v;
+    int index[5] = '{0, 2, 3, 4, 5};
+    string names[5] = '{"unmatched", "table_full", "duplicates", "repeats", "retracts"};
+    int want[5];
+    want = '{0, 0, duplicates, 0, retracts};
+    for (int i = 0; i < 5; i++) begin
+      reg_read(R_UNMATCHED + 16'(4 * index[i]), v);
+      if (v != 32'(want[i])) fail($sformatf("%s: %s = %0d, want %0d", where, names[i], v, want[i]));
+    end
+    reg_read(R_SAMPLES, v);
+    if (v != 32'(samples)) fail($sformatf("%s: samples = %0d, want %0d", where, v, samples));
+  endtask
+
+  // Back-to-back 64-byte ticks of one key on the feed ports, then one order
+  // 1 us after the last tick. Each tick is an insert and a tick commit or
+  // retract on one bucket pair, and both hold the pair to their write-back,
+  // so this loads the bank harder than the orders of one_key_traffic.
+  task automatic one_tick_traffic(int per_port, int ports, int group, int bad_every);
+    bit [63:0] k;
+    stream_t e;
+    longint unsigned base;
+    longint unsigned last16;
+    longint unsigned late_max;
+    longint unsigned start_cycle;
+    int stalls;
+    int ticks;
+    int bad;
+
+    reg_write(R_CONTROL, 32'd1);
+    zero_counts();
+
+    k = new_key();
+    base = now16 + 100 * NS16;
+    ticks = 0;
+    bad = 0;
+    for (int i = 0; i < per_port; i++) begin
+      for (int p = 0; p < ports; p++) begin
+        last16 = base + longint'(i) * FRAME16 + longint'(p) * 3 * NS16;
+        ticks++;
+        e = tick_entry(k, p, last16, ticks, bad_every);
+        if (!e.good) bad++;
+        stream.push_back(e);
+      end
+    end
+
+    e = '{t: 0, port: NP - 1, is_order: 1, key: k, sof16: last16 + US16, tag: 0, good: 1};
+    e.t = e.sof16 + 64 * BYTE16;
+    stream.push_back(e);
+
+    start_cycle = cycle;
+    drive_stream(group, stalls, late_max);
+    settle();
+    free_run = 0;
+
+    $display(
+        "one tick: %0d ticks (%0d bad) on %0d ports in %0d cycles, %0d descriptor stall cycles, longest waits %0d (descriptor) and %0d (verdict) cycles, latest descriptor %0d ns late",
+        ticks, bad, ports, cycle - start_cycle, stalls, desc_wait_max, vrd_wait_max,
+        late_max / NS16);
+    check_intake("one tick", late_max);
+    check_key_counts("one tick", ticks - bad - 1, bad, 1);
+    stream.delete();
+    stream_sent.delete();
+  endtask
+
+  // Ticks of one key on ports 0 and 1 and orders of the key on ports 4 and 5,
+  // all back to back, the orders from 200 ns after the first tick. Every
+  // order's earliest candidate is the first tick, so under all-match every
+  // order gives a sample.
+  task automatic one_key_mixed_traffic(int per_port, int group, int bad_every);
+    bit [63:0] k;
+    stream_t e;
+    longint unsigned base;
+    longint unsigned late_max;
+    longint unsigned start_cycle;
+    int stalls;
+    int ticks;
+    int bad;
+
+    reg_write(R_CONTROL, 32'd1);
+    zero_counts();
+
+    k = new_key();
+    base = now16 + 100 * NS16;
+    ticks = 0;
+    bad = 0;
+    for (int i = 0; i < per_port; i++) begin
+      for (int p = 0; p < 2; p++) begin
+        ticks++;
+        e = tick_entry(k, p, base + longint'(i) * FRAME16 + longint'(p) * 3 * NS16, ticks,
+                       bad_every);
+        if (!e.good) bad++;
+        stream.push_back(e);
+      end
+      for (int p = 0; p < 2; p++) begin
+        e = '{
+            t: 0,
+            port: 4 + p,
+            is_order: 1,
+            key: k,
+            sof16: base + 200 * NS16 + longint'(i) * FRAME16 + longint'(p) * 3 * NS16,
+            tag: 0,
+            good: 1
+        };
+        e.t = e.sof16 + 64 * BYTE16;
+        stream.push_back(e);
+      end
+    end
+
+    start_cycle = cycle;
+    drive_stream(group, stalls, late_max);
+    settle();
+    free_run = 0;
+
+    $display(
+        "one key mixed: %0d ticks (%0d bad) and %0d orders in %0d cycles, %0d descriptor stall cycles, longest waits %0d (descriptor) and %0d (verdict) cycles, latest descriptor %0d ns late",
+        ticks, bad, 2 * per_port, cycle - start_cycle, stalls, desc_wait_max, vrd_wait_max,
+        late_max / NS16);
+    check_intake("one key mixed", late_max);
+    check_key_counts("one key mixed", ticks - bad - 1, bad, 2 * per_port);
     stream.delete();
     stream_sent.delete();
   endtask
@@ -2461,6 +2617,10 @@ module corr_env
       plan.push_back(27);
     end else if (test == "one_key") begin
       plan.push_back(40);
+    end else if (test == "one_tick") begin
+      plan.push_back(41);
+    end else if (test == "one_key_mixed") begin
+      plan.push_back(42);
     end else if (test == "reset") begin
       // stream aborted by a core reset, then a directed case on the fresh core
       abort_after = 3000;
@@ -2503,6 +2663,15 @@ module corr_env
         if (!$value$plusargs("per_port=%d", per_port)) per_port = 2000;
         if (!$value$plusargs("ports=%d", ports)) ports = 1;
         one_key_traffic(per_port, ports, group);
+        ops_checked = 1;
+      end else if (c == 41 || c == 42) begin
+        int per_port, ports, group, bad_every;
+        if (!$value$plusargs("group=%d", group)) group = 2;
+        if (!$value$plusargs("per_port=%d", per_port)) per_port = 1000;
+        if (!$value$plusargs("ports=%d", ports)) ports = 1;
+        if (!$value$plusargs("bad_every=%d", bad_every)) bad_every = 0;
+        if (c == 41) one_tick_traffic(per_port, ports, group, bad_every);
+        else one_key_mixed_traffic(per_port, group, bad_every);
         ops_checked = 1;
       end else if (c == 23) begin
         counter_high_word();
