@@ -640,7 +640,9 @@ commits may occur within one age limit.
 
 * A candidate for an order with SOF time T is an eligible PENDING or VALID
   entry with the order's key and group whose tick time is not after T and
-  whose deadline has not passed at T.
+  whose deadline has not passed at T. The earliest candidate is the one of
+  earliest tick time, and on equal tick times a VALID one before a PENDING
+  one, then the one of the lower port.
 * Two ticks with the same key and group are copies when the earlier one is
   eligible under the later one's generation and its deadline has not passed
   at the later one's SOF. The test is made this way round whichever of the
@@ -713,32 +715,59 @@ sample from a tick that an order of the old generation has already matched.
 Bank pipeline and result queue
 ------------------------------
 
-Each bank issues at most one operation per core cycle, taken from its queue
-or, once every 64 core cycles, from the sweeper. An operation is issued when
-no insert, tick commit or retract that uses either of its buckets is in the
-pipeline short of its write-back, no write-back holds the sub-array it reads,
-and a result credit is free. It then passes P = L + 4 stages up to its
-write-back, where L is the number of levels of the four-input selection tree
-over the 2W + S slots of a bucket pair and the stash (W ways a half, S stash
-entries). Lookups and order commits leave a result in the bank's result
-queue. The merge takes one result per core cycle from the four banks in
-round-robin order, and takes a result that carries a sample only while the
-sample FIFO has room for it.
+Each bank issues at most one operation per core cycle, taken from its replay
+buffer, or once every 64 core cycles from the sweeper, or from its queue. An
+operation is issued when no write-back holds the sub-array it reads and a
+result credit is free. It then passes P = L + 4 stages up to its write-back,
+where L is the number of levels of the four-input selection tree over the
+2W + S slots of a bucket pair and the stash and the P - 2 pending slots
+described below (W ways a half, S stash entries). Lookups and order commits
+leave a result in the bank's result queue. The merge takes one result per
+core cycle from the four banks in round-robin order, and takes a result that
+carries a sample only while the sample FIFO has room for it.
 
-A lookup, an order commit or a sweep changes only the state and the matched
-flag of stored ticks, so the next operation on its buckets is issued in the
-following cycle. Every write-back is forwarded to the later operations in the
-pipeline that read the same row, as the state and matched flag of each of its
-ways, and a matched flag that a write-back sets in the stash is forwarded in
-the same way. Such an operation keeps the candidates and the earliest
-candidate that it found in the table as read, and decides and writes back
-with the forwarded state and matched flags. It does not free or count as
-expired a way that a forwarded write-back has freed. An operation issued in
-the cycle of a write-back to the row it reads takes the written row, because
-that write-back holds the sub-array. Operations on one bucket pair are
-therefore issued one per core cycle, except that an operation after an
-insert, tick commit or retract on the same buckets is issued P cycles
-after it at the earliest.
+Operations on one bucket pair are issued one per core cycle, whatever their
+kind. An operation reads its rows at issue. It takes a row written in its
+issue cycle or in the following cycle with the read, and the stash as it
+stands after the writes of the following cycle. The P - 2 operations ahead of
+it write back after that point, and their effects reach it as follows.
+
+* Every later write-back to a row that the operation read is forwarded to it
+  as the whole row, so the operation decides and writes back on its rows as
+  they stand, and it sees the stash as it stands at its decision. A way
+  filled after the read holds a tick that the operation has not judged, which
+  it neither frees nor treats as empty. A way freed after the read is empty.
+* At its flag stage the operation takes each insert and tick commit ahead of
+  it as a pending slot: the tick that the insert may add as PENDING, or that
+  the tick commit may make VALID, judged from the fields that the operation
+  ahead carries, and never reclaimable or stale. A pending slot is a
+  candidate if its key compares equal in any place where it may be stored.
+  The earliest candidate is chosen over the slots as read and the pending
+  slots.
+* At the decision the operation checks that its earliest candidate is still
+  stored, with its port, tag and tick time, in the slot where it was read or
+  where the operation ahead wrote it, that its key compares equal there, and
+  that it is PENDING or VALID (VALID for a tick commit). The candidate then
+  takes the state and matched flag that it has now. It is the earliest
+  candidate, because every tick that became a candidate after the read has a
+  pending slot, and a tick stops being a candidate only when it is freed.
+* A tick commit or retract takes its own PENDING entry as read or, when its
+  insert is among the operations ahead, from the slot that the insert wrote.
+  It finds none when that insert failed.
+
+The check fails only when the earliest candidate was freed after the read
+(retracted, freed as a duplicate, or freed by a stash reclaim between the read
+and the decision), when a pending slot wins whose tick was not written (a
+failed insert or a duplicate tick commit), or when its key does not compare
+equal where it was written (keys that alias at the reduced size). The
+operation and every operation issued after it are then dropped before their
+write-back and issued again, in order, from a replay buffer of P entries,
+one cycle later. A replayed operation waits while an insert, tick commit or
+retract on either of its buckets is in the pipeline short of its write-back,
+so its check cannot fail. A failed check costs the bank P + 1 to 2P issue
+cycles, and needs a candidate freed or a failed write within P - 2 cycles of
+the operation, so it is rare. ``BANK_OPS`` counts an operation once, at its
+first issue.
 
 Every issued operation holds one credit of the result queue from its issue
 until the merge takes its result, or until its write-back when it gives no
@@ -765,7 +794,9 @@ Quantity                    Full size       Reduced size
 ways a half W               4               4
 stash entries S             16              4
 selection tree levels L     3               2
+pending slots P - 2         5               4
 pipeline stages P           7               6
+replay buffer entries P     7               6
 result queue depth D        12              11
 result entry width          176 bits        176 bits
 result queue per bank       2,112 bits      1,936 bits

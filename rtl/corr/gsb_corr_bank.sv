@@ -43,10 +43,16 @@ module gsb_corr_bank
   localparam int unsigned NSLOT = NW + NS;
   localparam int unsigned SIW = $clog2(NSLOT);
   localparam int unsigned ROW_BITS = WAYS * ENTRY_W;
-  localparam int unsigned LEVELS = tree_levels(NSLOT);
+  localparam int unsigned LEVELS = bank_levels(NSLOT);
   localparam int unsigned DEPTH = LEVELS + 4;
   localparam int unsigned DECIDE = LEVELS + 2;
   localparam int unsigned WRITE = LEVELS + 3;
+  // One pending slot for each operation that may write back between an
+  // operation's read and its decision
+  localparam int unsigned NA = DECIDE;
+  localparam int unsigned AIW = (NA > 1) ? $clog2(NA) : 1;
+  localparam int unsigned NTREE = NSLOT + NA;
+  localparam int unsigned TIW = $clog2(NTREE);
   localparam int unsigned QW = $clog2(CFG.bank_queue_depth + 1);
   // A result holds its credit from issue to pop (DEPTH stages, the push
   // register and the pick cycle) and may wait one pick for each other bank,
@@ -54,19 +60,17 @@ module gsb_corr_bank
   localparam int unsigned MERGE_WAIT = CFG.table_banks - 1;
   localparam int unsigned OUT_DEPTH = DEPTH + 2 + MERGE_WAIT;
   localparam int unsigned OW = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned SORT_W = REL_W + 1;
+  localparam int unsigned SORT_W = REL_W + 1 + PORT_W;
   localparam int unsigned SWEEP_W = $clog2(SAMPLE_PERIOD);
 
   typedef logic [LBW-1:0] bucket_t;
 
-  // State and matched flag of every way of a row, the only fields that a
-  // lookup, order commit or sweep changes
+  // Place of a tick that an operation wrote, as the operations behind it in
+  // the pipeline look it up
   typedef struct packed {
-    gsb_entry_state_e state;
-    logic             matched;
-  } way_dynamic_t;
-
-  typedef way_dynamic_t [WAYS-1:0] row_dynamic_t;
+    logic           added;
+    logic [SIW-1:0] slot;
+  } written_t;
 
   // Field functions select part of their argument
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,43 +82,26 @@ module gsb_corr_bank
     return (ROWS > 1) ? RAW'(bucket) : '0;
   endfunction
 
-  function automatic bucket_t left_of(logic [KEY_W-1:0] key);
-    return key[LEFT_IDX_LSB+:LBW];
+  function automatic bucket_t left_of(corr_req_t req);
+    return (req.op.op == OP_SWEEP) ? req.op.sweep_bucket[LBW-1:0] :
+        req.op.key[LEFT_IDX_LSB+:LBW];
   endfunction
 
-  function automatic bucket_t right_of(logic [KEY_W-1:0] key);
-    return key[RIGHT_IDX_LSB+:LBW];
-  endfunction
-
-  function automatic row_dynamic_t dynamic_of(logic [ROW_BITS-1:0] row);
-    row_dynamic_t dynamic;
-    for (int w = 0; w < WAYS; w++) begin
-      gsb_entry_t way;
-      way = gsb_entry_t'(row[w*ENTRY_W+:ENTRY_W]);
-      dynamic[w].state = way.state;
-      dynamic[w].matched = way.matched;
-    end
-    return dynamic;
+  function automatic bucket_t right_of(corr_req_t req);
+    return (req.op.op == OP_SWEEP) ? req.op.sweep_bucket[LBW-1:0] :
+        req.op.key[RIGHT_IDX_LSB+:LBW];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [ROW_BITS-1:0] with_dynamic(logic [ROW_BITS-1:0] row,
-                                                       row_dynamic_t dynamic);
-    logic [ROW_BITS-1:0] result;
-    result = row;
-    for (int w = 0; w < WAYS; w++) begin
-      gsb_entry_t way;
-      way = gsb_entry_t'(row[w*ENTRY_W+:ENTRY_W]);
-      way.state = dynamic[w].state;
-      way.matched = dynamic[w].matched;
-      result[w*ENTRY_W+:ENTRY_W] = way;
-    end
-    return result;
-  endfunction
-
-  // Operations that add, commit or free a tick hold their buckets
+  // Operations that add, commit or free a tick hold their buckets while
+  // the bank replays
   function automatic logic holds_buckets(gsb_op_e op);
     return (op == OP_INSERT) || (op == OP_TICK_COMMIT) || (op == OP_RETRACT);
+  endfunction
+
+  // Operations that act on the earliest candidate
+  function automatic logic takes_winner(gsb_op_e op);
+    return (op == OP_LOOKUP) || (op == OP_ORDER_COMMIT) || (op == OP_TICK_COMMIT);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -142,7 +129,7 @@ module gsb_corr_bank
   );
 
   // --------------------------------------------------------------------------
-  // Table clear, sweeper and issue
+  // Table clear, sweeper, replay and issue
   // --------------------------------------------------------------------------
 
   logic                       init_q;
@@ -153,10 +140,20 @@ module gsb_corr_bank
 
   logic                       stage_valid_q   [DEPTH];
   logic                       stage_holds_q   [DEPTH];
+  logic                       stage_replay_q  [DEPTH];
   corr_req_t                  stage_req_q     [DEPTH];
   bucket_t                    stage_left_q    [DEPTH];
   bucket_t                    stage_right_q   [DEPTH];
 
+  // Operations dropped by a failed check, oldest at entry 0
+  corr_req_t                  replay_req_q    [DEPTH];
+  logic      [     DEPTH-1:0] replay_valid_q;
+  logic      [     DEPTH-1:0] flush_mask_q;
+  logic                       flush;
+  logic                       flush_q;
+  logic                       replaying;
+
+  corr_req_t                  sweep_req;
   corr_req_t                  issue_req;
   bucket_t                    issue_left;
   bucket_t                    issue_right;
@@ -174,22 +171,26 @@ module gsb_corr_bank
   logic      [       RAW-1:0] wb_row_q        [    2];
   logic      [  ROW_BITS-1:0] wb_data_q       [    2];
 
-  always_comb begin
-    issue_req = queue_head;
-    if (sweep_due_q) begin
-      issue_req                 = '0;
-      issue_req.op.op           = OP_SWEEP;
-      issue_req.op.sweep_bucket = BUCKET_W'(sweep_bucket_q);
-    end
-    issue_left      = sweep_due_q ? sweep_bucket_q : left_of(queue_head.op.key);
-    issue_right     = sweep_due_q ? sweep_bucket_q : right_of(queue_head.op.key);
-    issue_candidate = !init_q && (sweep_due_q || !queue_empty);
+  assign replaying = replay_valid_q != '0;
 
-    // An insert, tick commit or retract holds its buckets up to its
-    // write-back. Other operations change only state and matched flags, which
-    // are forwarded, so the next operation on their buckets follows at once.
-    hazard          = 1'b0;
-    in_flight       = '0;
+  always_comb begin
+    sweep_req                 = '0;
+    sweep_req.op.op           = OP_SWEEP;
+    sweep_req.op.sweep_bucket = BUCKET_W'(sweep_bucket_q);
+
+    if (replaying) issue_req = replay_req_q[0];
+    else if (sweep_due_q) issue_req = sweep_req;
+    else issue_req = queue_head;
+    issue_left  = left_of(issue_req);
+    issue_right = right_of(issue_req);
+    issue_candidate = !init_q && !flush_q &&
+        (replaying ? replay_valid_q[0] : (sweep_due_q || !queue_empty));
+
+    // A replayed operation waits while an insert, tick commit or retract on
+    // either of its buckets is short of its write-back, so that its check
+    // cannot fail again
+    hazard    = 1'b0;
+    in_flight = '0;
     for (int k = 0; k < DEPTH; k++) begin
       if (stage_valid_q[k]) begin
         in_flight += 1'b1;
@@ -206,10 +207,10 @@ module gsb_corr_bank
     conflict = (wb_we_q[0] && (wb_sub_q[0] == sub_of(issue_left)) && !same_row[0]) ||
         (wb_we_q[1] && (wb_sub_q[1] == sub_of(issue_right)) && !same_row[1]);
     credit_ok = (out_count + in_flight) < OW'(OUT_DEPTH);
-    issue = issue_candidate && !hazard && !conflict && credit_ok;
+    issue = issue_candidate && !(replaying && hazard) && !conflict && credit_ok;
   end
 
-  assign queue_pop   = issue && !sweep_due_q;
+  assign queue_pop   = issue && !replaying && !sweep_due_q;
   assign almost_full = queue_count == QW'(CFG.bank_queue_depth - 1);
   assign ready       = !init_q;
 
@@ -227,8 +228,36 @@ module gsb_corr_bank
       end
       sweep_timer_q <= sweep_timer_q + 1'b1;
       if (!init_q && (sweep_timer_q == '1)) sweep_due_q <= 1'b1;
-      else if (issue && sweep_due_q) sweep_due_q <= 1'b0;
-      if (issue && sweep_due_q) sweep_bucket_q <= sweep_bucket_q + 1'b1;
+      else if (issue && !replaying && sweep_due_q) sweep_due_q <= 1'b0;
+      if (issue && !replaying && sweep_due_q) sweep_bucket_q <= sweep_bucket_q + 1'b1;
+    end
+  end
+
+  // The operations dropped in the cycle of a failed check move one stage on
+  // and are taken from there in the next cycle: the failed one from the
+  // write-back stage, the one issued in that cycle from stage 0.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q        <= 1'b0;
+      flush_mask_q   <= '0;
+      replay_valid_q <= '0;
+    end else begin
+      flush_q <= flush;
+      for (int j = 0; j <= DECIDE; j++) flush_mask_q[j] <= stage_valid_q[DECIDE-j];
+      flush_mask_q[DEPTH-1] <= issue;
+      if (flush_q) begin
+        replay_valid_q <= flush_mask_q;
+      end else if (replaying && (issue || !replay_valid_q[0])) begin
+        replay_valid_q <= replay_valid_q >> 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_q) begin
+      for (int j = 0; j < DEPTH; j++) replay_req_q[j] <= stage_req_q[WRITE-j];
+    end else if (replaying && (issue || !replay_valid_q[0])) begin
+      for (int j = 0; j < DEPTH - 1; j++) replay_req_q[j] <= replay_req_q[j+1];
     end
   end
 
@@ -236,18 +265,23 @@ module gsb_corr_bank
   // Pipeline control
   // --------------------------------------------------------------------------
 
+  // A failed check drops the operation in the decision stage and every one
+  // behind it, including the one issued in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < DEPTH; k++) begin
-        stage_valid_q[k] <= 1'b0;
-        stage_holds_q[k] <= 1'b0;
+        stage_valid_q[k]  <= 1'b0;
+        stage_holds_q[k]  <= 1'b0;
+        stage_replay_q[k] <= 1'b0;
       end
     end else begin
-      stage_valid_q[0] <= issue;
-      stage_holds_q[0] <= issue && holds_buckets(issue_req.op.op);
+      stage_valid_q[0]  <= issue && !flush;
+      stage_holds_q[0]  <= issue && !flush && holds_buckets(issue_req.op.op);
+      stage_replay_q[0] <= issue && replaying;
       for (int k = 1; k < DEPTH; k++) begin
-        stage_valid_q[k] <= stage_valid_q[k-1];
-        stage_holds_q[k] <= stage_holds_q[k-1];
+        stage_valid_q[k]  <= stage_valid_q[k-1] && !flush;
+        stage_holds_q[k]  <= stage_holds_q[k-1] && !flush;
+        stage_replay_q[k] <= stage_replay_q[k-1];
       end
     end
   end
@@ -338,16 +372,19 @@ module gsb_corr_bank
   // Stash
   // --------------------------------------------------------------------------
 
-  corr_stash_entry_t                  stash_entries       [NS];
-  corr_stash_write_t                  stash_write_a_q;
-  corr_stash_write_t                  stash_write_b_q;
-  logic                               stash_alloc_q;
-  corr_stash_entry_t                  stash_alloc_entry_q;
-  logic              [   EVENT_W-1:0] stash_expired;
-  logic              [   EVENT_W-1:0] stash_stale;
+  corr_stash_entry_t                   stash_entries       [NS];
+  corr_stash_entry_t                   stash_next          [NS];
+  corr_stash_write_t                   stash_write_a_q;
+  corr_stash_write_t                   stash_write_b_q;
+  logic                                stash_alloc_q;
+  corr_stash_entry_t                   stash_alloc_entry_q;
+  logic              [STASH_IDX_W-1:0] stash_alloc_index;
+  logic                                stash_alloc_ready;
+  logic              [    EVENT_W-1:0] stash_expired;
+  logic              [    EVENT_W-1:0] stash_stale;
 
   // Time in 64 ns units, registered at the bank because it arrives late
-  logic              [DEADLINE_W-1:0] now64;
+  logic              [ DEADLINE_W-1:0] now64;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) now64 <= '0;
@@ -357,194 +394,288 @@ module gsb_corr_bank
   gsb_corr_stash #(
       .CFG(CFG)
   ) u_stash (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now64      (now64),
-      .entries    (stash_entries),
-      .write_a    (stash_write_a_q),
-      .write_b    (stash_write_b_q),
-      .alloc_valid(stash_alloc_q),
-      .alloc_entry(stash_alloc_entry_q),
-      .count      (stash_count),
-      .expired    (stash_expired),
-      .stale      (stash_stale)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now64       (now64),
+      .entries     (stash_entries),
+      .entries_next(stash_next),
+      .alloc_index (stash_alloc_index),
+      .alloc_ready (stash_alloc_ready),
+      .write_a     (stash_write_a_q),
+      .write_b     (stash_write_b_q),
+      .alloc_valid (stash_alloc_q),
+      .alloc_entry (stash_alloc_entry_q),
+      .count       (stash_count),
+      .expired     (stash_expired),
+      .stale       (stash_stale)
   );
 
   // --------------------------------------------------------------------------
-  // Stage 2: rows and stash snapshot, per-slot flags
+  // Rows up to the decision
   // --------------------------------------------------------------------------
 
-  logic       [ROW_BITS-1:0] row_q          [    2];
-  logic       [      NW-1:0] way_reclaim;
-  logic       [      NW-1:0] way_stale;
-  logic       [      NW-1:0] way_free;
-  logic       [   NSLOT-1:0] slot_candidate;
-  logic       [  SORT_W-1:0] slot_key       [NSLOT];
-  corr_tick_t                slot_tick      [NSLOT];
+  // Every write-back reaches the later operations that read its row as the
+  // whole row. The one in the cycle after an operation's read is taken with
+  // the read, so the flags see it. Later ones are carried to the decision,
+  // with the ways that they filled by an insert.
+  logic [ROW_BITS-1:0] pipe_row_q  [1:DECIDE][2];
+  logic [    WAYS-1:0] pipe_fresh_q[1:DECIDE][2];
+  logic [    WAYS-1:0] wb_fresh_q  [       2];
+  logic [         1:0] stage_hit   [  DECIDE];
+  logic [         1:0] decide_hit_q;
+
+  always_comb begin
+    for (int k = 0; k < DECIDE; k++) begin
+      stage_hit[k][0] = wb_we_q[0] && (stage_left_q[k] == stage_left_q[WRITE]);
+      stage_hit[k][1] = wb_we_q[1] && (stage_right_q[k] == stage_right_q[WRITE]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      pipe_row_q[1][h]   <= stage_hit[0][h] ? wb_data_q[h] : read_row[h];
+      pipe_fresh_q[1][h] <= '0;
+      for (int k = 1; k < DECIDE; k++) begin
+        pipe_row_q[k+1][h]   <= stage_hit[k][h] ? wb_data_q[h] : pipe_row_q[k][h];
+        pipe_fresh_q[k+1][h] <= pipe_fresh_q[k][h] | (stage_hit[k][h] ? wb_fresh_q[h] : '0);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1: per-slot flags, stored and pending
+  // --------------------------------------------------------------------------
+
+  gsb_tbl_op_t               ahead_op        [   NA];
+  logic        [     NA-1:0] ahead_valid;
+  logic        [     NW-1:0] way_reclaim;
+  logic        [     NW-1:0] way_stale;
+  logic        [     NW-1:0] way_free;
+  logic        [  NTREE-1:0] slot_candidate;
+  logic        [ SORT_W-1:0] slot_key        [NTREE];
+  corr_slot_t                slot_data       [NTREE];
   logic                      own_found;
-  logic       [     SIW-1:0] own_index;
+  logic        [    SIW-1:0] own_index;
+  logic                      own_ahead_found;
+  logic        [    AIW-1:0] own_ahead_index;
+
+  // Pending slot v belongs to the operation v + 1 places ahead
+  always_comb begin
+    for (int v = 0; v < NA; v++) begin
+      ahead_op[v]    = stage_req_q[v+2].op;
+      ahead_valid[v] = stage_valid_q[v+2];
+    end
+  end
 
   gsb_corr_flags #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .NA (NA)
   ) u_flags (
       .clk            (clk),
       .now64          (now64),
       .first_valid_gen(first_valid_gen),
       .read_group     (stage_req_q[0].op.group),
-      .read_row       (read_row),
-      .stash_entries  (stash_entries),
+      .stash_entries  (stash_next),
+      .rows           (pipe_row_q[1]),
       .op             (stage_req_q[1].op),
-      .rows           (row_q),
+      .ahead_op       (ahead_op),
+      .ahead_valid    (ahead_valid),
       .way_reclaim    (way_reclaim),
       .way_stale      (way_stale),
       .way_free       (way_free),
       .slot_candidate (slot_candidate),
       .slot_key       (slot_key),
-      .slot_tick      (slot_tick),
+      .slot_data      (slot_data),
       .own_found      (own_found),
-      .own_index      (own_index)
+      .own_index      (own_index),
+      .own_ahead_found(own_ahead_found),
+      .own_ahead_index(own_ahead_index)
   );
 
   // --------------------------------------------------------------------------
-  // Selection tree and carried state
+  // Selection tree and carried flags
   // --------------------------------------------------------------------------
 
-  logic                 win_found;
-  logic       [SIW-1:0] win_index;
-  corr_tick_t           win_tick;
+  logic                 tree_found;
+  logic       [TIW-1:0] tree_index;
+  corr_slot_t           tree_data;
 
   gsb_corr_min_tree #(
-      .N        (NSLOT),
+      .N        (NTREE),
       .SORT_W   (SORT_W),
-      .payload_t(corr_tick_t)
+      .payload_t(corr_slot_t)
   ) u_tree (
       .clk        (clk),
       .in_valid   (slot_candidate),
       .in_key     (slot_key),
-      .in_payload (slot_tick),
-      .out_valid  (win_found),
-      .out_index  (win_index),
-      .out_payload(win_tick)
+      .in_payload (slot_data),
+      .out_valid  (tree_found),
+      .out_index  (tree_index),
+      .out_payload(tree_data)
   );
 
   typedef struct packed {
-    logic [1:0][ROW_BITS-1:0] rows;
-    logic [NW-1:0]            reclaim;
-    logic [NW-1:0]            stale;
-    logic [NW-1:0]            free;
-    logic                     own_found;
-    logic [SIW-1:0]           own_index;
+    logic [NW-1:0]  reclaim;
+    logic [NW-1:0]  stale;
+    logic [NW-1:0]  free;
+    logic           own_found;
+    logic [SIW-1:0] own_index;
+    logic           own_ahead_found;
+    logic [AIW-1:0] own_ahead_index;
   } carry_t;
 
   carry_t carry_q[LEVELS];
 
   always_ff @(posedge clk) begin
     carry_q[0] <= '{
-        rows: {row_q[1], row_q[0]},
         reclaim: way_reclaim,
         stale: way_stale,
         free: way_free,
         own_found: own_found,
-        own_index: own_index
+        own_index: own_index,
+        own_ahead_found: own_ahead_found,
+        own_ahead_index: own_ahead_index
     };
     for (int k = 1; k < LEVELS; k++) carry_q[k] <= carry_q[k-1];
   end
 
   // --------------------------------------------------------------------------
-  // Write-back forwarding
+  // Places written by the operations ahead
   // --------------------------------------------------------------------------
 
-  // Each write-back after an operation's read reaches it as the state and
-  // matched flags of the written row, and a matched flag set in the stash
-  // after its snapshot as a mask bit. Entry [k] belongs to the operation in
-  // stage k + 1. The flags and the selection tree keep the values as read,
-  // which stays exact because an operation that changes more holds its
-  // buckets (see the issue rule).
-  logic                  forward_valid_q[DECIDE] [2];
-  row_dynamic_t          forward_row_q  [DECIDE] [2];
-  logic         [NS-1:0] stash_set_q    [DECIDE];
-  logic         [   1:0] stage_hit      [DECIDE];
-  logic         [   1:0] decide_hit_q;
-  row_dynamic_t          wb_dynamic     [     2];
-  logic         [NS-1:0] stash_set;
+  // Entry a is the operation a + 1 places ahead of the one deciding. Entry 0
+  // is in its write-back, where a stash insert takes its entry.
+  logic               wb_added_q;
+  logic               wb_added_alloc_q;
+  logic     [SIW-1:0] wb_added_slot_q;
+  written_t           written          [       NA];
+  written_t           written_q        [1:NA-1];
 
   always_comb begin
-    for (int h = 0; h < 2; h++) wb_dynamic[h] = dynamic_of(wb_data_q[h]);
-    for (int k = 0; k < DECIDE; k++) begin
-      stage_hit[k][0] = wb_we_q[0] && (stage_left_q[k] == stage_left_q[WRITE]);
-      stage_hit[k][1] = wb_we_q[1] && (stage_right_q[k] == stage_right_q[WRITE]);
-    end
-    for (int j = 0; j < NS; j++) begin
-      stash_set[j] = (stash_write_a_q.valid && (32'(stash_write_a_q.index) == j) &&
-                      (stash_write_a_q.state == ENTRY_VALID) && stash_write_a_q.matched) ||
-          (stash_write_b_q.valid && (32'(stash_write_b_q.index) == j) &&
-           (stash_write_b_q.state == ENTRY_VALID) && stash_write_b_q.matched);
-    end
+    written[0].added = wb_added_q && (!wb_added_alloc_q || stash_alloc_ready);
+    written[0].slot  = wb_added_alloc_q ? SIW'(32'(stash_alloc_index) + NW) : wb_added_slot_q;
+    for (int a = 1; a < NA; a++) written[a] = written_q[a];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int k = 0; k < DECIDE; k++) begin
-        forward_valid_q[k][0] <= 1'b0;
-        forward_valid_q[k][1] <= 1'b0;
-      end
+      for (int a = 1; a < NA; a++) written_q[a] <= '0;
     end else begin
-      for (int h = 0; h < 2; h++) begin
-        forward_valid_q[0][h] <= stage_hit[0][h];
-        for (int k = 1; k < DECIDE; k++) begin
-          forward_valid_q[k][h] <= stage_hit[k][h] || forward_valid_q[k-1][h];
-        end
-      end
+      for (int a = 1; a < NA; a++) written_q[a] <= written[a-1];
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int h = 0; h < 2; h++) begin
-      forward_row_q[0][h] <= wb_dynamic[h];
-      for (int k = 1; k < DECIDE; k++) begin
-        forward_row_q[k][h] <= stage_hit[k][h] ? wb_dynamic[h] : forward_row_q[k-1][h];
-      end
-    end
-    stash_set_q[0] <= stash_set;
-    for (int k = 1; k < DECIDE; k++) stash_set_q[k] <= stash_set_q[k-1] | stash_set;
-  end
+  // --------------------------------------------------------------------------
+  // Decision inputs as they stand
+  // --------------------------------------------------------------------------
 
-  // Rows and winner as they stand at the decision. The write-back of the
-  // operation just ahead is applied here, its match registered a cycle early.
-  carry_t                         decide;
-  logic       [1:0][ROW_BITS-1:0] decide_rows;
-  corr_tick_t                     decide_win;
+  carry_t                           decide;
+  logic         [1:0][ROW_BITS-1:0] decide_rows;
+  logic         [        NW-1:0]    decide_fresh;
+  logic         [        NW-1:0]    decide_reclaim;
+  logic         [        NW-1:0]    decide_stale;
+  logic         [        NW-1:0]    decide_free;
+  logic                             decide_own_found;
+  logic         [       SIW-1:0]    decide_own_index;
+  logic                             win_found;
+  logic         [       SIW-1:0]    win_index;
+  corr_tick_t                       win_tick;
+  logic                             win_ok;
+  corr_req_t                        decide_req;
 
+  assign decide     = carry_q[LEVELS-1];
+  assign decide_req = stage_req_q[DECIDE];
+
+  // The write-back of the operation just ahead is applied here, its match
+  // registered a cycle early
   always_comb begin
-    logic         [NS-1:0] stash_now;
-    row_dynamic_t          rows_now  [2];
     for (int h = 0; h < 2; h++) begin
-      decide_rows[h] = decide.rows[h];
-      if (decide_hit_q[h]) begin
-        decide_rows[h] = with_dynamic(decide.rows[h], wb_dynamic[h]);
-      end else if (forward_valid_q[DECIDE-1][h]) begin
-        decide_rows[h] = with_dynamic(decide.rows[h], forward_row_q[DECIDE-1][h]);
-      end
-    end
-    stash_now   = stash_set_q[DECIDE-1] | stash_set;
-    rows_now[0] = dynamic_of(decide_rows[0]);
-    rows_now[1] = dynamic_of(decide_rows[1]);
-    decide_win  = win_tick;
-    for (int i = 0; i < NW; i++) begin
-      if ((32'(win_index) == i) && rows_now[i/WAYS][i%WAYS].matched) decide_win.matched = 1'b1;
-    end
-    for (int j = 0; j < NS; j++) begin
-      if ((32'(win_index) == NW + j) && stash_now[j]) decide_win.matched = 1'b1;
+      logic [WAYS-1:0] fresh;
+      decide_rows[h] = decide_hit_q[h] ? wb_data_q[h] : pipe_row_q[DECIDE][h];
+      fresh = pipe_fresh_q[DECIDE][h] | (decide_hit_q[h] ? wb_fresh_q[h] : '0);
+      decide_fresh[h*WAYS+:WAYS] = fresh;
     end
   end
+
+  // A way filled after the read holds a tick that the flags did not judge,
+  // so it is neither reclaimed nor free. A way freed after the read is free.
+  // The entry copies below use only some fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    for (int i = 0; i < NW; i++) begin
+      gsb_entry_t way;
+      way               = gsb_entry_t'(decide_rows[i/WAYS][(i%WAYS)*ENTRY_W+:ENTRY_W]);
+      decide_reclaim[i] = decide.reclaim[i] && !decide_fresh[i];
+      decide_stale[i]   = decide.stale[i] && !decide_fresh[i];
+      decide_free[i]    = (way.state == ENTRY_FREE) || (decide.free[i] && !decide_fresh[i]);
+    end
+  end
+
+  // Own entry, as read or as written by its insert ahead
+  always_comb begin
+    written_t own_written;
+    own_written      = written[decide.own_ahead_index];
+    decide_own_found = decide.own_found || (decide.own_ahead_found && own_written.added);
+    decide_own_index = decide.own_found ? decide.own_index : own_written.slot;
+  end
+
+  // The earliest candidate must still be stored where it was found, or where
+  // the operation ahead wrote it, and compare equal there. It then is the
+  // earliest, because every tick that became a candidate after the read has
+  // a pending slot and a tick leaves the candidates only when it is freed.
+  always_comb begin
+    logic              [AIW-1:0] ahead;
+    logic                        placed;
+    gsb_entry_t                  way;
+    corr_stash_entry_t           current;
+    logic                        present;
+
+    ahead = AIW'(tree_index - TIW'(NSLOT));
+    if (32'(tree_index) < NSLOT) begin
+      win_index = SIW'(tree_index);
+      placed    = 1'b1;
+    end else begin
+      win_index = written[ahead].slot;
+      if (32'(win_index) < WAYS) placed = tree_data.fits[FIT_LEFT];
+      else if (32'(win_index) < NW) placed = tree_data.fits[FIT_RIGHT];
+      else placed = tree_data.fits[FIT_STASH];
+      placed = placed && written[ahead].added;
+    end
+
+    current = '0;
+    way     = '0;
+    if (32'(win_index) < NW) begin
+      way = gsb_entry_t'(decide_rows[32'(win_index)/WAYS][(32'(win_index)%WAYS)*ENTRY_W+:ENTRY_W]);
+      current.state     = way.state;
+      current.matched   = way.matched;
+      current.tick_time = way.tick_time;
+      current.port      = way.port;
+      current.tag       = way.tag;
+    end else begin
+      current = stash_next[32'(win_index)-NW];
+    end
+    present = ((current.state == ENTRY_VALID) ||
+               ((current.state == ENTRY_PENDING) && (decide_req.op.op != OP_TICK_COMMIT))) &&
+        (current.port == tree_data.tick.port) && (current.tag == tree_data.tick.tag) &&
+        (current.tick_time == tree_data.tick.tick_time);
+
+    win_found        = tree_found;
+    win_ok           = !tree_found || (placed && present);
+    win_tick         = tree_data.tick;
+    win_tick.pending = current.state == ENTRY_PENDING;
+    win_tick.matched = current.matched;
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign flush = stage_valid_q[DECIDE] && takes_winner(decide_req.op.op) && !win_ok;
 
   // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
 
-  corr_req_t               decide_req;
   gsb_entry_t              ways_next   [NW];
   logic              [1:0] row_changed;
+  logic              [NW-1:0] way_inserted;
   corr_stash_write_t       write_a;
   corr_stash_write_t       write_b;
   logic                    alloc;
@@ -553,75 +684,85 @@ module gsb_corr_bank
   logic                    rsp_push;
   corr_events_t            ev;
 
-  assign decide     = carry_q[LEVELS-1];
-  assign decide_req = stage_req_q[DECIDE];
-
   gsb_corr_decide #(
       .CFG(CFG)
   ) u_decide (
-      .req        (decide_req),
-      .rows       (decide_rows),
-      .reclaim    (decide.reclaim),
-      .stale      (decide.stale),
-      .free       (decide.free),
-      .own_found  (decide.own_found),
-      .own_index  (decide.own_index),
-      .win_found  (win_found),
-      .win_index  (win_index),
-      .win_tick   (decide_win),
-      .ways_next  (ways_next),
-      .row_changed(row_changed),
-      .write_a    (write_a),
-      .write_b    (write_b),
-      .alloc      (alloc),
-      .alloc_entry(alloc_entry),
-      .rsp        (rsp),
-      .rsp_push   (rsp_push),
-      .events     (ev)
+      .req         (decide_req),
+      .rows        (decide_rows),
+      .reclaim     (decide_reclaim),
+      .stale       (decide_stale),
+      .free        (decide_free),
+      .own_found   (decide_own_found),
+      .own_index   (decide_own_index),
+      .win_found   (win_found),
+      .win_index   (win_index),
+      .win_tick    (win_tick),
+      .ways_next   (ways_next),
+      .row_changed (row_changed),
+      .way_inserted(way_inserted),
+      .write_a     (write_a),
+      .write_b     (write_b),
+      .alloc       (alloc),
+      .alloc_entry (alloc_entry),
+      .rsp         (rsp),
+      .rsp_push    (rsp_push),
+      .events      (ev)
   );
 
   // --------------------------------------------------------------------------
   // Write-back
   // --------------------------------------------------------------------------
 
+  logic         decided;
   logic         wb_valid_q;
   corr_rsp_t    wb_rsp_q;
   logic         wb_rsp_push_q;
   corr_events_t wb_events_q;
 
+  assign decided = stage_valid_q[DECIDE] && !flush;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_valid_q      <= 1'b0;
-      wb_we_q[0]      <= 1'b0;
-      wb_we_q[1]      <= 1'b0;
-      wb_rsp_push_q   <= 1'b0;
-      stash_write_a_q <= '0;
-      stash_write_b_q <= '0;
-      stash_alloc_q   <= 1'b0;
-      wb_events_q     <= '0;
-      decide_hit_q    <= '0;
+      wb_valid_q       <= 1'b0;
+      wb_we_q[0]       <= 1'b0;
+      wb_we_q[1]       <= 1'b0;
+      wb_rsp_push_q    <= 1'b0;
+      stash_write_a_q  <= '0;
+      stash_write_b_q  <= '0;
+      stash_alloc_q    <= 1'b0;
+      wb_events_q      <= '0;
+      decide_hit_q     <= '0;
+      wb_added_q       <= 1'b0;
+      wb_added_alloc_q <= 1'b0;
     end else begin
-      wb_valid_q <= stage_valid_q[DECIDE];
-      wb_we_q[0] <= stage_valid_q[DECIDE] && row_changed[0];
-      wb_we_q[1] <= stage_valid_q[DECIDE] && row_changed[1];
-      decide_hit_q[0] <= stage_valid_q[DECIDE] && row_changed[0] &&
+      wb_valid_q <= decided;
+      wb_we_q[0] <= decided && row_changed[0];
+      wb_we_q[1] <= decided && row_changed[1];
+      decide_hit_q[0] <= decided && row_changed[0] &&
           (stage_left_q[DECIDE] == stage_left_q[DECIDE-1]);
-      decide_hit_q[1] <= stage_valid_q[DECIDE] && row_changed[1] &&
+      decide_hit_q[1] <= decided && row_changed[1] &&
           (stage_right_q[DECIDE] == stage_right_q[DECIDE-1]);
-      wb_rsp_push_q <= stage_valid_q[DECIDE] && rsp_push;
+      wb_rsp_push_q <= decided && rsp_push;
       stash_write_a_q <= '0;
       stash_write_b_q <= '0;
-      if (stage_valid_q[DECIDE] && write_a.valid && (32'(write_a.index) >= NW)) begin
+      if (decided && write_a.valid && (32'(write_a.index) >= NW)) begin
         stash_write_a_q       <= write_a;
         stash_write_a_q.index <= STASH_IDX_W'(32'(write_a.index) - NW);
       end
-      if (stage_valid_q[DECIDE] && write_b.valid && (32'(write_b.index) >= NW)) begin
+      if (decided && write_b.valid && (32'(write_b.index) >= NW)) begin
         stash_write_b_q       <= write_b;
         stash_write_b_q.index <= STASH_IDX_W'(32'(write_b.index) - NW);
       end
-      stash_alloc_q <= stage_valid_q[DECIDE] && alloc;
-      wb_events_q <= stage_valid_q[DECIDE] ? ev : '0;
-      wb_events_q.operation <= issue;
+      stash_alloc_q <= decided && alloc;
+      wb_events_q <= decided ? ev : '0;
+      wb_events_q.operation <= issue && !replaying;
+
+      // Tick added for the pending slots behind: an insert's entry, or a
+      // tick commit's own entry made VALID
+      wb_added_q <= decided && ((way_inserted != '0) || alloc ||
+                                (write_a.valid && (write_a.state == ENTRY_VALID) &&
+                                 (decide_req.op.op == OP_TICK_COMMIT)));
+      wb_added_alloc_q <= alloc;
     end
   end
 
@@ -632,7 +773,10 @@ module gsb_corr_bank
     wb_row_q[1]         <= row_of(stage_right_q[DECIDE]);
     stash_alloc_entry_q <= alloc_entry;
     wb_rsp_q            <= rsp;
+    wb_added_slot_q     <= SIW'(write_a.index);
+    for (int i = 0; i < NW; i++) if (way_inserted[i]) wb_added_slot_q <= SIW'(i);
     for (int h = 0; h < 2; h++) begin
+      wb_fresh_q[h] <= way_inserted[h*WAYS+:WAYS];
       for (int w = 0; w < WAYS; w++) wb_data_q[h][w*ENTRY_W+:ENTRY_W] <= ways_next[h*WAYS+w];
     end
   end
@@ -677,12 +821,12 @@ module gsb_corr_bank
   assign tick_done_gen = stage_req_q[WRITE].op.gen;
 
   always_comb begin
-    idle = queue_empty && !init_q && out_empty;
+    idle = queue_empty && !init_q && out_empty && !replaying && !flush_q;
     for (int k = 0; k < DEPTH; k++) if (stage_valid_q[k]) idle = 1'b0;
   end
 
   logic unused;
-  assign unused = ^{queue_count, wb_valid_q, now.epoch, now.locked};
+  assign unused = ^{queue_count, now.epoch, now.locked, stash_entries[0]};
 
   // --------------------------------------------------------------------------
   // Duplicate check
@@ -739,6 +883,9 @@ module gsb_corr_bank
   a_entry_width :
   assert property (@(posedge clk) $bits(gsb_entry_t) == ENTRY_W);
 
+  a_tree_levels :
+  assert property (@(posedge clk) tree_levels(NTREE) == LEVELS);
+
   a_no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
 
@@ -755,12 +902,19 @@ module gsb_corr_bank
   a_no_op_during_clear :
   assert property (@(posedge clk) disable iff (!rst_n) init_q |-> !issue);
 
-  a_held_buckets :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !hazard);
+  a_replay_held_buckets :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && replaying |-> !hazard);
+
+  a_replay_never_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage_valid_q[DECIDE] && stage_replay_q[DECIDE] |-> !flush);
+
+  a_no_flush_while_replaying :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_q |-> !replaying);
 
   a_reader_keeps_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stage_valid_q[DECIDE] && !stage_holds_q[DECIDE] |-> reader_keeps_entries);
+    decided && !holds_buckets(decide_req.op.op) |-> reader_keeps_entries);
 
   a_forward_hit_registered :
   assert property (@(posedge clk) disable iff (!rst_n)

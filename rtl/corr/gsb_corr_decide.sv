@@ -26,6 +26,7 @@ module gsb_corr_decide
 
     output gsb_entry_t              ways_next  [NW],
     output logic              [1:0] row_changed,
+    output logic              [NW-1:0] way_inserted,
     output corr_stash_write_t       write_a,
     output corr_stash_write_t       write_b,
     output logic                    alloc,
@@ -105,6 +106,7 @@ module gsb_corr_decide
     end
 
     insert_way = '0;
+    way_inserted = '0;
     unique case (op.op)
       OP_INSERT: begin
         if (free_left != '0 && free_left >= free_right) begin
@@ -122,6 +124,7 @@ module gsb_corr_decide
             row_changed[i/WAYS] = 1'b1;
           end
         end
+        way_inserted = insert_way;
       end
 
       OP_LOOKUP: begin

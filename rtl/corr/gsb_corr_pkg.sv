@@ -21,6 +21,9 @@ package gsb_corr_pkg;
   localparam int unsigned NUM_SUB = 1 << SUBARRAY_W;
   localparam int unsigned RING_SEQ_W = 12;  // ring sequence number of a frame
   localparam int unsigned MARK_TAG_W = 7;  // tag bits that index the tick marks
+  localparam int unsigned FIT_LEFT = 0;  // places of a pending slot's tick
+  localparam int unsigned FIT_RIGHT = 1;
+  localparam int unsigned FIT_STASH = 2;
 
   // --------------------------------------------------------------------------
   // Types
@@ -59,6 +62,15 @@ package gsb_corr_pkg;
     logic [PORT_W-1:0]       port;
     logic [TAG_W-1:0]        tag;
   } corr_tick_t;
+
+  // Slot of the selection tree: a stored tick, or a tick that an operation
+  // ahead may still write. For such a pending slot, fits gives the places
+  // where its key compares equal to the operation's (left way, right way,
+  // stash), because the insert has not yet chosen one.
+  typedef struct packed {
+    corr_tick_t tick;
+    logic [2:0] fits;
+  } corr_slot_t;
 
   // Operation fields that a result carries to the rings and the sample. The
   // key, deadline, settings and tick time stay behind, because no consumer
@@ -193,6 +205,15 @@ package gsb_corr_pkg;
       count  = (count + 3) / 4;
       levels = levels + 1;
     end
+    return levels;
+  endfunction
+
+  // Levels of the bank's selection tree over the stored slots and the
+  // pending slots, one for each stage from the flags to the decision
+  function automatic int unsigned bank_levels(int unsigned stored);
+    int unsigned levels;
+    levels = tree_levels(stored);
+    while (tree_levels(stored + levels + 2) > levels) levels = levels + 1;
     return levels;
   endfunction
 

@@ -14,6 +14,9 @@ module gsb_corr_stash
     input  logic                               rst_n,
     input  logic              [DEADLINE_W-1:0] now64,
     output corr_stash_entry_t                  entries    [NS],
+    output corr_stash_entry_t                  entries_next[NS],
+    output logic              [STASH_IDX_W-1:0] alloc_index,
+    output logic                               alloc_ready,
     input  corr_stash_write_t                  write_a,
     input  corr_stash_write_t                  write_b,
     input  logic                               alloc_valid,
@@ -54,9 +57,14 @@ module gsb_corr_stash
       free_now[j] = (entry_q[j].state != ENTRY_PENDING) && (entry_q[j].state != ENTRY_VALID);
     end
     alloc_onehot = '0;
+    alloc_index  = '0;
     for (int j = NS - 1; j >= 0; j--) begin
-      if (free_now[j]) alloc_onehot = NS'(1) << j;
+      if (free_now[j]) begin
+        alloc_onehot = NS'(1) << j;
+        alloc_index  = STASH_IDX_W'(j);
+      end
     end
+    alloc_ready = free_now != '0;
     if (!alloc_valid) alloc_onehot = '0;
     written = hit_a | hit_b | alloc_onehot;
   end
@@ -97,20 +105,25 @@ module gsb_corr_stash
     end
   end
 
+  always_comb begin
+    for (int j = 0; j < NS; j++) begin
+      entries_next[j] = entry_q[j];
+      if (alloc_onehot[j]) begin
+        entries_next[j] = alloc_entry;
+      end else if (hit_a[j] || hit_b[j]) begin
+        entries_next[j].state   = hit_b[j] ? write_b.state : write_a.state;
+        entries_next[j].matched = hit_b[j] ? write_b.matched : write_a.matched;
+      end else if (apply[j]) begin
+        entries_next[j].state = ENTRY_FREE;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int j = 0; j < NS; j++) entry_q[j] <= '0;
     end else begin
-      for (int j = 0; j < NS; j++) begin
-        if (alloc_onehot[j]) begin
-          entry_q[j] <= alloc_entry;
-        end else if (hit_a[j] || hit_b[j]) begin
-          entry_q[j].state   <= hit_b[j] ? write_b.state : write_a.state;
-          entry_q[j].matched <= hit_b[j] ? write_b.matched : write_a.matched;
-        end else if (apply[j]) begin
-          entry_q[j].state <= ENTRY_FREE;
-        end
-      end
+      entry_q <= entries_next;
     end
   end
 
