@@ -196,6 +196,14 @@ one_key_rate            one tick of an all-match group answered by 2,000 64-byte
                         INGRESS_OVERRUNS on any port and 2,000 samples
 one_key_ports           the same with 64 orders on each of ports 1 and 2 at once
 one_key_four            the same with 64 orders on each of ports 4 to 7 at once
+one_tick_rate           2,000 64-byte ticks of one key of an all-match group back
+                        to back at line rate on port 0, 64 more on each of ports
+                        1 and 2 at once 1 us later, then one order on port 4,
+                        no INGRESS_OVERRUNS on any port, DUPLICATES 2,127 and
+                        one sample
+one_tick_four           500 such ticks on each of ports 0 to 3 at once, their
+                        SOFs 3 ns apart, then one order, DUPLICATES 1,999 and
+                        one sample
 ======================  =============================================================
 
 The ``backstep`` run sets the replicas back by holding ``clk_core`` low for
@@ -546,13 +554,21 @@ bytes on the wire (start and preamble, 64 bytes, terminate and 11 idles), one
 frame every 26.88 ns. The specification puts no limit on the number of orders
 of one key, and the ingress must take them all.
 
+The two ``one_tick`` runs use the same settings with a burst of ticks in
+place of the orders. Each round of ticks starts 1 us after the ports fall
+idle, and the order on port 4 follows 1 us after the last tick. Every tick
+after the first is a copy of a VALID tick, so DUPLICATES must equal the number
+of ticks sent less one whichever copy commits first. The order must give one
+sample with the latency from the tick of earliest SOF, which is the copy that
+survives. The number of ticks of one key is not limited either.
+
 These runs check their outcome at the ports as well as on the channels. SAMPLES
-must equal the number of orders sent, UNMATCHED, REPEATS, EXPIRED,
-TABLE_FULL, DUPLICATES and RETRACTS must be zero, and the port counters must
-show every frame sent and no overrun. The frozen bank of each mapped histogram
-must hold one count per order. Each bin must hold at least the samples whose
-model latency, widened by 1 ns and one sample unit, falls inside it, and at
-most those that may fall inside it.
+must equal the number of orders sent, UNMATCHED, REPEATS, EXPIRED, TABLE_FULL
+and RETRACTS must be zero, DUPLICATES must be zero outside the ``one_tick``
+runs, and the port counters must show every frame sent and no overrun. The
+frozen bank of each mapped histogram must hold one count per order. Each bin
+must hold at least the samples whose model latency, widened by 1 ns and one
+sample unit, falls inside it, and at most those that may fall inside it.
 
 
 A histogram index at or past the reduced build's histogram count is expected
@@ -570,8 +586,8 @@ as ``make full_long`` on the same build, with 120 us of traffic from four
 distinct tick feeds, so that it reaches steady state over more than one age
 limit. Both require no table-full count, no ingress overrun and no lost
 tick, order or histogram count. The runs ``age_max``, ``one_key_rate``,
-``one_key_ports`` and ``max_length_in_frame`` of ``top_sys`` also run on this
-build, with the same checks.
+``one_key_ports``, ``one_tick_rate`` and ``max_length_in_frame`` of
+``top_sys`` also run on this build, with the same checks.
 
 Cover points
 ============
@@ -1632,8 +1648,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
      - port counters with no overrun or cut, histogram counts, DROP_FULL and
        DROP_STAGING against the records offered
      - ingress_64, ingress_jumbo, worst, one_key_rate, one_key_ports,
-       one_key_four, top_dma/overload, top_dma/burst_limit,
-       top_dma/full_commit
+       one_key_four, one_tick_rate, one_tick_four, top_dma/overload,
+       top_dma/burst_limit, top_dma/full_commit
    * - Units, port front end
      - FRAMES, GOOD_FRAMES, BYTES and every error counter, MAX_LENGTH, gap
        errors
@@ -1655,7 +1671,7 @@ by testbench and run, and ``top_sys`` is left out of the names.
      - UNMATCHED, EXPIRED, TABLE_FULL, STASH_PEAK, DUPLICATES, REPEATS,
        RETRACTS and SAMPLES, histogram read-back
      - basic, expiry, age_max, review, flush, table_full, sweep_race,
-       sweep_wide, sweep_hold, backstep
+       sweep_wide, sweep_hold, backstep, one_tick_rate, one_tick_four
    * - Units, probe generator
      - every transmitted probe frame on ``xgmii_txd`` (length, EtherType,
        sequence, timestamp, PRBS, FCS), generator counters

@@ -9,6 +9,8 @@ class gsb_corr_load_test extends gsb_backstep_test;
   localparam int LOAD_HIST = 0;
   localparam int LOAD_SHIFT = 11;
   localparam real LOAD_START_NS = 500.0;
+  localparam real ROUND_GAP_NS = 1000.0;
+  localparam real TICK_STAGGER_NS = 3.0;
 
   // A histogram bin is held to the latency of the model within the latency
   // tolerance of the scoreboard plus one unit of the sample
@@ -21,7 +23,10 @@ class gsb_corr_load_test extends gsb_backstep_test;
     int       gen;
   } load_pair_t;
 
-  load_pair_t load_pairs[$];
+  typedef gsb_frame frame_queue_t[$];
+
+  load_pair_t   load_pairs[$];
+  frame_queue_t load_ticks;
 
   function new(gsb_env env);
     super.new(env);
@@ -68,34 +73,68 @@ class gsb_corr_load_test extends gsb_backstep_test;
     env.base_gen_of_run = env.generation;
   endtask
 
-  // One tick on port 0, then orders with its key back to back at line rate
-  // (64 bytes, terminate and 11 idles) on every listed port from the same
-  // instant
-  task automatic one_key_burst(int ports[$], int per_port);
-    int       number = env.next_number++;
-    realtime  t0 = $realtime + 300.0;
-    gsb_frame tick = env.make_frame("tick_all_v4", number);
-    env.send(0, tick, t0);
+  // Frames of one key back to back at line rate (64 bytes, terminate and 11
+  // idles) on every listed port, each port starting stagger ns after the one
+  // listed before it
+  function automatic frame_queue_t key_burst(string name, int number, int ports[$], int per_port,
+                                             realtime at, real stagger = 0.0);
+    frame_queue_t sent;
     foreach (ports[i])
       for (int k = 0; k < per_port; k++) begin
-        gsb_frame order = env.make_frame("order_all_v4", number);
-        env.send(ports[i], order, t0 + LOAD_START_NS);
-        add_pair(tick, order, LOAD_GROUP);
+        gsb_frame f = env.make_frame(name, number);
+        env.send(ports[i], f, at + real'(i) * stagger);
+        sent.push_back(f);
       end
+    return sent;
+  endfunction
+
+  // One tick on port 0, then orders with its key on every listed port from
+  // the same instant
+  task automatic one_key_burst(int ports[$], int per_port);
+    int           number = env.next_number++;
+    realtime      t0 = $realtime + 300.0;
+    gsb_frame     tick = env.make_frame("tick_all_v4", number);
+    frame_queue_t orders;
+    env.send(0, tick, t0);
+    orders = key_burst("order_all_v4", number, ports, per_port, t0 + LOAD_START_NS);
+    foreach (orders[i]) add_pair(tick, orders[i], LOAD_GROUP);
+  endtask
+
+  // A round of ticks of one key, started 1 us after the ports fall idle
+  task automatic tick_round(int number, int ports[$], int per_port, real stagger = 0.0);
+    env.wait_sent();
+    load_ticks = {
+      load_ticks,
+      key_burst("tick_all_v4", number, ports, per_port, $realtime + ROUND_GAP_NS, stagger)
+    };
+  endtask
+
+  // One order on port 4, 1 us after the last tick. It is paired with the
+  // tick of earliest SOF, the copy that survives.
+  task automatic tick_order(int number);
+    gsb_frame order = env.make_frame("order_all_v4", number);
+    gsb_frame first;
+    env.wait_sent();
+    env.send(4, order, $realtime + ROUND_GAP_NS);
+    first = load_ticks[0];
+    foreach (load_ticks[i])
+      if (model.sof_u(load_ticks[i]) < model.sof_u(first)) first = load_ticks[i];
+    add_pair(first, order, LOAD_GROUP);
   endtask
 
   // --------------------------------------------------------------------------
   // Checks at the ports
   // --------------------------------------------------------------------------
 
-  // Correlator counters against the pairs sent: one sample per order and
-  // nothing else
-  task automatic check_pair_counters(string label);
+  // Correlator counters against the pairs sent: one sample per order, the
+  // given duplicates and nothing else
+  task automatic check_pair_counters(string label, int duplicates = 0);
     corr_counts_t c = '{default: 0};
     env.read_corr(c);
     $display(
-        "%s: %0d orders sent, SAMPLES %0d, UNMATCHED %0d, REPEATS %0d, EXPIRED %0d, TABLE_FULL %0d",
-        label, load_pairs.size(), c.samples, c.unmatched, c.repeats, c.expired, c.table_full);
+        "%s: %0d orders sent, SAMPLES %0d, UNMATCHED %0d, REPEATS %0d, EXPIRED %0d, TABLE_FULL %0d, DUPLICATES %0d",
+        label, load_pairs.size(), c.samples, c.unmatched, c.repeats, c.expired, c.table_full,
+        c.duplicates);
     if (c.samples != longint'(load_pairs.size()))
       env.fail($sformatf("%s: SAMPLES %0d, %0d orders sent", label, c.samples, load_pairs.size()));
     if (c.unmatched != 0) env.fail($sformatf("%s: UNMATCHED %0d, expected 0", label, c.unmatched));
@@ -103,8 +142,8 @@ class gsb_corr_load_test extends gsb_backstep_test;
     if (c.expired != 0) env.fail($sformatf("%s: EXPIRED %0d, expected 0", label, c.expired));
     if (c.table_full != 0)
       env.fail($sformatf("%s: TABLE_FULL %0d, expected 0", label, c.table_full));
-    if (c.duplicates != 0)
-      env.fail($sformatf("%s: DUPLICATES %0d, expected 0", label, c.duplicates));
+    if (c.duplicates != longint'(duplicates))
+      env.fail($sformatf("%s: DUPLICATES %0d, expected %0d", label, c.duplicates, duplicates));
     if (c.retracts != 0) env.fail($sformatf("%s: RETRACTS %0d, expected 0", label, c.retracts));
   endtask
 
@@ -257,6 +296,17 @@ class gsb_corr_load_test extends gsb_backstep_test;
     check_pair_histograms("age_max");
   endtask
 
+  // Checks after the traffic of a load run has drained
+  task automatic finish_load(string label, int duplicates = 0);
+    env.wait_sent();
+    env.drain(6000);
+    sb.hists_checked = LOAD_HIST + 1;
+    sb.check_all();
+    check_ports(label);
+    check_pair_counters(label, duplicates);
+    check_pair_histograms(label);
+  endtask
+
   // Orders of one key at line rate on the given ports, every one answered
   // by the same tick of an all-match group
   task automatic scenario_one_key(string label, int ports[$], int per_port);
@@ -265,15 +315,38 @@ class gsb_corr_load_test extends gsb_backstep_test;
     load_bring_up(LOAD_GROUP, LOAD_AGE);
     start_counting();
     one_key_burst(ports, per_port);
-    env.wait_sent();
-    env.drain(6000);
-    $display("%s: %0d orders of one key, %0d on each of %0d ports", label, load_pairs.size(),
+    $display("%s: %0d orders of one key, %0d on each of %0d ports", label, per_port * ports.size(),
              per_port, ports.size());
-    sb.hists_checked = LOAD_HIST + 1;
-    sb.check_all();
-    check_ports(label);
-    check_pair_counters(label);
-    check_pair_histograms(label);
+    finish_load(label);
+  endtask
+
+  // Ticks of one key at line rate, every one after the first a copy of it,
+  // then a single order of the key
+  task automatic scenario_one_tick(string label);
+    int number;
+    int ports   [$];
+    int per_port = (label == "one_tick_four") ? 500 : 2000;
+    void'($value$plusargs("ticks=%d", per_port));
+    load_pairs.delete();
+    load_ticks.delete();
+    load_bring_up(LOAD_GROUP, LOAD_AGE);
+    start_counting();
+    number = env.next_number++;
+
+    if (label == "one_tick_four") begin
+      ports = {0, 1, 2, 3};
+      tick_round(number, ports, per_port, TICK_STAGGER_NS);
+    end else begin
+      ports = {0};
+      tick_round(number, ports, per_port);
+      ports = {1, 2};
+      tick_round(number, ports, 64);
+    end
+    tick_order(number);
+
+    $display("%s: %0d ticks of one key, DUPLICATES %0d expected", label, load_ticks.size(),
+             load_ticks.size() - 1);
+    finish_load(label, load_ticks.size() - 1);
   endtask
 
   task run(string name);
@@ -292,6 +365,7 @@ class gsb_corr_load_test extends gsb_backstep_test;
         ports = {4, 5, 6, 7};
         scenario_one_key(name, ports, 64);
       end
+      "one_tick_rate", "one_tick_four": scenario_one_tick(name);
       default: super.run(name);
     endcase
   endtask

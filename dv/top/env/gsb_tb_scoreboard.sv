@@ -290,15 +290,23 @@ class gsb_scoreboard;
       if (e.samples_seen > 1)
         env.fail($sformatf("order frame %0d gave %0d samples", o.id, e.samples_seen));
 
-      // The tick the sample names
+      // The tick the sample names. Tags wrap within a long burst of copies,
+      // so among ticks of one port, tag and key the one whose SOF lies
+      // nearest the sample latency before the order is taken.
       t = null;
       begin
         string tk = $sformatf("%0d_%0d", sm.start_port, sm.start_tag);
+        real   best = 0;
         if (ticks_by_tag.exists(tk))
           foreach (ticks_by_tag[tk][i]) begin
             gsb_frame c = ticks_by_tag[tk][i];
-            if (c.key == o.key && c.sof_u <= o.sof_u + env.latency_tol && (t == null || c.sof_u > t.sof_u))
-              t = c;
+            real      miss = o.sof_u - c.sof_u - hw_latency;
+            if (miss < 0) miss = -miss;
+            if (c.key == o.key && c.sof_u <= o.sof_u + env.latency_tol && (t == null || miss < best))
+            begin
+              t    = c;
+              best = miss;
+            end
           end
       end
       if (t == null) begin
