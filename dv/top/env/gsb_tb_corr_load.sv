@@ -142,7 +142,7 @@ class gsb_corr_load_test extends gsb_backstep_test;
     if (c.expired != 0) env.fail($sformatf("%s: EXPIRED %0d, expected 0", label, c.expired));
     if (c.table_full != 0)
       env.fail($sformatf("%s: TABLE_FULL %0d, expected 0", label, c.table_full));
-    if (c.duplicates != longint'(duplicates))
+    if (c.duplicates != duplicates)
       env.fail($sformatf("%s: DUPLICATES %0d, expected %0d", label, c.duplicates, duplicates));
     if (c.retracts != 0) env.fail($sformatf("%s: RETRACTS %0d, expected 0", label, c.retracts));
   endtask
