@@ -619,9 +619,11 @@ widths, so A is not after B when (B - A) modulo 2^n is below 2^(n-1).
   deadline plus the guard of an age limit above 32,703 units lies more than
   half the serial range after the tick. Every operation frees reclaimable
   ways of the buckets it touches in its own write-back, and an insert treats
-  them as empty. A sweeper
-  visits one bucket pair per bank every 64 core cycles and the stash, and
-  frees what other operations left.
+  them as empty. A sweeper visits one bucket pair per bank every 64 core
+  cycles and frees what other operations left. The stash frees its own
+  reclaimable and stale entries, judged at the time of P core cycles
+  earlier (section "Bank pipeline and result queue"), so that it never frees
+  a tick that an operation in the pipeline has judged present.
 * A freed VALID entry whose matched flag is clear is counted as an expired
   tick. A PENDING entry whose tick time is more than twice the guard (128
   units, 8.2 us) in the past is freed and counted as a stale PENDING error.
@@ -755,19 +757,23 @@ it write back after that point, and their effects reach it as follows.
   insert is among the operations ahead, from the slot that the insert wrote.
   It finds none when that insert failed.
 
-The check fails only when the earliest candidate was freed after the read
-(retracted, freed as a duplicate, or freed by a stash reclaim between the read
-and the decision), when a pending slot wins whose tick was not written (a
-failed insert or a duplicate tick commit), or when its key does not compare
-equal where it was written (keys that alias at the reduced size). The
+The check fails only when the earliest candidate was retracted or freed as
+a duplicate after the read, when a pending slot wins whose tick was not
+written (a failed insert or a duplicate tick commit), or when its key does
+not compare equal where it was written (keys that alias at the reduced
+size). Reclaims cannot make it fail, because an operation frees only what
+its own flags judged reclaimable and the stash judges at a time P cycles
+earlier than any operation in the pipeline. The
 operation and every operation issued after it are then dropped before their
 write-back and issued again, in order, from a replay buffer of P entries,
 one cycle later. A replayed operation waits while an insert, tick commit or
 retract on either of its buckets is in the pipeline short of its write-back,
-so its check cannot fail. A failed check costs the bank P + 1 to 2P issue
-cycles, and needs a candidate freed or a failed write within P - 2 cycles of
-the operation, so it is rare. ``BANK_OPS`` counts an operation once, at its
-first issue.
+so its check cannot fail. A failed check costs the bank P + 1 issue cycles,
+and P more for each replayed operation that waits behind a replayed insert,
+tick commit or retract on its buckets, up to P(P + 1) cycles when all P
+operations use one bucket pair. It needs a candidate freed or a write that
+did not happen within P - 2 cycles before the decision, so it is rare.
+``BANK_OPS`` counts an operation once, at its first issue.
 
 Every issued operation holds one credit of the result queue from its issue
 until the merge takes its result, or until its write-back when it gives no

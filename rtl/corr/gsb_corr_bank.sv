@@ -82,14 +82,12 @@ module gsb_corr_bank
     return (ROWS > 1) ? RAW'(bucket) : '0;
   endfunction
 
-  function automatic bucket_t left_of(corr_req_t req);
-    return (req.op.op == OP_SWEEP) ? req.op.sweep_bucket[LBW-1:0] :
-        req.op.key[LEFT_IDX_LSB+:LBW];
+  function automatic bucket_t left_of(logic [KEY_W-1:0] key);
+    return key[LEFT_IDX_LSB+:LBW];
   endfunction
 
-  function automatic bucket_t right_of(corr_req_t req);
-    return (req.op.op == OP_SWEEP) ? req.op.sweep_bucket[LBW-1:0] :
-        req.op.key[RIGHT_IDX_LSB+:LBW];
+  function automatic bucket_t right_of(logic [KEY_W-1:0] key);
+    return key[RIGHT_IDX_LSB+:LBW];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -147,6 +145,8 @@ module gsb_corr_bank
 
   // Operations dropped by a failed check, oldest at entry 0
   corr_req_t                  replay_req_q    [DEPTH];
+  bucket_t                    replay_left_q   [DEPTH];
+  bucket_t                    replay_right_q  [DEPTH];
   logic      [     DEPTH-1:0] replay_valid_q;
   logic      [     DEPTH-1:0] flush_mask_q;
   logic                       flush;
@@ -178,11 +178,19 @@ module gsb_corr_bank
     sweep_req.op.op           = OP_SWEEP;
     sweep_req.op.sweep_bucket = BUCKET_W'(sweep_bucket_q);
 
-    if (replaying) issue_req = replay_req_q[0];
-    else if (sweep_due_q) issue_req = sweep_req;
-    else issue_req = queue_head;
-    issue_left  = left_of(issue_req);
-    issue_right = right_of(issue_req);
+    if (replaying) begin
+      issue_req   = replay_req_q[0];
+      issue_left  = replay_left_q[0];
+      issue_right = replay_right_q[0];
+    end else if (sweep_due_q) begin
+      issue_req   = sweep_req;
+      issue_left  = sweep_bucket_q;
+      issue_right = sweep_bucket_q;
+    end else begin
+      issue_req   = queue_head;
+      issue_left  = left_of(queue_head.op.key);
+      issue_right = right_of(queue_head.op.key);
+    end
     issue_candidate = !init_q && !flush_q &&
         (replaying ? replay_valid_q[0] : (sweep_due_q || !queue_empty));
 
@@ -255,9 +263,17 @@ module gsb_corr_bank
 
   always_ff @(posedge clk) begin
     if (flush_q) begin
-      for (int j = 0; j < DEPTH; j++) replay_req_q[j] <= stage_req_q[WRITE-j];
+      for (int j = 0; j < DEPTH; j++) begin
+        replay_req_q[j]   <= stage_req_q[WRITE-j];
+        replay_left_q[j]  <= stage_left_q[WRITE-j];
+        replay_right_q[j] <= stage_right_q[WRITE-j];
+      end
     end else if (replaying && (issue || !replay_valid_q[0])) begin
-      for (int j = 0; j < DEPTH - 1; j++) replay_req_q[j] <= replay_req_q[j+1];
+      for (int j = 0; j < DEPTH - 1; j++) begin
+        replay_req_q[j]   <= replay_req_q[j+1];
+        replay_left_q[j]  <= replay_left_q[j+1];
+        replay_right_q[j] <= replay_right_q[j+1];
+      end
     end
   end
 
@@ -383,12 +399,22 @@ module gsb_corr_bank
   logic              [    EVENT_W-1:0] stash_expired;
   logic              [    EVENT_W-1:0] stash_stale;
 
-  // Time in 64 ns units, registered at the bank because it arrives late
+  // Time in 64 ns units, registered at the bank because it arrives late.
+  // The stash judges its own reclaims with the time of DEPTH cycles
+  // earlier, so that it never frees a tick that an operation in the
+  // pipeline judged present at its flags, as a candidate or its own entry.
   logic              [ DEADLINE_W-1:0] now64;
+  logic              [ DEADLINE_W-1:0] now64_late_q        [DEPTH];
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) now64 <= '0;
-    else now64 <= time64(time16(now.u));
+    if (!rst_n) begin
+      now64 <= '0;
+      for (int k = 0; k < DEPTH; k++) now64_late_q[k] <= '0;
+    end else begin
+      now64           <= time64(time16(now.u));
+      now64_late_q[0] <= now64;
+      for (int k = 1; k < DEPTH; k++) now64_late_q[k] <= now64_late_q[k-1];
+    end
   end
 
   gsb_corr_stash #(
@@ -396,7 +422,7 @@ module gsb_corr_bank
   ) u_stash (
       .clk         (clk),
       .rst_n       (rst_n),
-      .now64       (now64),
+      .now64       (now64_late_q[DEPTH-1]),
       .entries     (stash_entries),
       .entries_next(stash_next),
       .alloc_index (stash_alloc_index),
