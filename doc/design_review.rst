@@ -234,8 +234,8 @@ after such a set, C36 from a review of the sample router and the
 histogram engine against their chapters, C37 from a second review of the
 probe generator and checker, C38 to C42 from reviews of the port, the
 classifier, the commit logic and the record DMA against their chapters, and
-C43 to C46 from top-level runs written from the interface specification. Each
-fix of C1 to C3, C5, C6, C17 to C22 and C24 to C46 has a test that failed on
+C43 to C47 from top-level runs written from the interface specification. Each
+fix of C1 to C3, C5, C6, C17 to C22 and C24 to C47 has a test that failed on
 the earlier design. C4 needed no fix, and for
 C7 to C16 and C23 the test or run named covers the case in the present
 design. The cases are listed below.
@@ -816,7 +816,8 @@ design. The cases are listed below.
      - Only inserts, tick commits and retracts hold their buckets, up to
        their write-back. The write-backs of other operations are forwarded
        as state and matched flags to the later operations on the same rows,
-       so operations on one bucket pair issue one per cycle.
+       so operations on one bucket pair issue one per cycle. C47 removed
+       the remaining holds.
      - Unit tests ``corr_table`` and ``corr_full`` (runs ``one_key`` and
        ``one_key4``), which failed on the earlier design with descriptors
        up to 52 us behind the line rate and waits of up to 78 cycles, and
@@ -851,6 +852,28 @@ design. The cases are listed below.
      - Unit test ``port_rx`` (run ``settings_in_frame``) and ``top_sys``
        and ``top_full`` run ``max_length_in_frame``, which failed on the
        earlier design with the tick cut at 1,520 bytes and its sample lost.
+   * - C47
+     - Ticks for one key at line rate, 64-byte frames on one port, or on two
+       or four ports at once. An insert, tick commit or retract held its
+       bucket pair up to its write-back, so one key took one tick per 2P
+       cycles (14 core cycles at full size, 12 reduced) against a tick every
+       12.9 cycles from each port. The bank queue filled, the intake waited
+       past its budget of 20 cycles and port record FIFOs overflowed.
+     - serious
+     - No operation holds its buckets. Write-backs are forwarded as whole
+       rows, each insert and tick commit ahead of an operation is a pending
+       slot of its selection tree, and the decision checks that the
+       earliest candidate is still stored. When it is not, the operation
+       and those behind it are replayed under the earlier hold rule. The
+       stash judges its own reclaims P cycles late, so it never frees a
+       tick that an operation in the pipeline judged present.
+     - Unit tests ``corr_table`` (runs ``one_tick4``, ``one_key_mixed`` and
+       ``one_tick_bad``) and ``corr_full`` (runs ``one_tick`` and
+       ``one_tick4``), which failed on the earlier design with intake waits
+       of 24 to 33 cycles and descriptors up to 45 us behind, and
+       ``top_sys`` runs ``one_tick_rate`` and ``one_tick_four`` and
+       ``top_full`` run ``one_tick_rate``, which lost 12, 1,374 and 160
+       ticks to INGRESS_OVERRUNS.
 
 Specification review
 ====================
