@@ -132,7 +132,7 @@ model:
 	for m in $$models; do \
 	  name=$$(basename $$m .m); \
 	  echo "model $$name"; \
-	  rumur --output $(BUILD)/model/$$name.c $$m && \
+	  rumur --threads $(JOBS) --output $(BUILD)/model/$$name.c $$m && \
 	  cc -O2 -mcx16 -pthread -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c && \
 	  timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name >$(BUILD)/model/$$name.log 2>&1; \
 	  rc=$$?; tail -n 4 $(BUILD)/model/$$name.log; echo; \

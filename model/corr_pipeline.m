@@ -1,53 +1,75 @@
 -- ============================================================================
--- corr_pipeline.m : bank issue, forwarding and write-back by cycle
+-- corr_pipeline.m : bank issue, forwarding, replay and write-back by cycle
 -- ============================================================================
 
 -- Ways 0 and 1 form the left row, ways 2 and 3 the right row, way 4 is the
 -- stash. Every key maps to this bucket pair. Tick numbers follow SOF order.
--- The pipeline has the stages of a one-level selection tree: stage 0 holds
--- the rows read at issue, stage 1 takes the flag time, stage DECIDE decides
--- and stage WRITE writes back.
+-- Tick number TICKS marks the older ticks of the start state, which sort
+-- before every new tick. The stages are those of a one-level selection
+-- tree: stage 1 takes the flags, stage DECIDE decides and stage WRITE writes
+-- back.
 
 const
-  OPS    : 4;
-  TICKS  : 3;
-  KEYS   : 2;
-  TIMES  : 3;
-  DEPTH  : 5;
-  DECIDE : 3;
-  WRITE  : 4;
+  OPS         : 4;
+  TICKS       : 3;
+  KEYS        : 2;
+  TIMES       : 3;
+  DEPTH       : 5;
+  DECIDE      : 3;
+  WRITE       : 4;
+  AHEAD       : 3;
+  STASH       : 4;
+  FIRST_AHEAD : 5;
+  NOWHERE     : 8;
 
 type
-  way_t    : 0..4;
-  row_t    : 0..1;
-  stage_t  : 0..DEPTH-1;
-  tick_t   : 0..TICKS;
-  new_t    : 0..TICKS-1;
-  key_t    : 0..KEYS-1;
-  time_t   : 0..TIMES-1;
-  count_t  : 0..OPS;
-  state_t  : enum { FREE, PENDING, VALID };
-  kind_t   : enum { INSERT, COMMIT, RETRACT, ORDER, LOOKUP, SWEEP };
-  answer_t : enum { DONE, FULL, SAMPLE, REPEAT, UNMATCHED, WAIT, NONE };
-  life_t   : enum { UNUSED, INSERTED, CLOSED };
+  way_t        : 0..4;
+  bucket_way_t : 0..3;
+  row_t        : 0..1;
+  stage_t      : 0..DEPTH-1;
+  ahead_t      : 0..AHEAD-1;
+  place_t      : 0..NOWHERE;
+  replay_t     : 0..DEPTH-1;
+  tick_t       : 0..TICKS;
+  new_t        : 0..TICKS-1;
+  key_t        : 0..KEYS-1;
+  time_t       : 0..TIMES-1;
+  deadline_t   : 0..TIMES;
+  count_t      : 0..OPS;
+  state_t      : enum { FREE, PENDING, VALID };
+  kind_t       : enum { INSERT, COMMIT, RETRACT, ORDER, LOOKUP, SWEEP };
+  answer_t     : enum { DONE, FULL, SAMPLE, REPEAT, UNMATCHED, WAIT, NONE };
+  life_t       : enum { UNUSED, INSERTED, CLOSED };
 
   entry_r : record
     state    : state_t;
     key      : key_t;
     tick     : tick_t;
     matched  : boolean;
-    deadline : time_t;
+    deadline : deadline_t;
   end;
 
   table_t : array [way_t] of entry_r;
 
-  -- now is the SOF time, at the flag time (stage 1) of the operation
+  -- now is the SOF time (the tick's own for a tick commit or retract), at
+  -- the flag time
   op_r : record
-    kind : kind_t;
-    key  : key_t;
-    tick : tick_t;
-    now  : time_t;
-    at   : time_t;
+    kind     : kind_t;
+    key      : key_t;
+    tick     : tick_t;
+    now      : time_t;
+    at       : time_t;
+    replayed : boolean;
+  end;
+
+  -- Places: ways 0 to 4 as read, FIRST_AHEAD + v for the pending slot of
+  -- the operation v + 1 places ahead
+  flags_r : record
+    reclaim : array [bucket_way_t] of boolean;
+    free    : array [bucket_way_t] of boolean;
+    winner  : place_t;
+    tick    : tick_t;
+    own     : place_t;
   end;
 
   -- Conditional stash write: applied only while the entry still holds the
@@ -60,9 +82,8 @@ type
     matched : boolean;
   end;
 
-  -- Result of one operation: whole rows, stash writes, allocation and answer
   write_r : record
-    rows    : table_t;
+    rows    : array [bucket_way_t] of entry_r;
     row_we  : array [row_t] of boolean;
     stash   : array [0..1] of stash_write_r;
     alloc   : boolean;
@@ -70,27 +91,48 @@ type
     answer  : answer_t;
     tick    : tick_t;
     expired : 0..4;
+    added   : boolean;
+    slot    : way_t;
+    fill    : boolean;
+  end;
+
+  -- Tick that a write-back added (an insert's entry or a committed one),
+  -- and whether an insert filled a way
+  written_r : record
+    added : boolean;
+    slot  : way_t;
+    fill  : boolean;
   end;
 
   stage_r : record
-    op      : op_r;
-    view    : table_t;
-    forward : array [row_t] of boolean;
-    matched : boolean;
-    result  : write_r;
+    op     : op_r;
+    flags  : flags_r;
+    result : write_r;
+  end;
+
+  born_r : record
+    key : key_t;
+    now : time_t;
   end;
 
 var
   queue   : op_r;
   stage   : array [stage_t] of stage_r;
+  replay  : array [replay_t] of op_r;
+  replays : 0..DEPTH;
+  flushed : boolean;
+  written : array [ahead_t] of written_r;
   mem     : table_t;
   shadow  : table_t;
   expired : 0..8;
   counted : 0..8;
   issued  : count_t;
+  retired : count_t;
   life    : array [new_t] of life_t;
+  born    : array [new_t] of born_r;
   next    : 0..TICKS;
   now     : time_t;
+  full    : boolean;
 
 -- ----------------------------------------------------------------------------
 -- Table functions
@@ -99,6 +141,16 @@ var
 function row_of(x : way_t) : row_t;
 begin
   return (x < 2) ? 0 : 1;
+end;
+
+function rank(t : tick_t) : tick_t;
+begin
+  return (t = TICKS) ? 0 : t + 1;
+end;
+
+function earlier(a : tick_t; b : tick_t) : boolean;
+begin
+  return rank(a) < rank(b);
 end;
 
 function reclaimable(e : entry_r; at : time_t) : boolean;
@@ -111,36 +163,60 @@ begin
   return e.state = PENDING | (e.state = VALID & !reclaimable(e, at));
 end;
 
-function live(e : entry_r; o : op_r) : boolean;
+function deadline_of(sof : time_t) : deadline_t;
 begin
-  return present(e, o.at) & e.deadline >= o.now;
+  return sof + 1;
 end;
 
-function find_tick(t : table_t; k : tick_t) : 0..5;
+function takes_winner(k : kind_t) : boolean;
 begin
-  for x : way_t do
-    if t[x].state = PENDING & t[x].tick = k then
-      return x;
-    end;
-  end;
-  return 5;
+  return k = ORDER | k = LOOKUP | k = COMMIT;
 end;
 
--- Earliest candidate of an order, or earliest live VALID copy of a tick
-function earliest(t : table_t; o : op_r; key : key_t; valid_only : boolean) : 0..5;
-var x : 0..5;
+function holds(k : kind_t) : boolean;
 begin
-  x := 5;
-  for y : way_t do
-    if live(t[y], o) & t[y].key = key & (!valid_only | t[y].state = VALID) then
-      if x = 5 then
-        x := y;
-      elsif t[y].tick < t[x].tick then
-        x := y;
-      end;
-    end;
+  return k = INSERT | k = COMMIT | k = RETRACT;
+end;
+
+-- A tick is a copy of the committing one when the earlier of the two has
+-- not expired at the SOF of the later
+function copies(e : entry_r; o : op_r) : boolean;
+begin
+  if earlier(e.tick, o.tick) then
+    return o.now < e.deadline;
+  else
+    return e.deadline - 1 < deadline_of(o.now);
   end;
-  return x;
+end;
+
+-- Candidate of an order or lookup, or VALID copy for a tick commit
+function candidate(e : entry_r; o : op_r; there : boolean) : boolean;
+begin
+  if !takes_winner(o.kind) | !there then
+    return false;
+  end;
+  if e.key != o.key then
+    return false;
+  end;
+  if o.kind = COMMIT then
+    return e.state = VALID & copies(e, o);
+  end;
+  return o.now < e.deadline;
+end;
+
+function own(e : entry_r; o : op_r) : boolean;
+begin
+  return (o.kind = COMMIT | o.kind = RETRACT) & e.state = PENDING
+         & e.key = o.key & e.tick = o.tick;
+end;
+
+-- Earliest tick first, then VALID before PENDING
+function before(a : entry_r; b : entry_r) : boolean;
+begin
+  if a.tick != b.tick then
+    return earlier(a.tick, b.tick);
+  end;
+  return a.state = VALID & b.state = PENDING;
 end;
 
 function fresh(o : op_r) : entry_r;
@@ -150,7 +226,7 @@ begin
   e.key      := o.key;
   e.tick     := o.tick;
   e.matched  := false;
-  e.deadline := (o.now + 1 < TIMES) ? o.now + 1 : TIMES - 1;
+  e.deadline := deadline_of(o.now);
   return e;
 end;
 
@@ -166,20 +242,33 @@ end;
 -- Serial semantics: the shadow table, one operation at a time
 -- ----------------------------------------------------------------------------
 
--- The stash allocates only into an entry that it has freed, so the shadow
--- takes the stash's own free state for an insert that reaches it
-procedure serial(o : op_r; stash_free : boolean; var t : table_t; var w : write_r);
+function serial_earliest(t : table_t; o : op_r) : 0..5;
+var x : 0..5;
+begin
+  x := 5;
+  for y : way_t do
+    if candidate(t[y], o, present(t[y], o.at)) then
+      if x = 5 then
+        x := y;
+      elsif before(t[y], t[x]) then
+        x := y;
+      end;
+    end;
+  end;
+  return x;
+end;
+
+procedure serial(o : op_r; var t : table_t; var w : write_r);
 var cl, cr : 0..2;
     x, p   : 0..5;
-    e      : entry_r;
 begin
   undefine w;
   w.answer  := DONE;
   w.expired := 0;
 
   -- reclaim of the bucket ways at the flag time
-  for y : way_t do
-    if y < 4 & reclaimable(t[y], o.at) then
+  for y : bucket_way_t do
+    if reclaimable(t[y], o.at) then
       if !t[y].matched then w.expired := w.expired + 1; end;
       t[y] := free_entry();
     end;
@@ -189,21 +278,21 @@ begin
   case INSERT:
     cl := 0;
     cr := 0;
-    for y : way_t do
-      if y < 4 & t[y].state = FREE then
+    for y : bucket_way_t do
+      if t[y].state = FREE then
         if y < 2 then cl := cl + 1; else cr := cr + 1; end;
       end;
     end;
     x := 5;
-    for y : way_t do
-      if x = 5 & y < 4 & t[y].state = FREE then
-        if (y < 2 & cl > 0 & cl >= cr) | (y >= 2 & cr > cl) then
+    for y : bucket_way_t do
+      if x = 5 & t[y].state = FREE then
+        if (y < 2 & cl >= cr) | (y >= 2 & cr > cl) then
           x := y;
         end;
       end;
     end;
-    if x = 5 & cl = 0 & cr = 0 & stash_free then
-      x := 4;
+    if x = 5 & t[STASH].state = FREE then
+      x := STASH;
     end;
     if x = 5 then
       w.answer := FULL;
@@ -211,15 +300,20 @@ begin
       t[x] := fresh(o);
     end;
 
-  case COMMIT:
-    x := find_tick(t, o.tick);
+  case COMMIT, RETRACT:
+    x := 5;
+    for y : way_t do
+      if x = 5 & own(t[y], o) then x := y; end;
+    end;
     if x = 5 then
       w.answer := FULL;
+    elsif o.kind = RETRACT then
+      t[x] := free_entry();
     else
-      p := earliest(t, o, t[x].key, true);
+      p := serial_earliest(t, o);
       if p = 5 then
         t[x].state := VALID;
-      elsif t[p].tick < o.tick then
+      elsif earlier(t[p].tick, o.tick) then
         t[x] := free_entry();
       else
         t[x].state   := VALID;
@@ -228,16 +322,8 @@ begin
       end;
     end;
 
-  case RETRACT:
-    x := find_tick(t, o.tick);
-    if x = 5 then
-      w.answer := FULL;
-    else
-      t[x] := free_entry();
-    end;
-
   case ORDER, LOOKUP:
-    x := earliest(t, o, o.key, false);
+    x := serial_earliest(t, o);
     if x = 5 then
       w.answer := (o.kind = ORDER) ? UNMATCHED : NONE;
     elsif t[x].state = PENDING then
@@ -259,16 +345,101 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
--- Bank decision as built
+-- Flags: slots as read and pending slots of the operations ahead
 -- ----------------------------------------------------------------------------
 
--- view: rows and stash as read; rows: view with state and matched of every
--- forwarded row replaced by the written values; stash_matched: a matched flag
--- set in the stash after the read.
+-- The tick that an insert or tick commit ahead may write
+function carried(o : op_r) : entry_r;
+var e : entry_r;
+begin
+  e := fresh(o);
+  if o.kind = COMMIT then
+    e.state := VALID;
+  end;
+  return e;
+end;
+
+function adds(k : stage_t) : boolean;
+begin
+  return !isundefined(stage[k].op.kind)
+         & (stage[k].op.kind = INSERT | stage[k].op.kind = COMMIT);
+end;
+
+-- Taken in stage 1 from the table at the start of the cycle, before the
+-- write-back of that cycle. A pending slot is never reclaimable.
+procedure take_flags(o : op_r; var f : flags_r);
+var e    : entry_r;
+    best : entry_r;
+begin
+  undefine f;
+  f.winner := NOWHERE;
+  f.own    := NOWHERE;
+  undefine best;
+
+  for y : way_t do
+    e := mem[y];
+    if y < STASH then
+      f.reclaim[y] := reclaimable(e, o.at);
+      f.free[y]    := !present(e, o.at);
+    end;
+    if candidate(e, o, present(e, o.at)) then
+      if f.winner = NOWHERE then
+        f.winner := y;
+        best     := e;
+      elsif before(e, best) then
+        f.winner := y;
+        best     := e;
+      end;
+    end;
+    if own(e, o) & f.own = NOWHERE then
+      f.own := y;
+    end;
+  end;
+
+  for v : ahead_t do
+    if adds(v + 2) then
+      e := carried(stage[v + 2].op);
+      if candidate(e, o, true) then
+        if f.winner = NOWHERE then
+          f.winner := FIRST_AHEAD + v;
+          best     := e;
+        elsif before(e, best) then
+          f.winner := FIRST_AHEAD + v;
+          best     := e;
+        end;
+      end;
+      if own(e, o) & f.own = NOWHERE then
+        f.own := FIRST_AHEAD + v;
+      end;
+    end;
+  end;
+
+  if f.winner != NOWHERE then
+    f.tick := best.tick;
+  end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Decision and write-back
+-- ----------------------------------------------------------------------------
+
+-- Way of a place as it stands at the decision, or 5 when a pending slot's
+-- tick was not written
+function place_way(p : place_t) : 0..5;
+begin
+  if p < FIRST_AHEAD then
+    return p;
+  end;
+  if written[p - FIRST_AHEAD].added then
+    return written[p - FIRST_AHEAD].slot;
+  end;
+  return 5;
+end;
+
 procedure slot_write(var w : write_r; var s : 0..2; x : way_t; expect : state_t;
                      tick : tick_t; state : state_t; matched : boolean);
 begin
-  if x < 4 then
+  if x < STASH then
     w.rows[x].state   := state;
     w.rows[x].matched := matched;
     if state = FREE then
@@ -285,28 +456,64 @@ begin
   end;
 end;
 
-procedure bank_decide(o : op_r; view : table_t; rows : table_t;
-                      stash_matched : boolean; var w : write_r);
-var cl, cr  : 0..2;
-    x, p    : 0..5;
-    s       : 0..2;
-    matched : boolean;
+-- Rows and stash are taken as they stand after the write-back of the
+-- operation just ahead. ok is false when the earliest candidate is no longer
+-- stored where it was read or written.
+procedure bank_decide(o : op_r; f : flags_r; var w : write_r; var ok : boolean);
+var filled : array [bucket_way_t] of boolean;
+    empty  : array [bucket_way_t] of boolean;
+    cl, cr : 0..2;
+    x, y   : 0..5;
+    own_x  : 0..5;
+    s      : 0..2;
+    e      : entry_r;
 begin
   undefine w;
-  w.rows := rows;
   for r : row_t do w.row_we[r] := false; end;
   for i := 0 to 1 do w.stash[i].valid := false; end;
   w.alloc   := false;
   w.answer  := DONE;
   w.expired := 0;
+  w.added   := false;
+  w.fill    := false;
   s := 0;
 
-  -- reclaim flags of the read view, applied only to ways still VALID
-  for y : way_t do
-    if y < 4 & reclaimable(view[y], o.at) & rows[y].state = VALID then
-      if !rows[y].matched then w.expired := w.expired + 1; end;
-      w.rows[y] := free_entry();
-      w.row_we[row_of(y)] := true;
+  -- ways filled by an insert after the flags
+  for z : bucket_way_t do filled[z] := false; end;
+  for v : ahead_t do
+    if written[v].added & written[v].fill then
+      filled[written[v].slot] := true;
+    end;
+  end;
+
+  -- earliest candidate still in place
+  ok := true;
+  x  := 5;
+  undefine e;
+  if f.winner != NOWHERE then
+    x := place_way(f.winner);
+    if x = 5 then
+      ok := false;
+    else
+      e  := mem[x];
+      ok := (e.state = VALID | (e.state = PENDING & o.kind != COMMIT)) & e.tick = f.tick;
+    end;
+  end;
+  if !ok then
+    cover "candidate freed after the read" f.winner < FIRST_AHEAD;
+    cover "pending tick not written" x = 5;
+    cover "written tick freed before the decision" f.winner >= FIRST_AHEAD & x != 5;
+    undefine w;
+    return;
+  end;
+
+  -- reclaim of flagged ways, except those filled after the flags
+  for z : bucket_way_t do
+    w.rows[z] := mem[z];
+    if f.reclaim[z] & !filled[z] & mem[z].state = VALID then
+      if !mem[z].matched then w.expired := w.expired + 1; end;
+      w.rows[z] := free_entry();
+      w.row_we[row_of(z)] := true;
     end;
   end;
 
@@ -314,112 +521,103 @@ begin
   case INSERT:
     cl := 0;
     cr := 0;
-    for y : way_t do
-      if y < 4 & !present(view[y], o.at) then
-        if y < 2 then cl := cl + 1; else cr := cr + 1; end;
+    for z : bucket_way_t do
+      empty[z] := mem[z].state = FREE | (f.free[z] & !filled[z]);
+      if empty[z] then
+        if z < 2 then cl := cl + 1; else cr := cr + 1; end;
       end;
     end;
-    x := 5;
-    for y : way_t do
-      if x = 5 & y < 4 & !present(view[y], o.at) then
-        if (y < 2 & cl > 0 & cl >= cr) | (y >= 2 & cr > cl) then
-          x := y;
+    y := 5;
+    for z : bucket_way_t do
+      if y = 5 & empty[z] then
+        if (z < 2 & cl >= cr) | (z >= 2 & cr > cl) then
+          y := z;
         end;
       end;
     end;
-    if x = 5 then
+    if y = 5 then
       w.alloc := true;
       w.entry := fresh(o);
     else
-      w.rows[x] := fresh(o);
-      w.row_we[row_of(x)] := true;
+      w.rows[y] := fresh(o);
+      w.row_we[row_of(y)] := true;
+      w.added := true;
+      w.slot  := y;
+      w.fill  := true;
     end;
 
-  case COMMIT:
-    x := find_tick(view, o.tick);
-    if x = 5 then
-      w.answer := FULL;
-    else
-      p := earliest(view, o, view[x].key, true);
-      if p = 5 then
-        slot_write(w, s, x, PENDING, o.tick, VALID, false);
-      else
-        matched := view[p].matched;
-        if p < 4 then
-          matched := matched | rows[p].matched;
-        else
-          matched := matched | stash_matched;
-        end;
-        if view[p].tick < o.tick then
-          slot_write(w, s, x, PENDING, o.tick, FREE, false);
-        else
-          slot_write(w, s, x, PENDING, o.tick, VALID, matched);
-          slot_write(w, s, p, VALID, view[p].tick, FREE, matched);
-        end;
-      end;
+  case COMMIT, RETRACT:
+    own_x := 5;
+    if f.own != NOWHERE then
+      own_x := place_way(f.own);
     end;
-
-  case RETRACT:
-    x := find_tick(view, o.tick);
-    if x = 5 then
+    if own_x = 5 then
       w.answer := FULL;
+    elsif o.kind = RETRACT then
+      slot_write(w, s, own_x, PENDING, o.tick, FREE, false);
+    elsif f.winner = NOWHERE then
+      slot_write(w, s, own_x, PENDING, o.tick, VALID, false);
+      w.added := true;
+      w.slot  := own_x;
+    elsif earlier(f.tick, o.tick) then
+      slot_write(w, s, own_x, PENDING, o.tick, FREE, false);
     else
-      slot_write(w, s, x, PENDING, o.tick, FREE, false);
+      slot_write(w, s, own_x, PENDING, o.tick, VALID, e.matched);
+      slot_write(w, s, x, VALID, f.tick, FREE, e.matched);
+      w.added := true;
+      w.slot  := own_x;
     end;
 
   case ORDER, LOOKUP:
-    x := earliest(view, o, o.key, false);
-    if x = 5 then
+    if f.winner = NOWHERE then
       w.answer := (o.kind = ORDER) ? UNMATCHED : NONE;
-    elsif view[x].state = PENDING then
+    elsif e.state = PENDING then
       w.answer := WAIT;
-      w.tick   := view[x].tick;
+      w.tick   := f.tick;
     elsif o.kind = LOOKUP then
       w.answer := NONE;
+    elsif e.matched then
+      w.answer := REPEAT;
+      w.tick   := f.tick;
     else
-      matched := view[x].matched;
-      if x < 4 then
-        matched := matched | rows[x].matched;
-      else
-        matched := matched | stash_matched;
-      end;
-      w.tick := view[x].tick;
-      if matched then
-        w.answer := REPEAT;
-      else
-        w.answer := SAMPLE;
-        slot_write(w, s, x, VALID, view[x].tick, VALID, true);
-      end;
+      w.answer := SAMPLE;
+      w.tick   := f.tick;
+      slot_write(w, s, x, VALID, f.tick, VALID, true);
     end;
 
   case SWEEP:
   end;
 end;
 
--- Write-back into the table: whole rows, then the stash
-procedure write_back(var t : table_t; var w : write_r);
-var e : entry_r;
+-- Whole rows, then the stash. An insert into the stash takes a free entry
+-- or fails here.
+procedure write_back(var t : table_t; var w : write_r; var stash_written : boolean);
 begin
-  for x : way_t do
-    if x < 4 & w.row_we[row_of(x)] then
+  stash_written := false;
+  for x : bucket_way_t do
+    if w.row_we[row_of(x)] then
       t[x] := w.rows[x];
     end;
   end;
   for i := 0 to 1 do
     if w.stash[i].valid then
-      if t[4].state = w.stash[i].expect & t[4].tick = w.stash[i].tick then
+      if t[STASH].state = w.stash[i].expect & t[STASH].tick = w.stash[i].tick then
+        stash_written := true;
         if w.stash[i].state = FREE then
-          t[4] := free_entry();
+          t[STASH] := free_entry();
         else
-          t[4].state   := w.stash[i].state;
-          t[4].matched := w.stash[i].matched;
+          t[STASH].state   := w.stash[i].state;
+          t[STASH].matched := w.stash[i].matched;
         end;
       end;
     end;
   end;
   if w.alloc then
-    if t[4].state = FREE then
-      t[4] := w.entry;
+    if t[STASH].state = FREE then
+      t[STASH] := w.entry;
+      stash_written := true;
+      w.added := true;
+      w.slot  := STASH;
     else
       w.answer := FULL;
     end;
@@ -438,16 +636,6 @@ begin
          & a.deadline = b.deadline;
 end;
 
--- The stash frees its reclaimable entry on its own, so an entry that is
--- reclaimable now counts as free in either table
-function same_stash(a : entry_r; b : entry_r; at : time_t) : boolean;
-begin
-  if (a.state = FREE | reclaimable(a, at)) & (b.state = FREE | reclaimable(b, at)) then
-    return true;
-  end;
-  return same_entry(a, b);
-end;
-
 function same_answer(a : write_r; b : write_r) : boolean;
 begin
   if a.answer != b.answer then
@@ -459,53 +647,61 @@ begin
   return true;
 end;
 
-function holds(k : kind_t) : boolean;
-begin
-  return k = INSERT | k = COMMIT | k = RETRACT;
-end;
-
 -- ----------------------------------------------------------------------------
 -- Start state
 -- ----------------------------------------------------------------------------
 
 -- Every way holds an older tick, so that an insert before the first time
--- step reaches the stash. Ways 1 and 3 become reclaimable after the first
--- step and ways 0 and 2 after the second. Way 1 is matched.
+-- step reaches the stash, or fails in the full start, where the stash holds
+-- an older tick as well. Ways 1 and 3 become reclaimable after the first
+-- step and ways 0 and 2 after the second. Only key 0 has older candidates
+-- at time 0, so a new tick of key 1 can be the earliest. Way 1 is matched.
 procedure prefill();
 begin
-  mem[4] := free_entry();
-  for x : way_t do
-    if x < 4 then
-      mem[x].state    := VALID;
-      mem[x].key      := (x < 2) ? 0 : KEYS - 1;
-      mem[x].tick     := TICKS;
-      mem[x].matched  := (x = 1);
-      mem[x].deadline := (x = 1 | x = 3) ? 0 : 1;
-    end;
+  for x : bucket_way_t do
+    mem[x].state    := VALID;
+    mem[x].key      := (x = 3) ? KEYS - 1 : 0;
+    mem[x].tick     := TICKS;
+    mem[x].matched  := (x = 1);
+    mem[x].deadline := (x = 1 | x = 3) ? 0 : 1;
+  end;
+  mem[STASH] := free_entry();
+  if full then
+    mem[STASH] := mem[0];
   end;
   shadow := mem;
 end;
 
-procedure clear_stage(k : stage_t);
+procedure clear_history();
 begin
-  undefine stage[k];
+  for v : ahead_t do
+    undefine written[v];
+    written[v].added := false;
+  end;
 end;
 
+ruleset stash_full : boolean do
 startstate "start"
 begin
+  full := stash_full;
   undefine queue;
-  for k : stage_t do
-    clear_stage(k);
-  end;
+  undefine stage;
+  undefine replay;
+  replays := 0;
+  flushed := false;
+  clear_history();
   prefill();
   expired := 0;
   counted := 0;
   issued  := 0;
+  retired := 0;
   for k : new_t do
     life[k] := UNUSED;
   end;
+  undefine born;
   next := 0;
   now  := 0;
+end;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -514,8 +710,9 @@ end;
 
 procedure enqueue(k : kind_t);
 begin
-  queue.kind := k;
-  queue.now  := now;
+  queue.kind     := k;
+  queue.now      := now;
+  queue.replayed := false;
   issued := issued + 1;
 end;
 
@@ -533,6 +730,8 @@ ruleset k : key_t do
     queue.key  := k;
     queue.tick := next;
     life[next] := INSERTED;
+    born[next].key := k;
+    born[next].now := now;
     next := next + 1;
   end;
 
@@ -559,8 +758,11 @@ ruleset t : new_t do
   ==>
   begin
     enqueue(COMMIT);
+    queue.key  := born[t].key;
     queue.tick := t;
+    queue.now  := born[t].now;
     life[t] := CLOSED;
+    undefine born[t];
   end;
 
   rule "queue retract"
@@ -568,8 +770,11 @@ ruleset t : new_t do
   ==>
   begin
     enqueue(RETRACT);
+    queue.key  := born[t].key;
     queue.tick := t;
+    queue.now  := born[t].now;
     life[t] := CLOSED;
+    undefine born[t];
   end;
 end;
 
@@ -580,8 +785,35 @@ begin
   enqueue(SWEEP);
 end;
 
+-- The guard is modelled by letting time step only while every operation in
+-- flight, and every tick without a verdict, started at the present time. No
+-- operation then sees two time steps, so none finds its candidate, or a tick
+-- that an operation ahead commits, reclaimable.
+function settled() : boolean;
+begin
+  if !isundefined(queue.kind) & queue.now != now then
+    return false;
+  end;
+  for k : stage_t do
+    if !isundefined(stage[k].op.kind) then
+      if stage[k].op.now != now then return false; end;
+    end;
+  end;
+  for i : replay_t do
+    if i < replays then
+      if replay[i].now != now then return false; end;
+    end;
+  end;
+  for t : new_t do
+    if life[t] = INSERTED then
+      if born[t].now != now then return false; end;
+    end;
+  end;
+  return true;
+end;
+
 rule "time passes"
-  now < TIMES - 1
+  now < TIMES - 1 & settled()
 ==>
 begin
   now := now + 1;
@@ -593,7 +825,7 @@ end;
 
 function busy() : boolean;
 begin
-  if !isundefined(queue.kind) then
+  if !isundefined(queue.kind) | replays > 0 then
     return true;
   end;
   for k : stage_t do
@@ -607,86 +839,81 @@ end;
 rule "cycle"
   busy()
 ==>
-var w       : write_r;
-    check   : write_r;
-    rows    : table_t;
-    wrote   : array [row_t] of boolean;
-    set     : boolean;
-    hazard  : boolean;
+var w             : write_r;
+    check         : write_r;
+    ok            : boolean;
+    flush         : boolean;
+    hazard        : boolean;
+    idle          : boolean;
     stash_written : boolean;
-    stash_free    : boolean;
 begin
-  -- stage WRITE: write-back, then retire against the serial shadow
-  for r : row_t do wrote[r] := false; end;
-  set := false;
+  -- stage 1: flags and flag time
+  if !isundefined(stage[1].op.kind) then
+    stage[1].op.at := now;
+    take_flags(stage[1].op, stage[1].flags);
+  end;
+
+  -- write-back, then retire against the serial shadow
+  for v := AHEAD - 1 to 1 by -1 do
+    written[v] := written[v - 1];
+  end;
+  undefine written[0];
+  written[0].added := false;
   stash_written := false;
   if !isundefined(stage[WRITE].op.kind) then
     w := stage[WRITE].result;
-    for r : row_t do wrote[r] := w.row_we[r]; end;
-    stash_written := w.alloc;
-    for i := 0 to 1 do
-      if w.stash[i].valid then
-        stash_written := true;
-        if w.stash[i].state = VALID & w.stash[i].matched then
-          set := true;
-        end;
-      end;
+    write_back(mem, w, stash_written);
+    written[0].added := w.added;
+    if w.added then
+      written[0].slot := w.slot;
+      written[0].fill := w.fill;
     end;
-    stash_free := mem[4].state = FREE;
-    write_back(mem, w);
     expired := expired + w.expired;
-    serial(stage[WRITE].op, stash_free, shadow, check);
+    retired := retired + 1;
+    serial(stage[WRITE].op, shadow, check);
     counted := counted + check.expired;
     assert same_answer(check, w) "answer differs from serial execution";
     assert expired = counted "expired count differs from serial execution";
     for x : way_t do
-      if x < 4 then
-        assert same_entry(mem[x], shadow[x]) "row differs from serial execution";
-      else
-        assert same_stash(mem[x], shadow[x], now) "stash differs from serial execution";
-      end;
+      assert same_entry(mem[x], shadow[x]) "table differs from serial execution";
     end;
   end;
 
   -- stash reclaim on its own, in a cycle without a stash write
-  if reclaimable(mem[4], now) & !stash_written then
-    mem[4] := free_entry();
-  end;
-
-  -- forwarding into every operation from stage 0 to DECIDE
-  for k : stage_t do
-    if k <= DECIDE & !isundefined(stage[k].op.kind) then
-      for r : row_t do
-        if wrote[r] then stage[k].forward[r] := true; end;
-      end;
-      if set then stage[k].matched := true; end;
+  if reclaimable(mem[STASH], now) & !stash_written then
+    assert same_entry(mem[STASH], shadow[STASH]) "stash differs from serial execution";
+    if !mem[STASH].matched then
+      expired := expired + 1;
+      counted := counted + 1;
     end;
+    mem[STASH]    := free_entry();
+    shadow[STASH] := free_entry();
   end;
 
-  -- stage DECIDE: rows as read with forwarded state and matched flags
+  -- decision, or a failed check that drops the operation and those behind
+  flush := false;
   if !isundefined(stage[DECIDE].op.kind) then
-    rows := stage[DECIDE].view;
-    for x : way_t do
-      if x < 4 & stage[DECIDE].forward[row_of(x)] then
-        if mem[x].state = FREE then
-          rows[x] := free_entry();
-        else
-          rows[x].state   := mem[x].state;
-          rows[x].matched := mem[x].matched;
+    bank_decide(stage[DECIDE].op, stage[DECIDE].flags, stage[DECIDE].result, ok);
+    undefine stage[DECIDE].flags;
+    if !ok then
+      assert !stage[DECIDE].op.replayed "replayed operation fails its check";
+      flush := true;
+      replays := 0;
+      undefine replay;
+      for k := DECIDE to 0 by -1 do
+        if !isundefined(stage[k].op.kind) then
+          replay[replays] := stage[k].op;
+          undefine replay[replays].at;
+          replay[replays].replayed := true;
+          replays := replays + 1;
+          undefine stage[k];
         end;
       end;
     end;
-    bank_decide(stage[DECIDE].op, stage[DECIDE].view, rows, stage[DECIDE].matched,
-                stage[DECIDE].result);
   end;
 
-  -- stage 1 takes the flag time
-  if !isundefined(stage[1].op.kind) then
-    stage[1].op.at := now;
-  end;
-
-  -- issue: an insert, tick commit or retract holds the pair up to its
-  -- write-back, and a read of a row being written takes the written row
+  -- a replayed operation waits for every insert, tick commit or retract
+  -- short of its write-back
   hazard := false;
   for k : stage_t do
     if k < WRITE & !isundefined(stage[k].op.kind) then
@@ -694,20 +921,36 @@ begin
     end;
   end;
 
-  -- advance
+  -- advance and issue
   for k := WRITE to 1 by -1 do
-    stage[k] := stage[k-1];
+    stage[k] := stage[k - 1];
   end;
-  undefine stage[WRITE].view;
-  undefine stage[WRITE].forward;
-  undefine stage[WRITE].matched;
-  clear_stage(0);
-  if !isundefined(queue.kind) & !hazard then
-    stage[0].op   := queue;
-    stage[0].view := mem;
-    for r : row_t do stage[0].forward[r] := false; end;
-    stage[0].matched := false;
-    undefine queue;
+  undefine stage[0];
+  if !flush & !flushed then
+    if replays > 0 then
+      if !hazard then
+        cover "replayed operation issued" true;
+        stage[0].op := replay[0];
+        for i := 0 to DEPTH - 2 do
+          replay[i] := replay[i + 1];
+        end;
+        undefine replay[DEPTH - 1];
+        replays := replays - 1;
+      end;
+    elsif !isundefined(queue.kind) then
+      stage[0].op := queue;
+      undefine queue;
+    end;
+  end;
+  flushed := flush;
+
+  -- history matters only to operations short of their decision
+  idle := true;
+  for k : stage_t do
+    if k <= DECIDE & !isundefined(stage[k].op.kind) then idle := false; end;
+  end;
+  if idle then
+    clear_history();
   end;
 end;
 
@@ -715,25 +958,37 @@ end;
 -- Invariants
 -- ----------------------------------------------------------------------------
 
+-- b's SOF lies before a's deadline, a being the earlier tick
+function copy_pair(a : entry_r; b : entry_r) : boolean;
+begin
+  return b.deadline - 1 < a.deadline;
+end;
+
 -- The older ticks of the start state are no copies of each other
-invariant "no two live VALID copies of one key"
+invariant "no two VALID copies of one tick"
   forall a : way_t do forall b : way_t do
-    (a < b & mem[a].state = VALID & mem[b].state = VALID
-       & mem[a].tick != TICKS & mem[b].tick != TICKS)
-      -> (mem[a].key != mem[b].key | reclaimable(mem[a], now) | reclaimable(mem[b], now))
+    (a < b & mem[a].state = VALID & mem[b].state = VALID & mem[a].key = mem[b].key
+       & (mem[a].tick != TICKS | mem[b].tick != TICKS))
+      -> (earlier(mem[a].tick, mem[b].tick) ? !copy_pair(mem[a], mem[b])
+                                             : !copy_pair(mem[b], mem[a]))
   end end;
 
 rule "drained"
   !busy() & issued = OPS
 ==>
 begin
+  assert retired = OPS "operation lost or retired twice";
   issued  := 0;
+  retired := 0;
   expired := 0;
   counted := 0;
   for k : new_t do
     life[k] := UNUSED;
   end;
+  undefine born;
   next := 0;
   now  := 0;
+  flushed := false;
+  clear_history();
   prefill();
 end;
