@@ -202,15 +202,17 @@ Runs outside continuous integration
 Model checks
 ------------
 
-``make model`` runs the two Murphi models of the correlator with one verifier
-thread per core. The results of its run on commit ba6a727 are given below.
+``make model`` runs the two Murphi models of the correlator with ``JOBS``
+verifier threads. The results of ``make model JOBS=1`` on commit d0c70e9,
+run on one core of a shared machine, are given below. The pipeline model
+peaked at 1.3 GB of memory and reached each of its cover points.
 
-==================  ==============  =========  ============  ===============
-Model               States          Time (s)   Limit (s)     Result
-==================  ==============  =========  ============  ===============
-``corr_protocol``   445,505         4          300           no error found
-``corr_pipeline``   3,347,701       23         300           no error found
-==================  ==============  =========  ============  ===============
+==================  ==============  ============  =========  ============  ===============
+Model               States          Rules fired   Time (s)   Limit (s)     Result
+==================  ==============  ============  =========  ============  ===============
+``corr_protocol``   445,505         1,777,527     9          300           no error found
+``corr_pipeline``   8,513,120       12,839,353    162        300           no error found
+==================  ==============  ============  =========  ============  ===============
 
 Further seeds and the full-size run
 -----------------------------------
