@@ -95,6 +95,9 @@ PNR_UTIL_gsb_pnr_cls_match = 25
 PNR_UTIL_gsb_cls_key       = 25
 PNR_UTIL_gsb_cls_regs      = 9
 PNR_UTIL_gsb_port_asm      = 35
+# The correlator bank's eight RAM tiles are three quarters empty at the layout
+# size, and at 45% their die outgrew the detailed router's memory.
+PNR_UTIL_gsb_corr_bank     = 70
 export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),45)
 
 # The detailed router's memory grows with the core area, about half a GB per
