@@ -658,6 +658,11 @@ commits may occur within one age limit.
 * In a chain of three copies where the first and the third are not copies of
   each other, the outcome for an order is free. It may give a sample or count
   unmatched.
+* A tick of a newer generation has an SOF earlier than a tick of an older
+  generation only after a coarse set has moved a replica back. When two
+  such ticks are VALID and are not copies of each other, a tick with an
+  earlier SOF than both is compared with the earlier of the two only, so
+  two VALID copies of it can remain, and orders take the earliest.
 
 When a tick commits after a later copy, the later copy's first-valid
 generation is read from the settings slot of its generation. The committing
