@@ -1060,16 +1060,16 @@ that of the core.
        stopped before detailed routing
    * - gsb_probe_chk
      - layout (2 lanes, 2 streams, 4 pending frames per port, 4 samples)
-     - 4
+     - 3
      - own flop, 15 ps margin
-     - 41,770
-     - 12,106
+     - 41,377
+     - 12,147
      - 47%
-     - +402.7 (WC)
+     - +384.5 (WC)
      - 0
-     - +21.4 (BC)
+     - +14.6 (BC)
      - 0
-     - 93
+     - 54
      - pass
    * - gsb_cls_exit
      - layout (classifier sub-module, with its 10 macros)
@@ -1127,20 +1127,19 @@ that of the core.
      - layout (port sub-module)
      - 2
      - own flop, 15 ps margin
-     - 12,249
-     - 5,409
-     - 35%
-     - +471.7 (WC)
+     - 12,161
+     - 5,326
+     - 36%
+     - +376.9 (WC)
      - 0
-     - +10.0 (BC)
+     - +12.1 (BC)
      - 0
-     - 78
+     - 30
      - pass
 
-Every passing layout is of the present RTL of its unit except those of
-``gsb_port_asm``, ``gsb_probe_chk`` and ``gsb_cls_exit``, whose RTL has had
-small logic fixes since (design review C37, C38, C40 and R15). The runs were
-recorded as follows:
+Every passing layout is of the present RTL of its unit except that of
+``gsb_cls_exit``, whose classifier RTL has had a small logic fix since
+(design review C40). The runs were recorded as follows:
 
 * The ``gsb_control`` and ``gsb_sample_router`` layouts ran on commit
   d59a32c, side by side, with two and four cores, in 22 min and 3.6 GB and
@@ -1162,12 +1161,9 @@ recorded as follows:
   stopped after 69 min.
 * The ``gsb_corr_regs`` layout ran on commit 29ec9b1, with two cores, in
   1 h 14 min and 6.8 GB.
-* The ``gsb_port_asm`` layout ran on commit 29ec9b1, with two cores, in
-  1 h 21 min and 5.0 GB.
-* The ``gsb_probe_chk`` layout ran on commit 686699f, whose probe checker
-  RTL is the present one, with four cores. Its detailed routing was stopped
-  once for memory and resumed from the saved global route, and then took
-  1 h 4 min and 12.8 GB.
+* The ``gsb_port_asm`` and ``gsb_probe_chk`` layouts ran on commit 284430a,
+  side by side, with two and three cores, in 30 and 54 min and 5.1 and
+  12.4 GB.
 * The ``gsb_time_base`` layout ran on commit 964871f, with five cores up to
   global routing and six in detailed routing. Its detailed routing was stopped
   once for memory and rerun from the saved global route, and then took 36 min

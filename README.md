@@ -161,7 +161,7 @@ The known issues are listed below, each with its reason.
 | Histogram engine layout misses hold at its RAMs | After global routing the clock leaf nets to the 84 RAM clock pins carry up to 405 ps of wire delay, probably because legalization moved the clock buffers off the macros. |
 | Units and sub-modules without a finished layout | The correlator bank and the classifier rule registers have not been laid out to the end, for lack of machine time and memory. With its write-back forwarding the bank alone is 55,983 cells at the layout configuration, past the size of one layout on this machine. |
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
-| Layouts of an earlier RTL | The passing layouts of `gsb_port_asm`, `gsb_probe_chk` and `gsb_cls_exit` predate small logic fixes in their units (design review C37, C38, C40 and R15), which have not been laid out. |
+| Layout of an earlier RTL | The passing layout of `gsb_cls_exit` predates a small logic fix in the classifier (design review C40), which has not been laid out. |
 | Map commits wait for the histogram scanner | A commit that changes a router or histogram map swaps banks, and is held while the quantile scanner reads the previous frozen bank, for up to one scan plus 64 core cycles (2,188 at the reduced size, 17,056 at full size), and, when it follows another map commit closely, also while the older generations of that swap drain. This misses the 64-cycle commit target of the requirements. Meeting it needs a bank that is always free for a map commit (a third bank of every histogram), which has not been built. |
 | CI past the half-hour aim | The last `.ci/run` took 1,819 s of wall time on eight cores, 1,232 s of it in the test phase, and takes longer on fewer cores. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
