@@ -348,7 +348,9 @@ Formal proofs
 
 The proofs run by ``make formal`` are listed below, each with one job slot on
 the 8-core machine. Times are wall clock with CPU time in parentheses, and
-each cover task reaches every cover point.
+each cover task reaches every cover point. Every proof passes except
+``corr_no_duplicate``, whose three tasks fail (section "Correlator
+counterexample").
 
 .. list-table::
    :header-rows: 1
@@ -394,9 +396,10 @@ each cover task reaches every cover point.
      - one bank, 4 buckets a half, 1 or 2 ways, 1 stash entry, 1-entry
        queue (2 entries in a third task with 1 way), 3 ticks in flight
        over 4 keys
-     - 27 (1 way), 31 (2 ways)
-     - 60 s (55 s), 144 s (135 s), 373 s (324 s) with the two-entry queue
-     - 199 s (136 s)
+     - 22 (1 and 2 ways), 17 (two-entry queue)
+     - fails at step 21 after 61 s (62 s) and 103 s (104 s), and at step
+       16 after 15 s (16 s) with the two-entry queue
+     - 52 s (50 s)
    * - ``hist_no_lost_increment``
      - no lost histogram increment through forwarding and a bank swap
      - abc pdr
@@ -405,24 +408,54 @@ each cover task reaches every cover point.
      - 1,231 s (314 s)
      - 2 s (0 s)
 
-The bounds of ``corr_no_duplicate`` cover the first duplicate resolution and
-the whole pipeline. All keys of the harness share right bucket 0. An insert,
-tick commit or retract holds the pair for five cycles with one way and six
-with two, from cycle 3, and lookups and order commits hold nothing. A
-duplicate resolution needs two inserts and two tick commits of one key. The
-check of the fourth operation is sampled at step 25 with one way and step 29
-with two (one cycle after it occurs), so bounds of 27 and 31 steps include
-it. The cover run reaches it at those steps, and reaches an order matched to
-a committed tick at steps 20 and 23.
+The bank of ``corr_no_duplicate`` has a two-level selection tree with one
+and with two ways a half, so an operation passes six stages from issue to
+write-back and meets four pending slots. All keys of the harness share right
+bucket 0, and no operation holds the pair. The first operation issues in
+cycle 3, and a one-entry queue lets operations issue every other cycle. The
+third task has a two-entry queue, so that they issue back to back. Clocked
+assertions and covers are sampled one cycle after they occur. The steps at
+which the cover run first reaches each point are given below.
+
+=======================================  =======  ========  ===============
+Cover point                              1 way    2 ways    2-entry queue
+=======================================  =======  ========  ===============
+order matched to a committed tick        15       15        13
+duplicate resolution at its check        17       17        14
+pending insert wins the selection tree   11       11        10
+pending tick commit wins the tree        13       13        11
+failed check, first replayed issue       15       15        13
+replayed operation at its write-back     21       21        19
+=======================================  =======  ========  ===============
+
+A duplicate resolution needs two inserts and two tick commits of one key. The
+first failed check comes from an insert, a retract of that tick and a lookup
+behind them, and the lookup and the operation behind it are replayed. The
+bounds of 22 steps hold every cover point, but the duplicate check of the
+replayed write-back falls at step 22, one step past the bound. The bound of 17
+steps of the third task holds the first duplicate resolution and the failed
+check but not the replay. In both cases the next step alone runs past the
+900 s timeout. In the restricted runs described under "Correlator
+counterexample", step 17 of the third task did not finish in 13 minutes and
+step 22 of one way did not finish in 17 minutes. The duplicate resolution by a
+replayed tick commit is first reached at step 28 with one way and 23 with the
+two-entry queue, outside the bounds, so it is not covered.
 
 One way a half is the smallest size at which two inserts of one key collide
-and a third tick goes to the stash. Two ways add a second level to the
-selection tree and a choice of free way. A one-entry queue takes a push every
-other cycle at most, so the third task (one way, 27 steps) has a two-entry
-queue, which lets lookups and order commits issue in consecutive cycles and
-meet the write-back forwarded from the operation just ahead. The harness keeps only the low 7 bits of its time count to keep
-full-width time adders out of the solver, and an assertion of the harness
-checks that the count cannot overflow within the bounds.
+and a third tick goes to the stash. Two ways add a choice of free way. The
+harness keeps only the low 7 bits of its time count to keep full-width time
+adders out of the solver, and an assertion of the harness checks that the
+count cannot overflow within the bounds. The age limit of each group and
+generation is chosen once during reset, as the deadline rule of the
+Interface Specification (section "Times, deadlines and guard") requires. All
+ticks are on port 0, and a tag is taken again only with a later SOF, so no
+two ticks share port, tag and tick time. Generations are free with respect
+to SOF times. Memories are mapped to flops before the proof, so that a
+counterexample converts to a trace.
+
+The proof runs at one and two ways a half, which the simulation assertion
+``a_ways_are_four`` of ``gsb_corr_bank`` rejects. That assertion and the
+other simulation assertions of the bank are outside the proof.
 
 An unbounded proof of ``corr_no_duplicate`` would need invariants that bound
 the age of every stored entry by the sweeper position, because deadlines
@@ -437,6 +470,29 @@ The properties of ``corr_no_duplicate`` and ``control_commit`` are also
 concurrent assertions of their modules (``a_no_duplicate`` of
 ``gsb_corr_dup_check``, and the commit bookkeeping assertions at the end of
 ``gsb_control``), so every simulation of those units checks them.
+
+Correlator counterexample
+-------------------------
+
+All three tasks of ``corr_no_duplicate`` find the same case. Ticks A
+(generation 0), B (generation 1) and C (generation 1) of one key and group are
+inserted with SOF times C before A and A not after B, after a commit that set
+RESTART for generation 1. A and B are committed first. They are not copies,
+because A is older than the first-valid generation of B. C then commits. Its
+earliest VALID copy is A, because C is eligible under the first-valid
+generation 0 of A. C survives and A is freed as a duplicate, which leaves B
+and C VALID in one generation, and the check fails after the write-back of C.
+Serial execution gives the same result under the rules of the Interface
+Specification (section "Candidates, duplicates and generations"), so the case
+lies in the duplicate rule and not in the pipeline. The same stimulus fails on
+the RTL before the pipeline change, at step 35, beyond the earlier bound of 27
+steps. It needs a tick of the newer generation with an SOF before a tick of the
+older one, as after a coarse set moves a replica back.
+
+With the harness also restricted to generation 0 ticks not after generation
+1 ticks, a run that is not part of ``make formal``, the tasks pass their
+bounds in 286 s with one way, 492 s with two ways and 69 s with the
+two-entry queue.
 
 Synthesis and timing
 ====================

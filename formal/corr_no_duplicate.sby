@@ -5,22 +5,31 @@
 # pair written by an operation and the stash of a bank, checked after every
 # write-back. One bank with four buckets a half, one stash entry and a
 # one-entry queue, three ticks in flight over four keys. Task one_way has one
-# way a half, the smallest size at which two inserts of one key collide.
-# Task two_ways has two, which adds a second level to the selection tree and
-# a choice of free way.
+# way a half, the smallest size at which two inserts of one key collide, and
+# task two_ways has two, which adds a choice of free way. Both have a
+# two-level selection tree, so an operation passes six stages from issue to
+# write-back and meets four pending slots.
 #
-# Every key of the harness maps to right bucket 0. An insert, tick commit or
-# retract holds the bucket pair up to its write-back, five cycles with one way
-# and six with two, and a lookup or order commit holds nothing, its
-# write-back forwarded. The first operation issues in cycle 3.
+# Every key of the harness maps to right bucket 0, and no operation holds the
+# bucket pair. The first operation issues in cycle 3. A one-entry queue takes
+# a push every other cycle at most, so operations issue every other cycle,
+# and task one_way_queue2 has two entries so that they issue back to back.
 # Clocked assertions and covers are sampled one cycle late in this flow. A
-# duplicate resolution needs two inserts and two tick commits of one key, so
-# the first one is checked at step 25 with one way and step 29 with two (both
-# reached by corr_no_duplicate_cover), and the bounds of 27 and 31 hold it
-# and run every operation before it through the whole pipeline. The sweeper
-# first issues in cycle 64, outside both bounds. A one-entry queue takes a
-# push every other cycle at most, so task one_way_queue2 has two entries and
-# lets lookups and order commits issue in consecutive cycles.
+# duplicate resolution needs two inserts and two tick commits of one key, and
+# the first one is checked at step 17 with one entry and at step 14 with two.
+# A failed check needs an insert, a retract and a lookup behind them, and the
+# replayed lookup writes back at step 21 with one entry and 19 with two (all
+# reached by corr_no_duplicate_cover). The bounds of 22 steps hold the first
+# duplicate resolution, a pending slot winning, a failed check and the
+# replayed write-back. The duplicate check of that write-back falls at step
+# 22, one step past the bound, because step 22 alone takes longer than the
+# timeout. The bound of 17 steps of one_way_queue2 holds the first duplicate
+# resolution and the failed check but not the replay, because step 17 alone
+# takes longer than the timeout. The sweeper first issues in cycle 64,
+# outside every bound.
+#
+# Memories are mapped to flops so that a counterexample of abc converts to a
+# trace.
 [tasks]
 one_way
 two_ways
@@ -28,9 +37,9 @@ one_way_queue2
 
 [options]
 mode bmc
-one_way: depth 27
-one_way_queue2: depth 27
-two_ways: depth 31
+one_way: depth 22
+two_ways: depth 22
+one_way_queue2: depth 17
 timeout 900
 
 [engines]
@@ -41,6 +50,8 @@ one_way: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.s
 one_way_queue2: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv -G QUEUE_DEPTH=2
 two_ways: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv -G WAYS=2
 prep -top gsb_corr_dup_fv
+memory_map
+opt -fast
 
 [files]
 rtl/pkg/gsb_pkg.sv

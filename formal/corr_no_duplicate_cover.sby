@@ -1,19 +1,28 @@
 # ============================================================================
 # corr_no_duplicate_cover.sby : reachability of the correlator check
 # ============================================================================
-# An order matched to a committed tick and the first duplicate resolution
-# are reached at steps 20 and 25 with one way a half, and at steps 23 and 29
-# with two, inside the bounds of corr_no_duplicate. The one-level selection
-# tree of one way leaves a one-entry carry array, which the BTOR writer
-# cannot take, so memories are mapped to flops first.
+# Steps at which each cover is first reached are listed below, against the
+# bounds of corr_no_duplicate (22, 22 and 17). One-entry arrays of the small
+# configuration give zero-width addresses, which btormc cannot parse, so
+# memories are mapped to flops first.
+#
+#   cover                                one_way  two_ways  one_way_queue2
+#   order matched to a committed tick    15       15        13
+#   duplicate resolution at its check    17       17        14
+#   pending insert wins the tree         11       11        10
+#   pending tick commit wins the tree    13       13        11
+#   failed check, first replayed issue   15       15        13
+#   replayed operation at its write-back 21       21        19
 [tasks]
 one_way
 two_ways
+one_way_queue2
 
 [options]
 mode cover
-one_way: depth 27
-two_ways: depth 31
+one_way: depth 22
+two_ways: depth 22
+one_way_queue2: depth 20
 timeout 900
 
 [engines]
@@ -21,6 +30,7 @@ btor btormc
 
 [script]
 one_way: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv
+one_way_queue2: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv -G QUEUE_DEPTH=2
 two_ways: read_slang -D FORMAL -D SYNTHESIS gsb_pkg.sv gsb_fifo.sv gsb_sram_1rw.sv gsb_corr_pkg.sv gsb_corr_min_tree.sv gsb_corr_stash.sv gsb_corr_flags.sv gsb_corr_decide.sv gsb_corr_dup_check.sv gsb_corr_bank.sv gsb_corr_dup_fv.sv --top gsb_corr_dup_fv -G WAYS=2
 prep -top gsb_corr_dup_fv
 memory_map

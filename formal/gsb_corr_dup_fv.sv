@@ -17,18 +17,18 @@ module gsb_corr_dup_fv
     input logic [1:0] op_key,
     input logic       op_group,
     input logic       op_gen,
-    input logic       op_short,
     input logic       op_first,
     input logic [1:0] now_step,
     input logic [1:0] sof_back,
     input logic       out_pop,
-    input logic       restart
+    input logic       restart,
+    input logic [3:0] short_ages
 );
 
   // One bank: four buckets a half, so one row per sub-array, and one stash
-  // entry. With one way, two inserts of one key fill both halves. A queue of
-  // one operation keeps the bank busy behind inserts, tick commits and
-  // retracts, which hold the bucket pair for five or more cycles.
+  // entry. With one way, two inserts of one key fill both halves and a third
+  // goes to the stash. A one-entry queue issues every other cycle at most, and
+  // a two-entry queue lets operations issue back to back.
   localparam gsb_cfg_t CFG = '{
       num_ports: GSB_CFG_SMALL.num_ports,
       num_rules: GSB_CFG_SMALL.num_rules,
@@ -79,8 +79,9 @@ module gsb_corr_dup_fv
 
   // Time moves in whole 64 ns units so that deadlines pass within the bound.
   // Only the low bits count, and the upper bits stay constant, which keeps
-  // the solver away from full-width adders. A run of 33 cycles moves at most
-  // 99 units, so the count never saturates and the times equal a 32-bit count.
+  // the solver away from full-width adders. The count starts at 4 units, so a
+  // run of 41 cycles reaches at most 127 and never saturates, and the times
+  // equal a 32-bit count.
   assign units_next = {1'b0, units_q} + (UNITS_W + 1)'(now_step);
 
   always_ff @(posedge clk) begin
@@ -117,19 +118,28 @@ module gsb_corr_dup_fv
     return key;
   endfunction
 
-  logic        inserted_q[TAGS];
-  gsb_tbl_op_t tick_q    [TAGS];
-  logic        full;
-  logic        ready;
-  logic        push;
-  corr_req_t   req;
-  logic        restart_q;
+  logic                         inserted_q   [TAGS];
+  logic                         used_q       [TAGS];
+  gsb_tbl_op_t                  tick_q       [TAGS];
+  logic                         full;
+  logic                         ready;
+  logic                         push;
+  corr_req_t                    req;
+  logic                         restart_q;
+  logic        [           3:0] short_ages_q;
+  logic        [DEADLINE_W-1:0] age_units;
 
-  // The first-valid generation of generation 1 is 0, or 1 after a restart,
-  // chosen during reset
+  // Chosen during reset: the first-valid generation of generation 1 (0, or 1
+  // after a restart), and a long or short age limit for each group and
+  // generation
   always_ff @(posedge clk) begin
-    if (!rst_n) restart_q <= restart;
+    if (!rst_n) begin
+      restart_q    <= restart;
+      short_ages_q <= short_ages;
+    end
   end
+
+  assign age_units = short_ages_q[{op_group, op_gen}] ? DEADLINE_W'(2) : DEADLINE_W'(40);
 
   always_comb begin
     req                    = '0;
@@ -141,7 +151,7 @@ module gsb_corr_dup_fv
     req.op.time16          = sof16;
     req.op.epoch           = '0;
     req.op.locked          = 1'b1;
-    req.op.deadline        = time64(req.op.time16) + (op_short ? DEADLINE_W'(2) : DEADLINE_W'(40));
+    req.op.deadline        = time64(req.op.time16) + age_units;
     req.op.policy_first    = op_first;
     req.op.first_valid_gen = GEN_W'(op_gen && restart_q);
     req.ts                 = now;
@@ -165,16 +175,25 @@ module gsb_corr_dup_fv
 
   always_comb begin
     push = rst_n && ready && op_valid && !full && (32'(op_tag) < TAGS);
-    if (op_kind == 3'd0) push = push && !inserted_q[op_tag];
+    // Every tick is on port 0, so a tag is taken again only with a later SOF.
+    // A port never gives two ticks one tag and tick time, and the bank finds
+    // a tick's own entry by those fields.
+    if (op_kind == 3'd0) begin
+      push = push && !inserted_q[op_tag] && (!used_q[op_tag] || (sof16 > tick_q[op_tag].time16));
+    end
     if ((op_kind == 3'd1) || (op_kind == 3'd2)) push = push && inserted_q[op_tag];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int t = 0; t < TAGS; t++) inserted_q[t] <= 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        inserted_q[t] <= 1'b0;
+        used_q[t]     <= 1'b0;
+      end
     end else if (push) begin
       if (op_kind == 3'd0) begin
         inserted_q[op_tag] <= 1'b1;
+        used_q[op_tag]     <= 1'b1;
         tick_q[op_tag]     <= req.op;
       end else if ((op_kind == 3'd1) || (op_kind == 3'd2)) begin
         inserted_q[op_tag] <= 1'b0;
@@ -228,14 +247,47 @@ module gsb_corr_dup_fv
       .stash_count    (stash_count)
   );
 
-  // Reachability of an order matched to a committed tick
+  // --------------------------------------------------------------------------
+  // Covers
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned NSLOT = 2 * WAYS + CFG.stash_depth;
+
+  logic decide_takes_winner;
+  logic pending_wins;
+
+  assign decide_takes_winner = u_bank.decide_req.op.op inside {OP_LOOKUP, OP_ORDER_COMMIT, OP_TICK_COMMIT};
+  assign pending_wins = u_bank.decided && decide_takes_winner && u_bank.tree_found &&
+      (32'(u_bank.tree_index) >= NSLOT);
+
+  // Order matched to a committed tick
   always_ff @(posedge clk) begin
     if (rst_n) cover (out_valid && out_rsp.sample_valid);
   end
 
-  // Reachability of a duplicate resolution at its check
+  // Duplicate resolution at its check
   always_ff @(posedge clk) begin
     if (rst_n) cover (events.duplicate);
+  end
+
+  // Pending insert wins the selection tree
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (pending_wins && u_bank.tree_data.tick.pending);
+  end
+
+  // Pending tick commit wins the selection tree
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (pending_wins && !u_bank.tree_data.tick.pending);
+  end
+
+  // Failed check, first replayed issue
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (u_bank.issue && u_bank.replaying);
+  end
+
+  // Replayed operation at its write-back
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (u_bank.wb_valid_q && u_bank.stage_replay_q[u_bank.WRITE]);
   end
 
 endmodule
