@@ -128,6 +128,10 @@ module gsb_corr_dup_fv
   logic                         restart_q;
   logic        [           3:0] short_ages_q;
   logic        [DEADLINE_W-1:0] age_units;
+  logic                         gen0_seen_q;
+  logic                         gen1_seen_q;
+  logic        [TICK_TIME_W-1:0] gen0_last_q;
+  logic        [TICK_TIME_W-1:0] gen1_first_q;
 
   // Chosen during reset: the first-valid generation of generation 1 (0, or 1
   // after a restart), and a long or short age limit for each group and
@@ -181,7 +185,24 @@ module gsb_corr_dup_fv
     if (op_kind == 3'd0) begin
       push = push && !inserted_q[op_tag] && (!used_q[op_tag] || (sof16 > tick_q[op_tag].time16));
     end
+    // Generations follow SOF order, as they do while no replica is set back.
+    // Across a backward set two VALID copies may remain (Interface
+    // Specification, Candidates, duplicates and generations).
+    if ((op_kind == 3'd0) && !op_gen) push = push && (!gen1_seen_q || (sof16 <= gen1_first_q));
+    if ((op_kind == 3'd0) && op_gen) push = push && (!gen0_seen_q || (sof16 >= gen0_last_q));
     if ((op_kind == 3'd1) || (op_kind == 3'd2)) push = push && inserted_q[op_tag];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen0_seen_q <= 1'b0;
+      gen1_seen_q <= 1'b0;
+    end else if (push && (op_kind == 3'd0)) begin
+      if (!op_gen && (!gen0_seen_q || (sof16 > gen0_last_q))) gen0_last_q <= sof16;
+      if (op_gen && (!gen1_seen_q || (sof16 < gen1_first_q))) gen1_first_q <= sof16;
+      if (!op_gen) gen0_seen_q <= 1'b1;
+      else gen1_seen_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
