@@ -653,8 +653,8 @@ Every array over 4,096 bits is in macros except the classifier's rule tables
 and their shadow copies (163,840 flops), which the architecture places in
 flops. The largest other flop arrays are the correlator's bank queues (16
 entries of 252 bits, 4,032 bits each), the port's record clock-crossing FIFO
-(3,200 bits) and the result queue of each correlator bank (12 entries of 176
-bits, 2,112 bits). The Interface Specification sizes that queue in its
+(3,200 bits), the result queue of each correlator bank (12 entries of 176
+bits, 2,112 bits) and its replay buffer (7 entries of 252 bits, 1,764 bits). The Interface Specification sizes that queue in its
 section on the bank pipeline and result queue.
 
 Gate-level runs
@@ -1262,6 +1262,12 @@ the RAMs, and placement legalization moved them off the macros, which
 lengthened the leaf nets. An obstruction-aware tree with a buffer beside each
 RAM clock pin has not been tried.
 
+The correlator bank (``gsb_corr_bank``) failed twice, in detailed routing
+for memory and in global routing for congestion. Section 8.4 gives both
+attempts with their figures. Its 16 RAM tiles are three quarters empty at
+the layout size, so a die that the router can hold needs smaller RAM macros
+or a bank laid out in parts, neither of which has been tried.
+
 Sub-module layouts
 ------------------
 
@@ -1315,14 +1321,14 @@ index that each compares.
      - Pins
      - Utilization
    * - ``gsb_corr_bank`` (``g_bank[0..3].u_bank``, each with its pipeline,
-       flags, selection tree, stash, operation and result queues and 8 RAM
-       macros)
+       flags, selection tree, stash, operation and result queues and 16 RAM
+       tiles)
      - ``gsb_corr_bank``
      - 199,522 (49,833 to 49,943 each)
      - 81.6%
-     - 55,983
+     - 80,488
      - 1,062
-     - 45%
+     - 70%
    * - ``gsb_corr_regs`` (``u_regs``)
      - ``gsb_corr_regs``
      - 16,813
@@ -1348,13 +1354,23 @@ index that each compares.
 
 The ring row predates the tick marks, which give each ring a further RAM
 macro (6 in the ring of the layout table, 5 before). The cells in the unit
-predate the write-back forwarding of the bank, which took the bank alone
-from 50,633 to 55,983 cells, past the size of one layout on this machine.
-After the flow's synthesis and floorplan of the bank with forwarding (commit
-d584fdb), before placement and without wire parasitics, the worst setup slack
-is +1,030.5 ps at WC, on an output port path, and after detailed placement
-(69,620 placed instances, estimated parasitics) it is +391.3 ps at WC.
-The bank has not been routed.
+predate the bank's write-back forwarding and its pending slots and replay,
+which took the bank alone from 50,633 to 80,488 cells (flow synthesis, 16
+RAM tiles). Its two layout attempts on this machine both failed:
+
+* The first ran on commit f5ff609 at 45% utilization (124,798 um2 of core,
+  most of it the RAM tiles, which are three quarters empty at the layout
+  size) with four cores. After global routing the worst slack was +22.1 ps
+  of setup at WC and +14.6 ps of hold at BC, on the issue path from the
+  bank queue's read pointer through the same-row compare to the RAM
+  enables. The detailed router was stopped by the machine's memory limit
+  at 24.3 GB, 22 min into its first pass.
+* The second ran on commit 4f978fc, with the issue path shortened, at 70%
+  utilization (80,250 um2). After clock-tree synthesis the worst setup
+  slack was +194.6 ps at WC with no hold violation, but global routing did
+  not remove its overflow in 30 extra iterations, nor in a second round
+  with the clock nets' wide-wire rule dropped, and was stopped after 55
+  min.
 
 The bank queue is cut to 4 entries and the stash to 2 because with 16 and 4
 each bank is 69,911 to 70,308 cells (flow synthesis of the whole correlator,
@@ -1558,10 +1574,11 @@ layout stopped unfinished is not counted as an attempt.
    * - gsb_correlator
      - layout, as 3 sub-modules
      - 244,390
-     - ``gsb_corr_ring`` and ``gsb_corr_regs`` pass. The bank has not been
-       laid out, for lack of machine time. The flow's synthesis passes, with
-       1,936 bits in each bank's result queue as the largest inferred
-       memory.
+     - ``gsb_corr_ring`` and ``gsb_corr_regs`` pass. Both layout attempts
+       of the bank failed, for memory in detailed routing and for
+       congestion in global routing (section 8.4). The flow's synthesis
+       passes, with 1,936 bits in each bank's result queue as the largest
+       inferred memory.
    * - gsb_classifier
      - layout, as 5 sub-modules
      - 132,691

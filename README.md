@@ -148,7 +148,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
 | Further seeds of the random run | every seed passes | 20 of 20 on an earlier RTL | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +534 ps, ports +1,240 ps, crossings +1,003 ps (estimate, earlier RTL) | `make synth UNIT=gsb_top` |
-| Layouts routed with 0 DRC and no negative slack | every unit | 16 pass on the present RTL (13 of them with the present SDC) and 3 on an earlier RTL, `gsb_dma` and `gsb_hist` miss hold, the correlator bank and the classifier rule registers not run | `make pnr` |
+| Layouts routed with 0 DRC and no negative slack | every unit | 18 pass on the present RTL (15 of them with the present SDC) and 1 on an earlier RTL, `gsb_dma` and `gsb_hist` miss hold, the correlator bank failed twice (best figure +22.1 ps setup and +14.6 ps hold after global routing, detailed routing past the machine's memory), the classifier rule registers not run | `make pnr` |
 | Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass on an earlier RTL, all known | `make netlist_test` |
 
 ## 5. Known issues
@@ -159,7 +159,8 @@ The known issues are listed below, each with its reason.
 |---|---|
 | DMA layout misses hold by 2.2 ps | It ran on an earlier write channel with the earlier SDC, whose hold repair had no margin, and no second attempt has been run. |
 | Histogram engine layout misses hold at its RAMs | After global routing the clock leaf nets to the 84 RAM clock pins carry up to 405 ps of wire delay, probably because legalization moved the clock buffers off the macros. |
-| Units and sub-modules without a finished layout | The correlator bank and the classifier rule registers have not been laid out to the end, for lack of machine time and memory. With its write-back forwarding the bank alone is 55,983 cells at the layout configuration, past the size of one layout on this machine. |
+| Correlator bank layout fails | The bank is 80,488 cells at the layout configuration with 16 RAM tiles that are three quarters empty. At 45% utilization its detailed routing outgrew the machine's 24 GB, after global routing at +22.1 ps of setup (WC) and +14.6 ps of hold (BC). At 70% its global routing could not remove congestion. Smaller RAM macros or a layout in parts have not been tried. |
+| Classifier rule registers not laid out | `gsb_cls_regs` (48,818 cells, 6,623 pins) has not been laid out, for lack of machine time and memory. |
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
 | Layout of an earlier RTL | The passing layout of `gsb_cls_exit` predates a small logic fix in the classifier (design review C40), which has not been laid out. |
 | Map commits wait for the histogram scanner | A commit that changes a router or histogram map swaps banks, and is held while the quantile scanner reads the previous frozen bank, for up to one scan plus 64 core cycles (2,188 at the reduced size, 17,056 at full size), and, when it follows another map commit closely, also while the older generations of that swap drain. This misses the 64-cycle commit target of the requirements. Meeting it needs a bank that is always free for a map commit (a third bank of every histogram), which has not been built. |
