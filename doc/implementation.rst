@@ -339,9 +339,45 @@ produce (``ignore_bins``). The ``late[1]`` and ``late[2]`` bins of
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 55 one-line RTL faults, and
-``make mutants`` in the last ``.ci/run`` killed all 55. Rows M044 to M060
-were also run alone (``dv/mutants/run.sh <id>``), and each was killed.
+The mutant table ``dv/mutants/mutants.tsv`` holds 65 one-line RTL faults.
+``make mutants`` in the last ``.ci/run`` killed all 55 that it held then.
+Rows M044 to M060 were also run alone (``dv/mutants/run.sh <id>``), and each
+was killed.
+
+Rows M061 to M070 fault the bank pipeline, in which every operation on one
+bucket pair issues each cycle. They were run alone with two job slots,
+together with the older bank rows M031, M050 and M051, whose lines have moved
+since they were drawn. All 13 were killed. The run that kills each new row is
+listed below, with the time from the copy to the verdict.
+
+=====  ================================================  ============================  ========
+Row    Fault                                             Killing run                   Time (s)
+=====  ================================================  ============================  ========
+M061   no insert or tick commit ahead gives a pending    ``corr_table/one_key_mixed``  206
+       slot
+M062   place check ignored at the decision               ``corr_table/alias``          212
+M063   presence check ignored at the decision            ``corr_table/directed_b``     198
+M064   way filled after the read counted as free         ``corr_table/one_key_mixed``  203
+M065   way filled after the read still reclaimed         ``corr_table/refill``         200
+M066   replay issued without the hold rule               ``corr_table/failed_insert``  209
+M067   write-back in the cycle after the read not taken  ``corr_table/stream``         204
+       with the read
+M068   own entry written by the insert ahead ignored     ``corr_table/one_key_mixed``  213
+M069   BANK_OPS counts replayed operations               ``corr_table/failed_insert``  221
+M070   stash snapshot taken before the writes of the     ``corr_table/stash_commit``   279
+       cycle after the read
+=====  ================================================  ============================  ========
+
+M062, M065, M066, M069 and M070 survived every earlier run of ``corr_table``,
+and ``corr_full`` and the top-level tests were not run against them. The runs
+``alias``, ``refill``, ``failed_insert`` and ``stash_commit`` were added for
+them (section "Unit runs for specification figures" of the top-level test
+plan). Under M070 the order commit of the stash case is issued again every 13
+core cycles without end, because it finds a PENDING candidate each time, and
+the testbench time does not move in that case. The 20,000,000-cycle watchdog
+of the other correlator runs cannot fire within the 300 s CPU-time limit
+(``directed_d`` runs about 13,000 core cycles per second), so only the tighter
+watchdog of ``stash_commit`` turns the hang into a failure.
 
 Formal proofs
 =============

@@ -1429,6 +1429,34 @@ corr_table/tag_restart    a tick of port 5 takes the tag of a tick cut by a port
                           hold its ring until the tick's verdict, 950 ns after the
                           cut tick retires, so WAITS and each bank's BANK_OPS less
                           its sweeps equal the model's counts
+corr_table/failed_insert  the bucket pair and the stash of one bank are filled,
+                          and in each of eight rounds a tick, an order, a tick
+                          and an order of a new key on that pair arrive 2 to 4 ns
+                          apart, so each lookup is issued while the failed insert
+                          ahead of it is in the pipeline. The ticks must count as
+                          table full and the orders as unmatched with no wait,
+                          and each bank's BANK_OPS less its sweeps must equal the
+                          model's count of one per operation
+corr_table/alias          a tick is sent to the right half by a filler in its
+                          left bucket, and an order follows it within 1 to 4 ns
+                          with a key that differs from the tick's only in
+                          key[11:10], which the left half does not compare at
+                          the reduced size. In each of eight rounds the order
+                          must count as unmatched with no wait, with BANK_OPS
+                          checked as for ``failed_insert``
+corr_table/refill         a committed tick of a 1 us group is kept until its
+                          deadline plus the guard have passed. Samples of another
+                          key held at the output then stop its bank while the
+                          insert and commit of a new tick of the same key and the
+                          lookup of an order for it are queued, so the three
+                          issue back to back. In each of four rounds the order
+                          must sample the new tick, and EXPIRED must count only
+                          the old one
+corr_table/stash_commit   the ``directed_d`` case of a tick that goes to the
+                          stash with its commit right behind its insert, under a
+                          watchdog of 500,000 core cycles (about 40 s of CPU
+                          time), so that an operation repeated without end fails
+                          within the CPU-time limit of the test runner
 dma/channel_hold          traffic on every ring through 2,000 cycles of awready
                           low and then 2,000 of wready low, with every record
                           written in order or dropped for staging, and none

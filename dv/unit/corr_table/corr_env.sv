@@ -97,8 +97,14 @@ module corr_env
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // A run may set a tighter cycle limit, so that a hang fails well inside the
+  // CPU-time limit of the test runner
+  longint unsigned watchdog = 64'(WATCHDOG);
+
+  initial void'($value$plusargs("watchdog=%d", watchdog));
+
   always @(posedge clk) begin
-    if (cycle > WATCHDOG) begin
+    if (cycle > watchdog) begin
       $display("watchdog expired");
       $fatal(1, "TEST FAILED");
     end
@@ -1245,7 +1251,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 43;
+  localparam int NUM_CASES = 46;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1291,7 +1297,10 @@ module corr_env
         "age limits at the top, expiry",
         "one key at line rate",
         "ticks of one key at line rate",
-        "ticks and orders of one key at line rate"
+        "ticks and orders of one key at line rate",
+        "orders behind failed inserts",
+        "aliasing orders behind ticks placed right",
+        "ticks into reclaimable ways"
     };
     return names[c];
   endfunction
@@ -2454,6 +2463,181 @@ module corr_env
   endtask
 
   // --------------------------------------------------------------------------
+  // Operations right behind a change to their bucket pair
+  // --------------------------------------------------------------------------
+
+  function automatic stream_t short_frame(bit is_order, int port, bit [63:0] key,
+                                          longint unsigned sof16);
+    stream_t e;
+    e = '{
+        t: sof16 + 64 * BYTE16,
+        port: port,
+        is_order: is_order,
+        key: key,
+        sof16: sof16,
+        tag: 0,
+        good: 1
+    };
+    return e;
+  endfunction
+
+  task automatic run_burst(int group, string where);
+    int stalls;
+    longint unsigned late_max;
+    drive_stream(group, stalls, late_max);
+    settle();
+    free_run = 0;
+    $display("%s: %0d frames, %0d descriptor stall cycles", where, stream.size(), stalls);
+    stream.delete();
+    stream_sent.delete();
+  endtask
+
+  // The bucket pair and the stash of one bank are filled first. In each
+  // round a tick, an order, a tick and an order of a new key on that pair
+  // follow each other a few ns apart, so each order's lookup is issued while
+  // the failed insert ahead of it is still in the pipeline. Both ticks count
+  // as table full and both orders as unmatched, with nothing waited for.
+  task automatic full_pair_orders(int rounds, int group);
+    bit [63:0] k0;
+    bit [7:0] tag;
+    longint unsigned base;
+
+    reg_write(R_CONTROL, 32'd1);
+    zero_counts();
+
+    k0 = new_key();
+    for (int i = 0; i < 2 * WAYS + NS; i++) begin
+      bit [63:0] k;
+      k = {k0[63:40] + 24'(i + 1), k0[39:0]};
+      send_desc(0, i % 4, k, group, now16, tag);
+      send_verdict(i % 4, tag, 1);
+      advance_to(now16 + 100 * NS16);
+    end
+
+    base = now16 + 100 * NS16;
+    for (int r = 0; r < rounds; r++) begin
+      bit [63:0] k;
+      longint unsigned b;
+      longint unsigned d;
+      k = {k0[63:40] + 24'(100 + r), k0[39:0]};
+      b = base + longint'(r) * US16 + longint'(r) * 7;
+      d = longint'(2 + r % 3) * NS16;
+      stream.push_back(short_frame(0, 0, k, b));
+      stream.push_back(short_frame(1, 4, k, b + d));
+      stream.push_back(short_frame(0, 1, k, b + 2 * d));
+      stream.push_back(short_frame(1, 5, k, b + 3 * d));
+    end
+    run_burst(group, "full pair");
+  endtask
+
+  // At the reduced size the left bucket takes only the low bits of
+  // key[11:2], so a key that differs from another only above them compares
+  // equal to it in the left half and unequal in the right half and the
+  // stash. A tick of one key is sent to the right half by a filler in its
+  // left bucket, and an order of the other key follows it within a few ns.
+  // The order must find no candidate and wait for nothing.
+  task automatic alias_orders(int rounds, int group);
+    bit [63:0] ticks[$];
+    bit [7:0] tag;
+    longint unsigned base;
+
+    reg_write(R_CONTROL, 32'd1);
+    zero_counts();
+
+    for (int r = 0; r < rounds; r++) begin
+      bit [63:0] k;
+      bit [63:0] filler;
+      k = new_key();
+      filler = {k[63:22] + 42'd1, k[21:12] ^ 10'h1, k[11:0]};
+      send_desc(0, 2, filler, group, now16, tag);
+      send_verdict(2, tag, 1);
+      advance_to(now16 + 100 * NS16);
+      ticks.push_back(k);
+    end
+
+    base = now16 + 100 * NS16;
+    foreach (ticks[r]) begin
+      longint unsigned b;
+      b = base + longint'(r) * US16 + longint'(r) * 7;
+      stream.push_back(short_frame(0, 0, ticks[r], b));
+      stream.push_back(short_frame(
+                       1, 4, ticks[r] ^ (64'(1) << (2 + LBW)), b + longint'(1 + r % 4) * NS16));
+    end
+    run_burst(group, "alias");
+  endtask
+
+  // A committed tick of a 1 us group is left until its deadline plus the
+  // guard have passed, so the next insert on its bucket pair takes its way.
+  // The bank is first stopped by all-match orders of another key whose
+  // samples are held at the output, so that the insert, the commit of the
+  // new tick and the lookup of an order for it are queued and then issued
+  // back to back. The order must sample the new tick, and only the old tick
+  // may count as expired.
+  task automatic refill_rounds(int rounds);
+    bit [7:0] tag;
+    bit [7:0] tags[$];
+    int ports[$];
+    int saved_pct;
+    int held;
+    bit holding;
+
+    reg_write(R_CONTROL, 32'd1);
+    zero_counts();
+    saved_pct = smp_ready_pct;
+    held = CFG.sample_fifo_depth + result_depth() + 1;
+
+    for (int r = 0; r < rounds; r++) begin
+      bit [63:0] k;
+      bit [63:0] k_hold;
+      k_hold = new_key();
+      k = new_key();
+      k[1:0] = k_hold[1:0];
+      send_desc(0, 1, k_hold, 2, now16, tag);
+      send_verdict(1, tag, 1);
+      send_desc(0, 0, k, 3, now16, tag);
+      send_verdict(0, tag, 1);
+      advance_to(now16 + 6 * US16);
+
+      smp_ready_pct = 0;
+      holding = 1;
+      fork
+        begin
+          repeat (600) @(posedge clk);
+          smp_ready_pct = 100;
+          holding = 0;
+        end
+      join_none
+
+      back_to_back = 1;
+      tags.delete();
+      ports.delete();
+      for (int i = 0; i < held; i++) begin
+        int port;
+        port = 5 + i % 3;
+        advance_to(now16 + 8 * NS16);
+        send_desc(1, port, k_hold, 2, now16, tag);
+        tags.push_back(tag);
+        ports.push_back(port);
+      end
+      foreach (tags[i]) send_verdict(ports[i], tags[i], 1);
+
+      advance_to(now16 + 100 * NS16);
+      send_desc(0, 0, k, 3, now16, tag);
+      send_verdict(0, tag, 1);
+      repeat (30) @(posedge clk);
+      advance_to(now16 + 100 * NS16);
+      send_desc(1, 4, k, 3, now16, tag);
+      send_verdict(4, tag, 1);
+      if (!holding) fail("refill: sample output released before the last order was sent");
+      back_to_back = 0;
+
+      while (holding) @(posedge clk);
+      settle();
+      smp_ready_pct = saved_pct;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Core reset in mid-traffic
   // --------------------------------------------------------------------------
 
@@ -2673,6 +2857,14 @@ module corr_env
         if (c == 41) one_tick_traffic(per_port, ports, group, bad_every);
         else one_key_mixed_traffic(per_port, group, bad_every);
         ops_checked = 1;
+      end else if (c == 43) begin
+        full_pair_orders(8, 2);
+        ops_checked = 1;
+      end else if (c == 44) begin
+        alias_orders(8, 2);
+        ops_checked = 1;
+      end else if (c == 45) begin
+        refill_rounds(4);
       end else if (c == 23) begin
         counter_high_word();
       end else if (c == 16) begin

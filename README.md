@@ -142,7 +142,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Histograms recomputed from the DMA records with NumPy | exact | 0 differences | `make test` (`top_dma` run `basic`) |
 | RTL lines and branches | 90% | 99.2% and 98.3% | `make coverage` |
 | Test-plan cover points | every bin | 143 of 143 | `make coverage` |
-| One-line RTL faults | every one killed or waived | 55 of 55 killed | `make mutants` |
+| One-line RTL faults | every one killed or waived | 55 of 55 killed in the last full run, and the 10 bank pipeline rows added since killed when run alone | `make mutants` |
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
 | Further seeds of the random run | every seed passes | 20 of 20 on an earlier RTL | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +534 ps, ports +1,240 ps, crossings +1,003 ps (estimate, earlier RTL) | `make synth UNIT=gsb_top` |
