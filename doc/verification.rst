@@ -1325,240 +1325,324 @@ Most unit tests are described in their own testbenches. The unit runs below
 check figures and rules of the interface specification that no top-level
 run measures.
 
-========================  ==========================================================
-Test or run               Purpose
-========================  ==========================================================
-cls_verdict/held_flush    a flush token of port 2 is still held at the classifier
-                          when a second reset of the port begins, and the verdict
-                          consumers stall after the reset. No window of the port
-                          may be taken until the last token that the port sends
-                          for the two resets has left both verdict outputs
-corr_table/mark_taken     a later tick of port 0 takes the seven low tag bits of
-                          a tick that waits in its ring, and an order of port 6
-                          waits on the earlier tick. The order must hold its
-                          ring until that tick retires, with WAITS and BANK_OPS
-                          as in the model
-corr_table/step_back      the replica of port 0 is set back by 2 us while an order
-                          of port 0 holds its ring ahead of a PENDING tick, and
-                          by 4 us after a tick has retired and its ring emptied.
-                          An order of port 6 waits on the tick in both cases and
-                          must be released when the tick retires, so WAITS,
-                          each bank's BANK_OPS less its sweeps, the samples and
-                          the unmatched and expired counts equal the model's
-corr_table/slots_full     after the replica of port 1 is set back by 1.5 us, four
-                          orders of port 0 take every retry slot waiting on ticks
-                          of port 1 queued behind an order that waits on a tick of
-                          port 0. The run checks that the slots are all taken,
-                          that both rings drain within 1,000 core cycles once the
-                          time passes the stale limit of the four ticks, and that
-                          the samples and counters equal the model's, which
-                          holds a ring head while its four slots are taken
-corr_table/mark_ahead     an order of port 0 retires, the replica of port 0 is set
-                          back by 1 us, and a tick of port 0 held in its ring
-                          loses its mark to a later tick. An order of port 6
-                          waits on it, and the rule by SOF ends the wait while
-                          the tick is PENDING. WAITS must exceed the model's
-                          count by at least one and by at most the core cycles
-                          of that interval divided by P + 3, and the bank's
-                          BANK_OPS less its sweeps by the same number
-corr_table/mark_behind    an order of port 6 waits on a tick of port 0 (1 us age
-                          limit) whose mark was taken, and reaches its ring head
-                          after the tick retired and port 0, set back again,
-                          took a long tick with an earlier SOF. The order must
-                          count as unmatched and the tick as expired, with the
-                          samples and counters of the model of the marks
-corr_table/age_top        age limits of 32,767, 32,740 and 32,704 units, each with
-                          a tick answered by three orders 1.0 to 1.6 us later
-                          and an unmatched tick, and for 32,767 a tick sent to
-                          the stash by eight others on its bucket pair. Every
-                          order must give its sample, nothing may expire within
-                          2 ms, and the unmatched ticks must count in EXPIRED
-                          once their deadline plus the guard has passed
-corr_table/one_key        a committed tick, then 2,000 back-to-back 64-byte orders
-                          for its key on one port (one every 26.88 ns), and in
-                          run ``one_key4`` 500 on each of four ports (0.62
-                          operations per cycle on one bucket pair). Every order
-                          must give its sample, the counters and each bank's
-                          BANK_OPS less its sweeps must equal the model's, and no
-                          descriptor or verdict may wait more than 20 core cycles
-                          at the intake. ``corr_full`` has the same two runs
-corr_table/one_tick       2,000 back-to-back 64-byte ticks of one key on one port,
-                          and in run ``one_tick4`` 500 on each of four ports
-                          with SOFs 3 ns apart (0.62 operations per cycle on
-                          one bucket pair), then one order 1 us after the last
-                          tick. Every tick after the first is a copy, so
-                          DUPLICATES must equal the number of ticks less one,
-                          with one sample and no table full or unmatched order.
-                          The counters and each bank's BANK_OPS less its sweeps
-                          must equal the model's, and no descriptor or verdict
-                          may wait more than 20 core cycles at the intake. Run
-                          ``one_tick_bad`` gives every seventh tick of
-                          ``one_tick4`` a bad FCS, and RETRACTS must count
-                          those ticks. ``corr_full`` has ``one_tick`` and
-                          ``one_tick4``
-corr_table/one_key_mixed  1,000 back-to-back ticks of one key on each of ports 0
-                          and 1 and 1,000 orders of the key on each of ports 4
-                          and 5, the orders from 200 ns after the first tick.
-                          Every order must take its sample from the first tick
-                          under all-match, with the counters, BANK_OPS and
-                          intake waits checked as for ``one_tick``
-ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
-                          clear and their commit is accepted within 64 cycles
-                          while the scanner is busy, a write of its own value to
-                          router MAP 0, 4 and 31 and to histogram MAP_CONFIG and
-                          MAP_OFFSET 0 and 31 sets MAP_DIRTY and gives a map-swap
-                          commit, and a map write that times out sets nothing
-corr_table/tag_restart    a tick of port 5 takes the tag of a tick cut by a port
-                          reset and an order of port 6 waits on it. The order must
-                          hold its ring until the tick's verdict, 950 ns after the
-                          cut tick retires, so WAITS and each bank's BANK_OPS less
-                          its sweeps equal the model's counts
-dma/channel_hold          traffic on every ring through 2,000 cycles of awready
-                          low and then 2,000 of wready low, with every record
-                          written in order or dropped for staging, and none
-                          dropped for a full ring
-dma/clear_edge            CONTROL.CLEAR taken from two edges before to two edges
-                          after the edge at which a drop, an OKAY response, a
-                          SLVERR response or a stray response is counted, with
-                          DROP_STOPPED, WRITTEN, ERRORS and STRAY_RESPONSES
-                          checked against the write timing of the DMA registers
-dma/data_first_burst      traffic on every ring with ``awready`` held low until
-                          the memory has taken every beat of the next burst.
-                          Every burst must be addressed after its data, with
-                          data of at most eight bursts ahead and every record
-                          written. A master that waits for ``awready`` before
-                          ``wvalid`` stops here, which a watchdog of 2,000
-                          cycles without a handshake reports
-dma/data_first_valid      the same with ``awready`` held low only until
-                          ``wvalid`` of the next burst is seen
-dma/enable_edge           one record whose ring check falls from one edge before
-                          to three edges after a write that sets ENABLE, and the
-                          same around a write that clears it, with RECORD_NUMBER
-                          and DROP_STOPPED checked against the write timing
-dma/exokay                every burst of ring 0 answered EXOKAY, which must count
-                          as OKAY in WRITTEN and the write index, with no error
-                          count, stop or interrupt
-dma/late_okay             OKAY responses after ENABLE is cleared and after an error
-                          stop, none counted in WRITTEN, the write index or the
-                          moderation count
-dma/moderation_disable    a ring disabled with three records counted raises its
-                          timer event while disabled and none when ENABLE is set
-                          again, and a count of eight left by a disable is
-                          cleared by ENABLE
-dma/moderation_meet       IRQ_COUNT reached by a second response 198 to 202
-                          cycles after the first, with IRQ_TIMEOUT 200. Up to
-                          200 cycles apart one event is expected, and beyond it
-                          two, the second IRQ_TIMEOUT after the second response
-dma/peak_ring512          one ring of 512 records, the smallest that the
-                          specification gives for the peak rate at 1 us memory
-                          latency, takes 20,000 records at one record every two
-                          cycles with no drop
-dma/read_index_high       the host writes each read index with random bits
-                          above 2S - 1 in rings of 128 and 256 records, which
-                          must be ignored by the ring check, so no record is
-                          dropped
-dma/saturation            DROP_FULL, DROP_STAGING, DROP_STOPPED, ERRORS and
-                          STRAY_RESPONSES preloaded to 0xFFFFFFFE stay at
-                          0xFFFFFFFF after three more events, and CLEAR takes
-                          them to zero
-hist_engine               every scan timed from ``hist_swap`` to ``quantile_ready``
-                          against CFG.num_hists x (CFG.num_bins + 19) cycles plus
-                          one cycle per overlapping bin read, with one scan that has
-                          no bin read held to the bound exactly
-port_overrun/cut_refusal  eight rounds in which minimum frames reach the record
-                          FIFO with 22 or more free entries while the START of
-                          a cut frame is still in it. Each must be dropped as an
-                          ingress overrun, with exactly one cut per round and
-                          the frame accounting of every round (32 such drops
-                          in ``make test``)
-port_reset/reset_carry    a port reset while the assembler carries the gap
-                          errors of a frame it dropped, a frame waits in the
-                          record FIFO and gap errors wait in the port domain.
-                          Every counter must then move by the model's counts of
-                          the frames after the reset alone, so GAP_ERRORS moves
-                          by the two gap error words sent after the SYNC
-probe_chk/lock_run_write  40 frames, each starting a new error-free PRBS31 chain,
-                          with LOCK_RUN lowered from 24 to 4 one cycle later in
-                          each frame. No bit error may be counted, and each
-                          chain must lock once and lose lock only at the next
-                          chain (also in ``probe_chk_full``)
-probe_chk/partial_tail    one bit error in the last bit of the last full payload
-                          word of a locked lane, followed by a partial word of
-                          1 to 3 bytes (PRBS31), 1 to 2 (PRBS23) or 1 (PRBS15),
-                          with a PRBS7 and a full-word case beside them, under
-                          LOCK_RUN 1 and 0. Each must move ERROR_BITS by exactly
-                          1 and lose no lock (also in ``probe_chk_full``)
-probe_chk/restart_edge    a CONTROL.RESTART write at 18 cycle offsets across 12
-                          good verdicts of one stream, taken one per cycle, each
-                          frame two numbers ahead of the last. Every counter,
-                          EXPECTED, STARTED and sample must match the model,
-                          which restarts the stream at the first frame whose
-                          verdict is taken at most three cycles before the
-                          write (also in ``probe_chk_full``)
-probe_chk/restart_clear   the ``restart_edge`` writes with CLEAR set as well, so
-                          the stream counters must hold the counts of the
-                          restarted frames alone (also in ``probe_chk_full``)
-probe_gen/clear_edge      a CONTROL.CLEAR write at 24 cycle offsets to the frame
-                          ends of a lane sending back-to-back 64-byte probes.
-                          FRAMES must count only the frames whose last word is
-                          written from the second cycle after the write is taken
-router_merge              at the reduced size (4 probe streams, 8 probe lanes) MAP
-                          of source 20, the first past 16 + streams, answers
-                          SLVERR, and so do MAP_ACTIVE of source 20 in every slot
-router_hist/past_count    router MAP of source 0 with a HIST value past the reduced
-                          build's four histograms in every settings slot, slot 0
-                          included, under traffic and timer swaps. Every swap must
-                          complete with the engine's assertions on, and the counts
-                          of the last interval must equal the model's
-router_swap/reset         a router reset during a map split under traffic, with a
-                          STATUS read in the first cycle after the release. No
-                          sample may be taken until the scanner first reads idle,
-                          every register reads its reset value, a SWAP written
-                          meanwhile gives one swap of bank 0, interval 0, and
-                          STATUS then reads bank 1, interval 1
-router_swap/same_cycle    the interval timer fires in the cycle of a SWAP write
-                          while the scanner is busy. Exactly one swap must follow
-                          the scan, and the next timer swap must come exactly one
-                          period after it
-time_base/cap_clear       CTRL.CLEAR written at sixteen cycle offsets around the
-                          capture of a ``pps_in`` edge, with CAP_COUNT 0 for a
-                          capture before the write's cycle and 1 for one in it
-                          or after it, and PPS_CAPTURED set every time
-time_base/cap_exact       24 ``pps_in`` edges at varied cycle phases, before and
-                          after a rate change and a step below zero, with
-                          CAP_U, CAP_W and CAP_EPOCH equal to the model U of
-                          the core edge before the input edge (40 fraction bits
-                          truncated to 16), its epoch and that U plus the
-                          offset, and CAP_COUNT 24
-time_base/pps_negative    with the second shortened to 20,000 ns, steps that take
-                          W to 8,000 ns before -20,000 ns and, past that second,
-                          to -6,000 ns. ``pps_out`` must rise 5 cycles after W
-                          reaches -20,000 ns, zero and 20,000 ns, and at no
-                          other time
-time_base/reset_count     U advancing by the increment in each of the first twelve
-                          cycles after a core reset
-time_base/short_reset     a core reset that spans two clock edges, the shortest
-                          that the reset synchronizer releases, after W has
-                          passed a whole second, with a U_NS_LO read in the first
-                          cycle after it and no PPS pulse or event for 3,000
-                          cycles
-time_base/snapshot_cycle  U_NS_LO reads accepted 0 to 5 cycles after six core
-                          resets and twelve more at random cycles, with U, W and
-                          SNAP_EPOCH against U of the third cycle before each
-                          read, counted from the reset with the reset
-                          increment, the rest of each snapshot read up to 300
-                          cycles later
-time_base/time_base       whole seconds with PPS_OUT_EN clear, rate changes
-                          armed at ten cycle offsets around the apply cycle of a
-                          3,000 ns step, and steps and rate changes re-armed at
-                          cycle offsets around the re-arm guard before and after
-                          the apply, with the SLVERR boundary checked to the cycle
-time_replica              steps and rate changes re-armed just outside the re-arm
-                          guard, just inside it and in their apply cycles, and
-                          steps re-armed after their apply with port 0 held about
-                          180 ns behind the core, with no replica applying a
-                          change that the core replaced or missing one it applied
-========================  ==========================================================
+============================  ==========================================================
+Test or run                   Purpose
+============================  ==========================================================
+cls_verdict/held_flush        a flush token of port 2 is still held at the classifier
+                              when a second reset of the port begins, and the verdict
+                              consumers stall after the reset. No window of the port
+                              may be taken until the last token that the port sends
+                              for the two resets has left both verdict outputs
+corr_table/mark_taken         a later tick of port 0 takes the seven low tag bits of
+                              a tick that waits in its ring, and an order of port 6
+                              waits on the earlier tick. The order must hold its
+                              ring until that tick retires, with WAITS and BANK_OPS
+                              as in the model
+corr_table/step_back          the replica of port 0 is set back by 2 us while an order
+                              of port 0 holds its ring ahead of a PENDING tick, and
+                              by 4 us after a tick has retired and its ring emptied.
+                              An order of port 6 waits on the tick in both cases and
+                              must be released when the tick retires, so WAITS,
+                              each bank's BANK_OPS less its sweeps, the samples and
+                              the unmatched and expired counts equal the model's
+corr_table/slots_full         after the replica of port 1 is set back by 1.5 us, four
+                              orders of port 0 take every retry slot waiting on ticks
+                              of port 1 queued behind an order that waits on a tick of
+                              port 0. The run checks that the slots are all taken,
+                              that both rings drain within 1,000 core cycles once the
+                              time passes the stale limit of the four ticks, and that
+                              the samples and counters equal the model's, which
+                              holds a ring head while its four slots are taken
+corr_table/mark_ahead         an order of port 0 retires, the replica of port 0 is set
+                              back by 1 us, and a tick of port 0 held in its ring
+                              loses its mark to a later tick. An order of port 6
+                              waits on it, and the rule by SOF ends the wait while
+                              the tick is PENDING. WAITS must exceed the model's
+                              count by at least one and by at most the core cycles
+                              of that interval divided by P + 3, and the bank's
+                              BANK_OPS less its sweeps by the same number
+corr_table/mark_behind        an order of port 6 waits on a tick of port 0 (1 us age
+                              limit) whose mark was taken, and reaches its ring head
+                              after the tick retired and port 0, set back again,
+                              took a long tick with an earlier SOF. The order must
+                              count as unmatched and the tick as expired, with the
+                              samples and counters of the model of the marks
+corr_table/age_top            age limits of 32,767, 32,740 and 32,704 units, each with
+                              a tick answered by three orders 1.0 to 1.6 us later
+                              and an unmatched tick, and for 32,767 a tick sent to
+                              the stash by eight others on its bucket pair. Every
+                              order must give its sample, nothing may expire within
+                              2 ms, and the unmatched ticks must count in EXPIRED
+                              once their deadline plus the guard has passed
+corr_table/one_key            a committed tick, then 2,000 back-to-back 64-byte orders
+                              for its key on one port (one every 26.88 ns), and in
+                              run ``one_key4`` 500 on each of four ports (0.62
+                              operations per cycle on one bucket pair). Every order
+                              must give its sample, the counters and each bank's
+                              BANK_OPS less its sweeps must equal the model's, and no
+                              descriptor or verdict may wait more than 20 core cycles
+                              at the intake. ``corr_full`` has the same two runs
+corr_table/one_tick           2,000 back-to-back 64-byte ticks of one key on one port,
+                              and in run ``one_tick4`` 500 on each of four ports
+                              with SOFs 3 ns apart (0.62 operations per cycle on
+                              one bucket pair), then one order 1 us after the last
+                              tick. Every tick after the first is a copy, so
+                              DUPLICATES must equal the number of ticks less one,
+                              with one sample and no table full or unmatched order.
+                              The counters and each bank's BANK_OPS less its sweeps
+                              must equal the model's, and no descriptor or verdict
+                              may wait more than 20 core cycles at the intake. Run
+                              ``one_tick_bad`` gives every seventh tick of
+                              ``one_tick4`` a bad FCS, and RETRACTS must count
+                              those ticks. ``corr_full`` has ``one_tick`` and
+                              ``one_tick4``
+corr_table/one_key_mixed      1,000 back-to-back ticks of one key on each of ports 0
+                              and 1 and 1,000 orders of the key on each of ports 4
+                              and 5, the orders from 200 ns after the first tick.
+                              Every order must take its sample from the first tick
+                              under all-match, with the counters, BANK_OPS and
+                              intake waits checked as for ``one_tick``
+corr_table/same_key_random1   constrained-random bursts of 24 to 120 frames, each on a
+                              pool of one to three keys of one bank that share a
+                              bucket, both buckets or only the bank. Ticks use up to
+                              four of ports 0 to 3, and 30% of them have a feed
+                              copy with the same SOF on another port. Orders use up
+                              to four of ports 4 to 7, and one port for each key of
+                              a first-match group. Frames are mostly 64 bytes, SOF
+                              steps 0 to 10 ns, verdict delays up to 300 ns and up
+                              to 35% of ticks bad. Samples, counters and each
+                              bank's BANK_OPS less its sweeps must equal the
+                              model's, no descriptor or verdict may wait more than
+                              20 core cycles at the intake, and the run fails
+                              unless it reaches every corner case listed below.
+                              Run ``same_key_random2`` has another seed, and
+                              ``corr_full/same_key_random`` the full size
+ctrl_commit                   threshold and quantile fraction writes leave MAP_DIRTY
+                              clear and their commit is accepted within 64 cycles
+                              while the scanner is busy, a write of its own value to
+                              router MAP 0, 4 and 31 and to histogram MAP_CONFIG and
+                              MAP_OFFSET 0 and 31 sets MAP_DIRTY and gives a map-swap
+                              commit, and a map write that times out sets nothing
+corr_table/tag_restart        a tick of port 5 takes the tag of a tick cut by a port
+                              reset and an order of port 6 waits on it. The order must
+                              hold its ring until the tick's verdict, 950 ns after the
+                              cut tick retires, so WAITS and each bank's BANK_OPS less
+                              its sweeps equal the model's counts
+dma/channel_hold              traffic on every ring through 2,000 cycles of awready
+                              low and then 2,000 of wready low, with every record
+                              written in order or dropped for staging, and none
+                              dropped for a full ring
+dma/clear_edge                CONTROL.CLEAR taken from two edges before to two edges
+                              after the edge at which a drop, an OKAY response, a
+                              SLVERR response or a stray response is counted, with
+                              DROP_STOPPED, WRITTEN, ERRORS and STRAY_RESPONSES
+                              checked against the write timing of the DMA registers
+dma/data_first_burst          traffic on every ring with ``awready`` held low until
+                              the memory has taken every beat of the next burst.
+                              Every burst must be addressed after its data, with
+                              data of at most eight bursts ahead and every record
+                              written. A master that waits for ``awready`` before
+                              ``wvalid`` stops here, which a watchdog of 2,000
+                              cycles without a handshake reports
+dma/data_first_valid          the same with ``awready`` held low only until
+                              ``wvalid`` of the next burst is seen
+dma/enable_edge               one record whose ring check falls from one edge before
+                              to three edges after a write that sets ENABLE, and the
+                              same around a write that clears it, with RECORD_NUMBER
+                              and DROP_STOPPED checked against the write timing
+dma/exokay                    every burst of ring 0 answered EXOKAY, which must count
+                              as OKAY in WRITTEN and the write index, with no error
+                              count, stop or interrupt
+dma/late_okay                 OKAY responses after ENABLE is cleared and after an error
+                              stop, none counted in WRITTEN, the write index or the
+                              moderation count
+dma/moderation_disable        a ring disabled with three records counted raises its
+                              timer event while disabled and none when ENABLE is set
+                              again, and a count of eight left by a disable is
+                              cleared by ENABLE
+dma/moderation_meet           IRQ_COUNT reached by a second response 198 to 202
+                              cycles after the first, with IRQ_TIMEOUT 200. Up to
+                              200 cycles apart one event is expected, and beyond it
+                              two, the second IRQ_TIMEOUT after the second response
+dma/peak_ring512              one ring of 512 records, the smallest that the
+                              specification gives for the peak rate at 1 us memory
+                              latency, takes 20,000 records at one record every two
+                              cycles with no drop
+dma/read_index_high           the host writes each read index with random bits
+                              above 2S - 1 in rings of 128 and 256 records, which
+                              must be ignored by the ring check, so no record is
+                              dropped
+dma/saturation                DROP_FULL, DROP_STAGING, DROP_STOPPED, ERRORS and
+                              STRAY_RESPONSES preloaded to 0xFFFFFFFE stay at
+                              0xFFFFFFFF after three more events, and CLEAR takes
+                              them to zero
+hist_engine                   every scan timed from ``hist_swap`` to ``quantile_ready``
+                              against CFG.num_hists x (CFG.num_bins + 19) cycles plus
+                              one cycle per overlapping bin read, with one scan that has
+                              no bin read held to the bound exactly
+port_overrun/cut_refusal      eight rounds in which minimum frames reach the record
+                              FIFO with 22 or more free entries while the START of
+                              a cut frame is still in it. Each must be dropped as an
+                              ingress overrun, with exactly one cut per round and
+                              the frame accounting of every round (32 such drops
+                              in ``make test``)
+port_reset/reset_carry        a port reset while the assembler carries the gap
+                              errors of a frame it dropped, a frame waits in the
+                              record FIFO and gap errors wait in the port domain.
+                              Every counter must then move by the model's counts of
+                              the frames after the reset alone, so GAP_ERRORS moves
+                              by the two gap error words sent after the SYNC
+probe_chk/lock_run_write      40 frames, each starting a new error-free PRBS31 chain,
+                              with LOCK_RUN lowered from 24 to 4 one cycle later in
+                              each frame. No bit error may be counted, and each
+                              chain must lock once and lose lock only at the next
+                              chain (also in ``probe_chk_full``)
+probe_chk/partial_tail        one bit error in the last bit of the last full payload
+                              word of a locked lane, followed by a partial word of
+                              1 to 3 bytes (PRBS31), 1 to 2 (PRBS23) or 1 (PRBS15),
+                              with a PRBS7 and a full-word case beside them, under
+                              LOCK_RUN 1 and 0. Each must move ERROR_BITS by exactly
+                              1 and lose no lock (also in ``probe_chk_full``)
+probe_chk/restart_edge        a CONTROL.RESTART write at 18 cycle offsets across 12
+                              good verdicts of one stream, taken one per cycle, each
+                              frame two numbers ahead of the last. Every counter,
+                              EXPECTED, STARTED and sample must match the model,
+                              which restarts the stream at the first frame whose
+                              verdict is taken at most three cycles before the
+                              write (also in ``probe_chk_full``)
+probe_chk/restart_clear       the ``restart_edge`` writes with CLEAR set as well, so
+                              the stream counters must hold the counts of the
+                              restarted frames alone (also in ``probe_chk_full``)
+probe_gen/clear_edge          a CONTROL.CLEAR write at 24 cycle offsets to the frame
+                              ends of a lane sending back-to-back 64-byte probes.
+                              FRAMES must count only the frames whose last word is
+                              written from the second cycle after the write is taken
+router_merge                  at the reduced size (4 probe streams, 8 probe lanes) MAP
+                              of source 20, the first past 16 + streams, answers
+                              SLVERR, and so do MAP_ACTIVE of source 20 in every slot
+router_hist/past_count        router MAP of source 0 with a HIST value past the reduced
+                              build's four histograms in every settings slot, slot 0
+                              included, under traffic and timer swaps. Every swap must
+                              complete with the engine's assertions on, and the counts
+                              of the last interval must equal the model's
+router_swap/reset             a router reset during a map split under traffic, with a
+                              STATUS read in the first cycle after the release. No
+                              sample may be taken until the scanner first reads idle,
+                              every register reads its reset value, a SWAP written
+                              meanwhile gives one swap of bank 0, interval 0, and
+                              STATUS then reads bank 1, interval 1
+router_swap/same_cycle        the interval timer fires in the cycle of a SWAP write
+                              while the scanner is busy. Exactly one swap must follow
+                              the scan, and the next timer swap must come exactly one
+                              period after it
+time_base/cap_clear           CTRL.CLEAR written at sixteen cycle offsets around the
+                              capture of a ``pps_in`` edge, with CAP_COUNT 0 for a
+                              capture before the write's cycle and 1 for one in it
+                              or after it, and PPS_CAPTURED set every time
+time_base/cap_exact           24 ``pps_in`` edges at varied cycle phases, before and
+                              after a rate change and a step below zero, with
+                              CAP_U, CAP_W and CAP_EPOCH equal to the model U of
+                              the core edge before the input edge (40 fraction bits
+                              truncated to 16), its epoch and that U plus the
+                              offset, and CAP_COUNT 24
+time_base/pps_negative        with the second shortened to 20,000 ns, steps that take
+                              W to 8,000 ns before -20,000 ns and, past that second,
+                              to -6,000 ns. ``pps_out`` must rise 5 cycles after W
+                              reaches -20,000 ns, zero and 20,000 ns, and at no
+                              other time
+time_base/reset_count         U advancing by the increment in each of the first twelve
+                              cycles after a core reset
+time_base/short_reset         a core reset that spans two clock edges, the shortest
+                              that the reset synchronizer releases, after W has
+                              passed a whole second, with a U_NS_LO read in the first
+                              cycle after it and no PPS pulse or event for 3,000
+                              cycles
+time_base/snapshot_cycle      U_NS_LO reads accepted 0 to 5 cycles after six core
+                              resets and twelve more at random cycles, with U, W and
+                              SNAP_EPOCH against U of the third cycle before each
+                              read, counted from the reset with the reset
+                              increment, the rest of each snapshot read up to 300
+                              cycles later
+time_base/time_base           whole seconds with PPS_OUT_EN clear, rate changes
+                              armed at ten cycle offsets around the apply cycle of a
+                              3,000 ns step, and steps and rate changes re-armed at
+                              cycle offsets around the re-arm guard before and after
+                              the apply, with the SLVERR boundary checked to the cycle
+time_replica                  steps and rate changes re-armed just outside the re-arm
+                              guard, just inside it and in their apply cycles, and
+                              steps re-armed after their apply with port 0 held about
+                              180 ns behind the core, with no replica applying a
+                              change that the core replaced or missing one it applied
+============================  ==========================================================
+
+The runs ``same_key_random1``, ``same_key_random2`` and
+``corr_full/same_key_random`` drive both correlator lanes at once from a
+schedule drawn with ``randomize()`` on the items ``stress_burst_item`` and
+``stress_frame_item``. The model applies a descriptor when the intake takes
+it and a verdict when the verdict lane takes it. The specification fixes
+neither how soon the core issues the table operation of either, nor which of
+a descriptor and a verdict, or of the verdicts of two ports, reaches a bank
+first. The driver therefore holds a descriptor or verdict wherever the
+outcome, WAITS or BANK_OPS would depend on that order, and every remaining
+disagreement with the model is a fault. The holds are listed below, and each
+run prints how many frames each of them held.
+
+============================================  ==============================
+Held item                                     Until
+============================================  ==============================
+lookup whose earliest candidate a tick        32 core cycles after that
+commit or retract of its key has changed      operation
+lookup or tick verdict offered while the      the other one is taken
+other kind is offered for the same key
+tick verdict whose tick a lookup or order     32 cycles after that lookup or
+commit waits on                               order commit
+tick verdict with the key and SOF of          32 cycles after that verdict
+another tick verdict
+verdict of a key after an order commit of     32 cycles, plus 8 for each
+the key issued again                          order of the key issued again
+                                              together
+order verdict                                 32 cycles after the insert of
+                                              every tick of its key with a
+                                              SOF not after its own, and
+                                              after any tick commit or
+                                              retract that changed its
+                                              earliest candidate
+insert                                        fewer than 8 entries, counting
+                                              those freed in the last 32
+                                              cycles, belong to keys that
+                                              share either of its buckets
+any verdict                                   16 cycles after its descriptor
+                                              and 4 after the previous
+                                              verdict of its port
+============================================  ==============================
+
+The last hold is needed because the table operations of verdicts of one port
+taken on consecutive cycles fall behind, so the verdict of another port taken
+just after them can reach the table first. Orders released together by one
+tick reach the table one after another, up to about 45 core cycles after the
+verdict that released them. A first-match key takes its orders on one port,
+because two orders that compete for one first-match tick may take the sample
+in either order. The table never fills in these runs, so placement in the
+stash is not exercised.
+
+Each run counts the corner cases below as the model meets them, and it fails
+unless every one occurs.
+
+=============================  =================================================
+Corner case                    Event
+=============================  =================================================
+order behind a retract         an order commit issued again by the retract of
+                               the tick it waited for
+order behind a duplicate       an order commit within 8 cycles of a tick commit
+                               freed as the duplicate of a VALID copy of the same
+                               SOF on a higher port
+late copy                      a tick commit that frees the VALID copy of a
+                               later SOF
+lookup behind its insert       a lookup that waits on a tick inserted at most
+                               four descriptors before it
+port tie                       an earliest candidate chosen by port between two
+                               entries of the same tick time and state
+=============================  =================================================
 
 Layout configuration
 ====================

@@ -149,9 +149,13 @@ module corr_env
     by_key[e.key].push_back(l);
   endfunction
 
+  // Set by the same-key stress, whose stimulus follows what the model does
+  bit stress_on = 0;
+
   function automatic void m_del(int l);
     bit [63:0] k;
     k = table_m[l].key;
+    if (stress_on) stress_note_free(k);
     table_m.delete(l);
     foreach (by_key[k][i]) begin
       if (by_key[k][i] == l) begin
@@ -374,23 +378,26 @@ module corr_env
     end
   endfunction
 
-  // Earliest entry among those selected by kind: 0 candidates of an order,
-  // 1 duplicate partners of a tick. Ties go to VALID. Two ticks are copies
-  // when the earlier one is eligible under the later one's generation and
-  // live at the later one's SOF, tested that way round for either order.
-  function automatic int m_earliest(m_frame_t f, int kind);
+  // Earliest entry of a list among those selected by kind: 0 candidates of an
+  // order, 1 duplicate partners of a tick. Two ticks are copies when the
+  // earlier one is eligible under the later one's generation and live at the
+  // later one's SOF, tested that way round for either order. Returns the list
+  // index, and port_tie when only the port decided between equal times.
+  function automatic int pick_earliest(m_frame_t f, int kind, m_entry_t list[$],
+                                       output bit port_tie);
     int best;
     int signed best_rel;
-    bit best_pending;
-    best = -1;
-    if (!by_key.exists(f.key)) return -1;
-    foreach (by_key[f.key][i]) begin
+    int signed tie_rel;
+    bit tied;
+    best     = -1;
+    best_rel = 0;
+    tie_rel  = 0;
+    tied     = 0;
+    foreach (list[i]) begin
       m_entry_t e;
       int signed rel;
       bit ok;
-      int l;
-      l   = by_key[f.key][i];
-      e   = table_m[l];
+      e   = list[i];
       rel = int'(e.t16 - f.t16);
       ok  = (e.key == f.key) && (e.group == f.group);
       if (kind == 0) begin
@@ -401,15 +408,49 @@ module corr_env
       end else begin
         ok = ok && !older(f.gen, e.fvg) && !passed(d64(e.t16), f.deadline) && (e.state == M_VALID);
       end
-      if (ok) begin
-        if (best < 0 || rel < best_rel || (rel == best_rel && best_pending && e.state == M_VALID)) begin
-          best = l;
-          best_rel = rel;
-          best_pending = e.state == M_PENDING;
-        end
+      if (ok && best >= 0 && rel == best_rel && e.state == list[best].state) begin
+        tied    = 1;
+        tie_rel = rel;
+      end
+      if (ok && (best < 0 || ahead_of(e, rel, list[best], best_rel))) begin
+        best     = i;
+        best_rel = rel;
       end
     end
+    port_tie = tied && tie_rel == best_rel;
     return best;
+  endfunction
+
+  // On equal tick times a VALID entry goes first, then the one of the lower port
+  function automatic bit ahead_of(m_entry_t a, int signed a_rel, m_entry_t b, int signed b_rel);
+    if (a_rel != b_rel) return a_rel < b_rel;
+    if (a.state != b.state) return a.state == M_VALID;
+    return a.port < b.port;
+  endfunction
+
+  function automatic void key_entries(bit [63:0] key, output int locs[$], output m_entry_t list[$]);
+    locs = {};
+    list = {};
+    if (!by_key.exists(key)) return;
+    foreach (by_key[key][i]) begin
+      locs.push_back(by_key[key][i]);
+      list.push_back(table_m[by_key[key][i]]);
+    end
+  endfunction
+
+  // Equal-time decisions taken on the port
+  int unsigned port_ties = 0;
+
+  function automatic int m_earliest(m_frame_t f, int kind);
+    int locs[$];
+    m_entry_t list[$];
+    int i;
+    bit tie;
+    key_entries(f.key, locs, list);
+    i = pick_earliest(f, kind, list, tie);
+    if (i < 0) return -1;
+    if (tie) port_ties++;
+    return locs[i];
   endfunction
 
   function automatic int m_own(m_frame_t f);
@@ -427,6 +468,7 @@ module corr_env
   function automatic void m_tick_commit(m_frame_t f);
     int own, partner;
     m_ops[f.key[1:0]]++;
+    if (stress_on) stress_note_tick_op(f, 0);
     own = m_own(f);
     if (own < 0) begin
       c_full++;
@@ -437,6 +479,7 @@ module corr_env
       table_m[own].state = M_VALID;
     end else begin
       c_dup++;
+      if (stress_on) stress_note_duplicate(f, table_m[partner]);
       if (int'(table_m[partner].t16 - f.t16) <= 0) begin
         m_del(own);
       end else begin
@@ -451,6 +494,7 @@ module corr_env
     int own;
     c_retract++;
     m_ops[f.key[1:0]]++;
+    if (stress_on) stress_note_tick_op(f, 1);
     own = m_own(f);
     if (own >= 0) m_del(own);
   endfunction
@@ -464,6 +508,7 @@ module corr_env
     wt   = 0;
     wt16 = 0;
     m_ops[f.key[1:0]]++;
+    if (stress_on) stress_note_order_commit(f);
     c    = m_earliest(f, 0);
     if (c < 0) begin
       c_unmatched++;
@@ -556,6 +601,7 @@ module corr_env
       if (late && c_unmatched != unmatched) c_lost++;
       return 0;
     end
+    if (stress_on) stress_note_wait(f, wp, wt, wt16);
     r.frame     = f;
     r.wait_port = wp;
     r.wait_tag  = wt;
@@ -741,11 +787,10 @@ module corr_env
   // Set by a case that also checks the operations of every bank
   bit ops_checked = 0;
 
-  // Descriptor of a new frame; returns its tag
-  // Model side of a descriptor
-  function automatic m_frame_t model_desc(bit is_order, int port, bit [7:0] tag, bit [63:0] key,
-                                          int group, longint unsigned sof16, bit [1:0] epoch,
-                                          bit locked);
+  // Model frame of a descriptor, with the settings of the present generation
+  function automatic m_frame_t new_frame(bit is_order, int port, bit [7:0] tag, bit [63:0] key,
+                                         int group, longint unsigned sof16, bit [1:0] epoch,
+                                         bit locked);
     m_frame_t f;
     f          = '{default: 0};
     f.is_order = is_order;
@@ -761,7 +806,15 @@ module corr_env
     f.fvg      = fvg_m[gen_now[1:0]][group];
     f.first    = first_m[gen_now[1:0]][group];
     f.deadline = d64(f.t16) + 16'(age_m[gen_now[1:0]][group]) + 16'd1;
+    return f;
+  endfunction
 
+  // Model side of a descriptor
+  function automatic m_frame_t model_desc(bit is_order, int port, bit [7:0] tag, bit [63:0] key,
+                                          int group, longint unsigned sof16, bit [1:0] epoch,
+                                          bit locked);
+    m_frame_t f;
+    f = new_frame(is_order, port, tag, key, group, sof16, epoch, locked);
     m_reclaim();
     m_ops[key[1:0]]++;
     if (is_order) begin
@@ -1245,7 +1298,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 43;
+  localparam int NUM_CASES = 44;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1291,7 +1344,8 @@ module corr_env
         "age limits at the top, expiry",
         "one key at line rate",
         "ticks of one key at line rate",
-        "ticks and orders of one key at line rate"
+        "ticks and orders of one key at line rate",
+        "same key random"
     };
     return names[c];
   endfunction
@@ -2582,6 +2636,8 @@ module corr_env
     if (hi != 1) fail($sformatf("samples high word %0d after other LO reads, want 1", hi));
   endtask
 
+  `include "corr_stress.svh"
+
   // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
@@ -2621,6 +2677,8 @@ module corr_env
       plan.push_back(41);
     end else if (test == "one_key_mixed") begin
       plan.push_back(42);
+    end else if (test == "same_key_random") begin
+      plan.push_back(43);
     end else if (test == "reset") begin
       // stream aborted by a core reset, then a directed case on the fresh core
       abort_after = 3000;
@@ -2672,6 +2730,11 @@ module corr_env
         if (!$value$plusargs("bad_every=%d", bad_every)) bad_every = 0;
         if (c == 41) one_tick_traffic(per_port, ports, group, bad_every);
         else one_key_mixed_traffic(per_port, group, bad_every);
+        ops_checked = 1;
+      end else if (c == 43) begin
+        int bursts;
+        if (!$value$plusargs("bursts=%d", bursts)) bursts = 40;
+        same_key_random(bursts);
         ops_checked = 1;
       end else if (c == 23) begin
         counter_high_word();
