@@ -1418,6 +1418,21 @@ corr_table/one_key_mixed  1,000 back-to-back ticks of one key on each of ports 0
                           Every order must take its sample from the first tick
                           under all-match, with the counters, BANK_OPS and
                           intake waits checked as for ``one_tick``
+corr_table/key_random1    constrained-random bursts of 24 to 120 frames, each on a
+                          pool of one to three keys of one bank that share a
+                          bucket, both buckets or only the bank. Ticks use up to
+                          four of ports 0 to 3, and 30% of them have a feed
+                          copy with the same SOF on another port. Orders use up
+                          to four of ports 4 to 7, and one port for each key of
+                          a first-match group. Frames are mostly 64 bytes, SOF
+                          steps 0 to 10 ns, verdict delays up to 300 ns and up
+                          to 35% of ticks bad. Samples, counters and each
+                          bank's BANK_OPS less its sweeps must equal the
+                          model's, no descriptor or verdict may wait more than
+                          20 core cycles at the intake, and the run fails
+                          unless it reaches every corner case listed below.
+                          Run ``key_random2`` has another seed, and
+                          ``corr_full/key_random`` the full size
 ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
                           clear and their commit is accepted within 64 cycles
                           while the scanner is busy, a write of its own value to
@@ -1603,6 +1618,75 @@ time_replica              steps and rate changes re-armed just outside the re-ar
                           180 ns behind the core, with no replica applying a
                           change that the core replaced or missing one it applied
 ========================  ==========================================================
+
+The runs ``key_random1``, ``key_random2`` and
+``corr_full/key_random`` drive both correlator lanes at once from a
+schedule drawn with ``randomize()`` on the items ``stress_burst_item`` and
+``stress_frame_item``. The model applies a descriptor when the intake takes
+it and a verdict when the verdict lane takes it. The specification fixes
+neither how soon the core issues the table operation of either, nor which of
+a descriptor and a verdict, or of the verdicts of two ports, reaches a bank
+first. The driver therefore holds a descriptor or verdict wherever the
+outcome, WAITS or BANK_OPS would depend on that order, and every remaining
+disagreement with the model is a fault. The holds are listed below, and each
+run prints how many frames each of them held.
+
+============================================  ==============================
+Held item                                     Until
+============================================  ==============================
+lookup whose earliest candidate a tick        32 core cycles after that
+commit or retract of its key has changed      operation
+lookup or tick verdict offered while the      the other one is taken
+other kind is offered for the same key
+tick verdict whose tick a lookup or order     32 cycles after that lookup or
+commit waits on                               order commit
+tick verdict with the key and SOF of          32 cycles after that verdict
+another tick verdict
+verdict of a key after an order commit of     32 cycles, plus 8 for each
+the key issued again                          order of the key issued again
+                                              together
+order verdict                                 32 cycles after the insert of
+                                              every tick of its key with a
+                                              SOF not after its own, and
+                                              after any tick commit or
+                                              retract that changed its
+                                              earliest candidate
+insert                                        fewer than 8 entries, counting
+                                              those freed in the last 32
+                                              cycles, belong to keys that
+                                              share either of its buckets
+any verdict                                   16 cycles after its descriptor
+                                              and 4 after the previous
+                                              verdict of its port
+============================================  ==============================
+
+The last hold is needed because the table operations of verdicts of one port
+taken on consecutive cycles fall behind, so the verdict of another port taken
+just after them can reach the table first. Orders released together by one
+tick reach the table one after another, up to about 45 core cycles after the
+verdict that released them. A first-match key takes its orders on one port,
+because two orders that compete for one first-match tick may take the sample
+in either order. The table never fills in these runs, so placement in the
+stash is not exercised.
+
+Each run counts the corner cases below as the model meets them, and it fails
+unless every one occurs.
+
+=============================  =================================================
+Corner case                    Event
+=============================  =================================================
+order behind a retract         an order commit issued again by the retract of
+                               the tick it waited for
+order behind a duplicate       an order commit within 8 cycles of a tick commit
+                               freed as the duplicate of a VALID copy of the same
+                               SOF on a higher port
+late copy                      a tick commit that frees the VALID copy of a
+                               later SOF
+lookup behind its insert       a lookup that waits on a tick inserted at most
+                               four descriptors before it
+port tie                       an earliest candidate chosen by port between two
+                               entries of the same tick time and state
+=============================  =================================================
 
 Layout configuration
 ====================
