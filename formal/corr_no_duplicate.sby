@@ -40,7 +40,7 @@ mode bmc
 one_way: depth 22
 two_ways: depth 22
 one_way_queue2: depth 17
-timeout 900
+timeout 3000
 
 [engines]
 abc bmc3
