@@ -943,10 +943,10 @@ flight, because the guard is longer than the delay from an order's SOF to its
 last table operation. The exception follows a coarse set that moves a replica
 back, after which an order can wait past the guard (section "Rings, waiting
 and flush tokens") and count as unmatched when it reaches the table after its
-tick is reclaimed. Two operations on one bucket never act on a stale view.
-An insert, tick commit or retract holds its buckets until its write-back, and
-the write-back of any other operation reaches the later operations on the
-same rows by forwarding.
+tick is reclaimed. Two operations on one bucket never act on a stale view,
+because write-backs and the ticks of the operations ahead reach the later
+operations on the same rows as described in section "Bank pipeline and
+result queue".
 
 .. include:: probes.rst
 

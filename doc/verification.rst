@@ -141,8 +141,8 @@ sweep_wide              the sweep race with the four orders of each trial aimed 
                         four cycles before the sweep cycle to three after it, 16
                         trials
 sweep_hold              ticks on a bucket pair placed 22 to 1 cycles before its sweep
-                        cycle, half of them with a bad FCS, so that their insert,
-                        tick commit or retract holds the sweep issue, and three
+                        cycle, half of them with a bad FCS, around the sweep
+                        issue, and three
                         orders aimed 1 to 3 cycles after it, 44 trials with exact
                         SAMPLES, UNMATCHED, EXPIRED, RETRACTS and FCS_ERRORS
 pps_epoch               ``pps_in`` detected from one cycle before a step's apply
@@ -692,11 +692,12 @@ order per port, 200 ns apart. Orders that arrive together are taken by the
 classifier one per cycle, and the wait would otherwise be counted in the
 latency of every port but the first.
 
-The ``late`` bins need a sweep that is issued after its cycle. A sweep is
-held while an insert, tick commit or retract on its bucket pair is in the bank
-pipeline short of its write-back, and the sweeper then stays on the pair after
-its sweep cycle. Lookups and order commits do not hold it. Each trial of the
-``sweep_hold`` run therefore sends a holding tick of the trial's bank and left
+The ``late`` bins need a sweep that is issued after its cycle. No operation
+holds its bucket pair, so a sweep waits past its cycle only for a write-back
+to its sub-array, for result credits or for a replay. Bins ``late[1]`` and
+``late[2]`` are therefore excluded from the coverage targets, and ``late[0]``
+is hit. The ``sweep_hold`` run was written for the earlier bank, in which an
+insert, tick commit or retract held the sweep. Each trial sends a tick of the trial's bank and left
 bucket on port 4. Its insert is issued when its descriptor is taken, and its
 tick commit, or its retract when its FCS is bad, after its verdict. The
 specification does not give the delay from the descriptor to either issue, so
@@ -726,13 +727,13 @@ FCS_ERRORS      22        port 4, and 0 on every other port
 
 The run also prints, from the sweep position probe, the cycle at which each
 holding tick's descriptor was taken and the timer of the last cycle each
-sweeper spent on its trial pair. No check depends on either. In the run with
-seed 49 the holding descriptors were taken from 21 cycles before the sweep
+sweeper spent on its trial pair. No check depends on either. On the earlier
+bank, in the run with seed 49 the holding descriptors were taken from 21 cycles before the sweep
 cycle to the sweep cycle itself, and the sweepers left 23 trial pairs at
 timer 0 and 21 at timers 1 to 5, so those sweeps were held for 1 to 5 cycles.
 
-The hits of ``cg_sweep`` in the three sweep runs with their fixed seeds are
-listed below.
+The hits of ``cg_sweep`` in the three sweep runs with their fixed seeds, on
+the earlier bank, are listed below.
 
 ==========  ==========  ==========  ==========
 Bin         sweep_race  sweep_wide  sweep_hold
