@@ -639,8 +639,11 @@ module corr_env
     do begin
       progress = 0;
       for (int p = 0; p < NP; p++) begin
-        // Waiting order commits, oldest first. A spinning one is issued again
-        // until its tick has left the ring, and only its first issue counts.
+        // Waiting order commits, oldest first and all of them ahead of the ring
+        // head. A spinning one is issued again until its tick has left the
+        // ring, and only its first issue counts.
+        bit retried;
+        retried = 0;
         for (int i = 0; i < retry_m[p].size(); i++) begin
           m_retry_t r;
           bit early;
@@ -655,9 +658,11 @@ module corr_env
           if (!m_waits(r.wait_port, r.wait_tag, r.wait_t16, r.named, r.seq)) begin
             if (!m_release(r.frame, retry_m[p][i].late, retry_m[p][i])) retry_m[p].delete(i);
             progress = 1;
+            retried  = 1;
             break;
           end
         end
+        if (retried) continue;
         if (ring_m[p].size() > 0 && ring_m[p][0].verdict != 0) begin
           m_frame_t f;
           bit early;
