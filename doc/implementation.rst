@@ -301,24 +301,27 @@ does not kill it.
 Last run
 --------
 
-The last ``.ci/run`` ran on commit 456b205, from a clean clone with an empty
-HOME, on the 8-core machine with no other build beside it. Lint, elaboration
-and the proofs run beside the tests. Its phases are listed below.
+The last ``.ci/run`` ran on commit fa717be, from a clean clone with an empty
+HOME, on the 8-core machine, with the last unit runs of a stress test beside
+it at the start. Lint, elaboration and the proofs run beside the tests. Its
+phases are listed below.
 
 ==========  ==========  ========  =============================================
 Phase       Wall (s)    CPU (s)   Result
 ==========  ==========  ========  =============================================
-lint        60          61        clean
-elab        134         134       clean
-formal      353         820       every proof passes
-test        1,232       5,207     304 of 304 runs passed, builds 2,612 s and
-                                  runs 2,151 s of CPU
-coverage    6           6         every target met
-mutants     577         2,648     55 of 55 killed
-total       1,819       8,880     pass
+lint        99          54        clean
+elab        180         135       clean
+formal      1,477       1,716     every proof passes
+test        1,584       7,496     320 of 320 runs passed
+coverage    7           7         every target met (99.3% lines, 98.4%
+                                  branches, 141 of 141 bins, 2 excluded)
+mutants     1,669       9,498     65 of 65 killed
+total       3,262       18,909    pass
 ==========  ==========  ========  =============================================
 
-Only documents changed after this run.
+After this run the table model of the correlator unit testbench was changed
+so that ready retry slots go ahead of the ring head, and ``corr_table`` and
+``corr_full`` passed 40 of 40 runs on it. Otherwise only documents changed.
 
 Coverage
 --------

@@ -142,9 +142,9 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns (earlier RTL) | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 0 dropped, 31 bursts outstanding at peak | `make test` (`dma`, `top_dma`) |
 | Histograms recomputed from the DMA records with NumPy | exact | 0 differences | `make test` (`top_dma` run `basic`) |
-| RTL lines and branches | 90% | 99.2% and 98.3% | `make coverage` |
-| Test-plan cover points | every bin | 143 of 143 | `make coverage` |
-| One-line RTL faults | every one killed or waived | 55 of 55 killed in the last full run, and the 10 bank pipeline rows added since killed when run alone | `make mutants` |
+| RTL lines and branches | 90% | 99.3% and 98.4% | `make coverage` |
+| Test-plan cover points | every bin | 141 of 141, 2 late-sweep bins excluded | `make coverage` |
+| One-line RTL faults | every one killed or waived | 65 of 65 killed | `make mutants` |
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
 | Further seeds of the random run | every seed passes | 20 of 20 on an earlier RTL | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +534 ps, ports +1,240 ps, crossings +1,003 ps (estimate, earlier RTL) | `make synth UNIT=gsb_top` |
@@ -164,7 +164,7 @@ The known issues are listed below, each with its reason.
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
 | Layout of an earlier RTL | The passing layout of `gsb_cls_exit` predates a small logic fix in the classifier (design review C40), which has not been laid out. |
 | Map commits wait for the histogram scanner | A commit that changes a router or histogram map swaps banks, and is held while the quantile scanner reads the previous frozen bank, for up to one scan plus 64 core cycles (2,188 at the reduced size, 17,056 at full size), and, when it follows another map commit closely, also while the older generations of that swap drain. This misses the 64-cycle commit target of the requirements. Meeting it needs a bank that is always free for a map commit (a third bank of every histogram), which has not been built. |
-| CI past the half-hour aim | The last `.ci/run` took 1,819 s of wall time on eight cores, 1,232 s of it in the test phase, and takes longer on fewer cores. |
+| CI past the half-hour aim | The last `.ci/run` took 3,262 s of wall time on eight cores beside other runs, 1,584 s of it in the test phase and 1,669 s in the mutants, and takes longer on fewer cores. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 22 cycles, 17 with a two-entry queue, which do not reach the duplicate check of a replayed write-back, and assumes that generations follow SOF order, as they do unless a replica is set back. Sweeps are checked only in simulation. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router, and longer sequences are checked only in simulation. |
