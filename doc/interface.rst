@@ -727,11 +727,11 @@ buffer, or once every 64 core cycles from the sweeper, or from its queue. An
 operation is issued when no write-back holds the sub-array it reads and a
 result credit is free. It then passes P = L + 4 stages up to its write-back,
 where L is the number of levels of the four-input selection tree over the
-2W + S slots of a bucket pair and the stash and the P - 2 pending slots
-described below (W ways a half, S stash entries). Lookups and order commits
-leave a result in the bank's result queue. The merge takes one result per
-core cycle from the four banks in round-robin order, and takes a result that
-carries a sample only while the sample FIFO has room for it.
+2W + S slots of a bucket pair and the stash (W ways a half, S stash
+entries). Lookups and order commits leave a result in the bank's result
+queue. The merge takes one result per core cycle from the four banks in
+round-robin order, and takes a result that carries a sample only while the
+sample FIFO has room for it.
 
 Operations on one bucket pair are issued one per core cycle, whatever their
 kind. An operation reads its rows at issue. It takes a row written in its
@@ -749,35 +749,45 @@ it write back after that point, and their effects reach it as follows.
   the tick commit may make VALID, judged from the fields that the operation
   ahead carries, and never reclaimable or stale. A pending slot is a
   candidate if its key compares equal in any place where it may be stored.
-  The earliest candidate is chosen over the slots as read and the pending
-  slots.
-* At the decision the operation checks that its earliest candidate is still
-  stored, with its port, tag and tick time, in the slot where it was read or
-  where the operation ahead wrote it, that its key compares equal there, and
-  that it is PENDING or VALID (VALID for a tick commit). The candidate then
-  takes the state and matched flag that it has now. It is the earliest
-  candidate, because every tick that became a candidate after the read has a
-  pending slot, and a tick stops being a candidate only when it is freed.
+* Each retract and tick commit ahead has found its own PENDING entry at its
+  own flag stage, and that entry is no longer PENDING when the operation
+  decides. The operation therefore takes it as no candidate, in the slot
+  where the operation ahead read it (a stash slot, or a way of a shared
+  bucket), or as the pending slot of its insert when the insert is also
+  ahead, or in the slot that its insert wrote before the read.
+* The selection tree takes the slots as read. Each pending slot is compared
+  with the inputs of the tree's last level. At the decision a pending slot
+  counts only when its operation has written the tick in a place where the
+  key compares equal. The earliest candidate is the earliest counted pending
+  slot that precedes the tree's winner, else the tree's winner, and it takes
+  the state and matched flag that it has at the decision.
 * A tick commit or retract takes its own PENDING entry as read or, when its
   insert is among the operations ahead, from the slot that the insert wrote.
   It finds none when that insert failed.
 
-The check fails only when the earliest candidate was retracted or freed as
-a duplicate after the read, when a pending slot wins whose tick was not
-written (a failed insert or a duplicate tick commit), or when its key does
-not compare equal where it was written (keys that alias at the reduced
-size). Reclaims cannot make it fail, because an operation frees only what
-its own flags judged reclaimable and the stash judges at a time P cycles
-earlier than any operation in the pipeline. The
-operation and every operation issued after it are then dropped before their
-write-back and issued again, in order, from a replay buffer of P entries,
-one cycle later. A replayed operation waits while an insert, tick commit or
-retract on either of its buckets is in the pipeline short of its write-back,
-so its check cannot fail. A failed check costs the bank P + 1 issue cycles,
-and P more for each replayed operation that waits behind a replayed insert,
-tick commit or retract on its buckets, up to P(P + 1) cycles when all P
-operations use one bucket pair. It needs a candidate freed or a write that
-did not happen within P - 2 cycles before the decision, so it is rare.
+The earliest candidate is then the one of serial execution. Every tick that
+becomes a candidate after the read has a pending slot, which counts once the
+tick is written. A retract or tick commit changes only its own entry, which
+is masked, apart from a tick commit that frees its later copy, and its own
+tick, then VALID, precedes that copy. Reclaims remove no candidate, because
+an operation frees only what its own flags judged reclaimable and the stash
+judges at a time P cycles earlier than any operation in the pipeline.
+
+At the decision the operation still checks that its earliest candidate is
+stored, with its port, tag and tick time, in the slot where it was read or
+written, and that it is PENDING or VALID (VALID for a tick commit). The check
+fails only when a tick commit ahead has freed that candidate as its later
+copy and the tick it keeps is no candidate of the operation, because the
+tick's deadline has passed at the operation's SOF or the tick is not eligible
+under the operation's generation. This needs a tick verdict that follows the
+verdict of a later copy by less than P - 2 cycles of the bank, at the end of
+the earlier tick's life or across a restart of its group. The operation and
+every operation issued after it are then dropped before their write-back and
+issued again, in order, from a replay buffer of P entries, one cycle later.
+A replayed operation waits while a tick commit on either of its buckets is in
+the pipeline short of its write-back, so its check cannot fail. A failed
+check costs the bank P + 1 issue cycles, and P more for each replayed
+operation that waits behind a replayed tick commit on its buckets.
 ``BANK_OPS`` counts an operation once, at its first issue.
 
 Every issued operation holds one credit of the result queue from its issue

@@ -43,7 +43,7 @@ module gsb_corr_bank
   localparam int unsigned NSLOT = NW + NS;
   localparam int unsigned SIW = $clog2(NSLOT);
   localparam int unsigned ROW_BITS = WAYS * ENTRY_W;
-  localparam int unsigned LEVELS = bank_levels(NSLOT);
+  localparam int unsigned LEVELS = tree_levels(NSLOT);
   localparam int unsigned DEPTH = LEVELS + 4;
   localparam int unsigned DECIDE = LEVELS + 2;
   localparam int unsigned WRITE = LEVELS + 3;
@@ -51,8 +51,6 @@ module gsb_corr_bank
   // operation's read and its decision
   localparam int unsigned NA = DECIDE;
   localparam int unsigned AIW = (NA > 1) ? $clog2(NA) : 1;
-  localparam int unsigned NTREE = NSLOT + NA;
-  localparam int unsigned TIW = $clog2(NTREE);
   localparam int unsigned QW = $clog2(CFG.bank_queue_depth + 1);
   // A result holds its credit from issue to pop (DEPTH stages, the push
   // register and the pick cycle) and may wait one pick for each other bank,
@@ -71,6 +69,24 @@ module gsb_corr_bank
     logic           added;
     logic [SIW-1:0] slot;
   } written_t;
+
+  // Own entry of a tick commit or retract: a slot it read, or the tick of
+  // the insert ahead_index + 1 places ahead of it
+  typedef struct packed {
+    logic           found;
+    logic [SIW-1:0] index;
+    logic           ahead_found;
+    logic [AIW-1:0] ahead_index;
+  } own_t;
+
+  // Pending slots on their way to the decision. precedes[u][v] is set when
+  // pending slot u precedes pending slot v.
+  typedef struct packed {
+    logic [NA-1:0]         candidate;
+    logic [NA-1:0]         not_after;
+    logic [NA-1:0][2:0]    fits;
+    logic [NA-1:0][NA-1:0] precedes;
+  } pending_t;
 
   // Field functions select part of their argument
   /* verilator lint_off UNUSEDSIGNAL */
@@ -91,10 +107,23 @@ module gsb_corr_bank
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Operations that add, commit or free a tick hold their buckets while
-  // the bank replays
+  // Only a tick commit can free a winner as its later copy, so it alone
+  // holds its buckets while the bank replays
   function automatic logic holds_buckets(gsb_op_e op);
-    return (op == OP_INSERT) || (op == OP_TICK_COMMIT) || (op == OP_RETRACT);
+    return op == OP_TICK_COMMIT;
+  endfunction
+
+  // Operations that end the PENDING state of their own entry
+  function automatic logic converts_own(gsb_op_e op);
+    return (op == OP_TICK_COMMIT) || (op == OP_RETRACT);
+  endfunction
+
+  // A way slot of one operation is the same way for another only on a
+  // shared bucket. Stash slots are shared by the whole bank.
+  function automatic logic slot_shared(logic [SIW-1:0] index, logic same_left, logic same_right);
+    if (32'(index) < WAYS) return same_left;
+    if (32'(index) < NW) return same_right;
+    return 1'b1;
   endfunction
 
   // Operations that act on the earliest candidate
@@ -194,9 +223,8 @@ module gsb_corr_bank
     issue_candidate = !init_q && !flush_q &&
         (replaying ? replay_valid_q[0] : (sweep_due_q || !queue_empty));
 
-    // A replayed operation waits while an insert, tick commit or retract on
-    // either of its buckets is short of its write-back, so that its check
-    // cannot fail again
+    // A replayed operation waits while a tick commit on either of its
+    // buckets is short of its write-back, so that its check cannot fail again
     hazard    = 1'b0;
     in_flight = '0;
     for (int k = 0; k < DEPTH; k++) begin
@@ -472,18 +500,23 @@ module gsb_corr_bank
   // Stage 1: per-slot flags, stored and pending
   // --------------------------------------------------------------------------
 
-  gsb_tbl_op_t               ahead_op        [   NA];
+  gsb_tbl_op_t               ahead_op         [   NA];
   logic        [     NA-1:0] ahead_valid;
+  logic        [  NSLOT-1:0] stored_mask;
+  logic        [     NA-1:0] pending_mask;
   logic        [     NW-1:0] way_reclaim;
   logic        [     NW-1:0] way_stale;
   logic        [     NW-1:0] way_free;
-  logic        [  NTREE-1:0] slot_candidate;
-  logic        [ SORT_W-1:0] slot_key        [NTREE];
-  corr_slot_t                slot_data       [NTREE];
-  logic                      own_found;
-  logic        [    SIW-1:0] own_index;
-  logic                      own_ahead_found;
-  logic        [    AIW-1:0] own_ahead_index;
+  logic        [  NSLOT-1:0] stored_candidate;
+  logic        [ SORT_W-1:0] stored_key       [NSLOT];
+  corr_tick_t                stored_tick      [NSLOT];
+  logic        [     NA-1:0] pending_candidate;
+  logic        [ SORT_W-1:0] pending_key      [   NA];
+  logic        [     NA-1:0] pending_not_after;
+  logic        [        2:0] pending_fits     [   NA];
+  own_t                      own_at           [2:WRITE];
+  own_t                      own_q            [3:WRITE];
+  written_t                  written          [ 0:NA];
 
   // Pending slot v belongs to the operation v + 1 places ahead
   always_comb begin
@@ -493,102 +526,166 @@ module gsb_corr_bank
     end
   end
 
+  // The own entry of a retract or tick commit ahead is found in a slot that
+  // it read, or as the tick of its insert. The insert is either still ahead
+  // of this operation, as a pending slot, or has written back before this
+  // operation's read, at the place kept in the written history.
+  always_comb begin
+    stored_mask  = '0;
+    pending_mask = '0;
+    for (int s = 2; s <= WRITE; s++) begin
+      own_t own;
+      logic same_left;
+      logic same_right;
+      own        = own_at[s];
+      same_left  = stage_left_q[s] == stage_left_q[1];
+      same_right = stage_right_q[s] == stage_right_q[1];
+      if (stage_valid_q[s] && converts_own(stage_req_q[s].op.op)) begin
+        if (own.found) begin
+          if (slot_shared(own.index, same_left, same_right)) stored_mask[own.index] = 1'b1;
+        end else if (own.ahead_found) begin
+          for (int a = 0; a < NA; a++) begin
+            if (32'(own.ahead_index) == a) begin
+              if (s + a + 1 <= WRITE) begin
+                pending_mask[s+a-1] = 1'b1;
+              end else if (written[s+a+1-WRITE].added &&
+                           slot_shared(written[s+a+1-WRITE].slot, same_left, same_right)) begin
+                stored_mask[written[s+a+1-WRITE].slot] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
   gsb_corr_flags #(
       .CFG(CFG),
       .NA (NA)
   ) u_flags (
-      .clk            (clk),
-      .now64          (now64),
-      .first_valid_gen(first_valid_gen),
-      .read_group     (stage_req_q[0].op.group),
-      .stash_entries  (stash_next),
-      .rows           (pipe_row_q[1]),
-      .op             (stage_req_q[1].op),
-      .ahead_op       (ahead_op),
-      .ahead_valid    (ahead_valid),
-      .way_reclaim    (way_reclaim),
-      .way_stale      (way_stale),
-      .way_free       (way_free),
-      .slot_candidate (slot_candidate),
-      .slot_key       (slot_key),
-      .slot_data      (slot_data),
-      .own_found      (own_found),
-      .own_index      (own_index),
-      .own_ahead_found(own_ahead_found),
-      .own_ahead_index(own_ahead_index)
+      .clk              (clk),
+      .now64            (now64),
+      .first_valid_gen  (first_valid_gen),
+      .read_group       (stage_req_q[0].op.group),
+      .stash_entries    (stash_next),
+      .rows             (pipe_row_q[1]),
+      .op               (stage_req_q[1].op),
+      .ahead_op         (ahead_op),
+      .ahead_valid      (ahead_valid),
+      .stored_mask      (stored_mask),
+      .pending_mask     (pending_mask),
+      .way_reclaim      (way_reclaim),
+      .way_stale        (way_stale),
+      .way_free         (way_free),
+      .stored_candidate (stored_candidate),
+      .stored_key       (stored_key),
+      .stored_tick      (stored_tick),
+      .pending_candidate(pending_candidate),
+      .pending_key      (pending_key),
+      .pending_not_after(pending_not_after),
+      .pending_fits     (pending_fits),
+      .own_found        (own_at[2].found),
+      .own_index        (own_at[2].index),
+      .own_ahead_found  (own_at[2].ahead_found),
+      .own_ahead_index  (own_at[2].ahead_index)
   );
 
   // --------------------------------------------------------------------------
   // Selection tree and carried flags
   // --------------------------------------------------------------------------
 
-  logic                 tree_found;
-  logic       [TIW-1:0] tree_index;
-  corr_slot_t           tree_data;
+  // The tree takes the stored slots only. Each pending slot is compared with
+  // the inputs of its last level, and the order among pending slots is
+  // taken beside its first level.
+  logic                    tree_found;
+  logic       [ SIW-1:0]   tree_index;
+  corr_tick_t              tree_tick;
+  logic       [  NA-1:0]   pending_first;
+  pending_t                pending_at2;
+  pending_t                pending_q     [3:DECIDE];
 
   gsb_corr_min_tree #(
-      .N        (NTREE),
+      .N        (NSLOT),
       .SORT_W   (SORT_W),
-      .payload_t(corr_slot_t)
+      .NP       (NA),
+      .payload_t(corr_tick_t)
   ) u_tree (
       .clk        (clk),
-      .in_valid   (slot_candidate),
-      .in_key     (slot_key),
-      .in_payload (slot_data),
+      .in_valid   (stored_candidate),
+      .in_key     (stored_key),
+      .in_payload (stored_tick),
+      .probe_key  (pending_key),
       .out_valid  (tree_found),
       .out_index  (tree_index),
-      .out_payload(tree_data)
+      .out_payload(tree_tick),
+      .probe_first(pending_first)
   );
 
+  always_comb begin
+    pending_at2.candidate = pending_candidate;
+    pending_at2.not_after = pending_not_after;
+    pending_at2.precedes  = '0;
+    for (int v = 0; v < NA; v++) begin
+      pending_at2.fits[v] = pending_fits[v];
+      for (int u = 0; u < NA; u++) begin
+        if (u != v) pending_at2.precedes[u][v] = pending_key[u] < pending_key[v];
+      end
+    end
+  end
+
   typedef struct packed {
-    logic [NW-1:0]  reclaim;
-    logic [NW-1:0]  stale;
-    logic [NW-1:0]  free;
-    logic           own_found;
-    logic [SIW-1:0] own_index;
-    logic           own_ahead_found;
-    logic [AIW-1:0] own_ahead_index;
+    logic [NW-1:0] reclaim;
+    logic [NW-1:0] stale;
+    logic [NW-1:0] free;
   } carry_t;
 
   carry_t carry_q[LEVELS];
 
   always_ff @(posedge clk) begin
-    carry_q[0] <= '{
-        reclaim: way_reclaim,
-        stale: way_stale,
-        free: way_free,
-        own_found: own_found,
-        own_index: own_index,
-        own_ahead_found: own_ahead_found,
-        own_ahead_index: own_ahead_index
-    };
+    carry_q[0]   <= '{reclaim: way_reclaim, stale: way_stale, free: way_free};
+    own_q[3]     <= own_at[2];
+    pending_q[3] <= pending_at2;
     for (int k = 1; k < LEVELS; k++) carry_q[k] <= carry_q[k-1];
+    for (int s = 4; s <= WRITE; s++) own_q[s] <= own_q[s-1];
+    for (int s = 4; s <= DECIDE; s++) pending_q[s] <= pending_q[s-1];
+  end
+
+  always_comb begin
+    for (int s = 3; s <= WRITE; s++) own_at[s] = own_q[s];
   end
 
   // --------------------------------------------------------------------------
-  // Places written by the operations ahead
+  // Places and ticks written by the operations ahead
   // --------------------------------------------------------------------------
 
-  // Entry a is the operation a + 1 places ahead of the one deciding. Entry 0
-  // is in its write-back, where a stash insert takes its entry.
-  logic               wb_added_q;
-  logic               wb_added_alloc_q;
-  logic     [SIW-1:0] wb_added_slot_q;
-  written_t           written          [       NA];
-  written_t           written_q        [1:NA-1];
+  // Entry k of the written history is the write-back of k cycles ago, so at
+  // a decision entry a is the operation a + 1 places ahead. Entry 0 is in its
+  // write-back, where a stash insert takes its entry.
+  logic                 wb_added_q;
+  logic                 wb_added_alloc_q;
+  logic       [SIW-1:0] wb_added_slot_q;
+  written_t             written_q        [1:NA];
+  corr_tick_t           ahead_tick       [  NA];
+  corr_tick_t           ahead_tick_q     [1:NA-1];
 
   always_comb begin
     written[0].added = wb_added_q && (!wb_added_alloc_q || stash_alloc_ready);
     written[0].slot  = wb_added_alloc_q ? SIW'(32'(stash_alloc_index) + NW) : wb_added_slot_q;
-    for (int a = 1; a < NA; a++) written[a] = written_q[a];
+    for (int k = 1; k <= NA; k++) written[k] = written_q[k];
+    ahead_tick[0] = pending_tick(stage_req_q[WRITE].op);
+    for (int a = 1; a < NA; a++) ahead_tick[a] = ahead_tick_q[a];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int a = 1; a < NA; a++) written_q[a] <= '0;
+      for (int k = 1; k <= NA; k++) written_q[k] <= '0;
     end else begin
-      for (int a = 1; a < NA; a++) written_q[a] <= written[a-1];
+      for (int k = 1; k <= NA; k++) written_q[k] <= written[k-1];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int a = 1; a < NA; a++) ahead_tick_q[a] <= ahead_tick[a-1];
   end
 
   // --------------------------------------------------------------------------
@@ -596,6 +693,8 @@ module gsb_corr_bank
   // --------------------------------------------------------------------------
 
   carry_t                           decide;
+  own_t                             decide_own;
+  pending_t                         decide_pending;
   logic         [1:0][ROW_BITS-1:0] decide_rows;
   logic         [        NW-1:0]    decide_fresh;
   logic         [        NW-1:0]    decide_reclaim;
@@ -603,14 +702,18 @@ module gsb_corr_bank
   logic         [        NW-1:0]    decide_free;
   logic                             decide_own_found;
   logic         [       SIW-1:0]    decide_own_index;
+  logic         [        NA-1:0]    pending_counted;
+  logic         [        NA-1:0]    pending_pick;
   logic                             win_found;
   logic         [       SIW-1:0]    win_index;
   corr_tick_t                       win_tick;
   logic                             win_ok;
   corr_req_t                        decide_req;
 
-  assign decide     = carry_q[LEVELS-1];
-  assign decide_req = stage_req_q[DECIDE];
+  assign decide         = carry_q[LEVELS-1];
+  assign decide_own     = own_at[DECIDE];
+  assign decide_pending = pending_q[DECIDE];
+  assign decide_req     = stage_req_q[DECIDE];
 
   // The write-back of the operation just ahead is applied here, its match
   // registered a cycle early
@@ -640,32 +743,47 @@ module gsb_corr_bank
   // Own entry, as read or as written by its insert ahead
   always_comb begin
     written_t own_written;
-    own_written      = written[decide.own_ahead_index];
-    decide_own_found = decide.own_found || (decide.own_ahead_found && own_written.added);
-    decide_own_index = decide.own_found ? decide.own_index : own_written.slot;
+    own_written      = written[32'(decide_own.ahead_index)];
+    decide_own_found = decide_own.found || (decide_own.ahead_found && own_written.added);
+    decide_own_index = decide_own.found ? decide_own.index : own_written.slot;
   end
 
-  // The earliest candidate must still be stored where it was found, or where
-  // the operation ahead wrote it, and compare equal there. It then is the
-  // earliest, because every tick that became a candidate after the read has
-  // a pending slot and a tick leaves the candidates only when it is freed.
+  // A pending slot counts once its operation has written the tick where the
+  // key compares equal. The earliest counted one that precedes the stored
+  // winner wins.
   always_comb begin
-    logic              [AIW-1:0] ahead;
-    logic                        placed;
-    gsb_entry_t                  way;
-    corr_stash_entry_t           current;
-    logic                        present;
+    for (int v = 0; v < NA; v++) begin
+      logic placed;
+      if (32'(written[v].slot) < WAYS) placed = decide_pending.fits[v][FIT_LEFT];
+      else if (32'(written[v].slot) < NW) placed = decide_pending.fits[v][FIT_RIGHT];
+      else placed = decide_pending.fits[v][FIT_STASH];
+      pending_counted[v] = decide_pending.candidate[v] && pending_first[v] && written[v].added &&
+          placed;
+    end
+    for (int v = 0; v < NA; v++) begin
+      pending_pick[v] = pending_counted[v];
+      for (int u = 0; u < NA; u++) begin
+        if ((u != v) && pending_counted[u] && decide_pending.precedes[u][v]) pending_pick[v] = 1'b0;
+      end
+    end
+  end
 
-    ahead = AIW'(tree_index - TIW'(NSLOT));
-    if (32'(tree_index) < NSLOT) begin
-      win_index = SIW'(tree_index);
-      placed    = 1'b1;
-    end else begin
-      win_index = written[ahead].slot;
-      if (32'(win_index) < WAYS) placed = tree_data.fits[FIT_LEFT];
-      else if (32'(win_index) < NW) placed = tree_data.fits[FIT_RIGHT];
-      else placed = tree_data.fits[FIT_STASH];
-      placed = placed && written[ahead].added;
+  // The winner must still be stored where it was read or written. It can be
+  // gone only when a tick commit ahead has freed it as its later copy.
+  always_comb begin
+    corr_tick_t        expected;
+    gsb_entry_t        way;
+    corr_stash_entry_t current;
+    logic              present;
+
+    win_index = tree_index;
+    expected  = tree_tick;
+    for (int v = 0; v < NA; v++) begin
+      if (pending_pick[v]) begin
+        win_index          = written[v].slot;
+        expected           = ahead_tick[v];
+        expected.not_after = decide_pending.not_after[v];
+      end
     end
 
     current = '0;
@@ -682,12 +800,12 @@ module gsb_corr_bank
     end
     present = ((current.state == ENTRY_VALID) ||
                ((current.state == ENTRY_PENDING) && (decide_req.op.op != OP_TICK_COMMIT))) &&
-        (current.port == tree_data.tick.port) && (current.tag == tree_data.tick.tag) &&
-        (current.tick_time == tree_data.tick.tick_time);
+        (current.port == expected.port) && (current.tag == expected.tag) &&
+        (current.tick_time == expected.tick_time);
 
-    win_found        = tree_found;
-    win_ok           = !tree_found || (placed && present);
-    win_tick         = tree_data.tick;
+    win_found        = tree_found || (pending_counted != '0);
+    win_ok           = !win_found || present;
+    win_tick         = expected;
     win_tick.pending = current.state == ENTRY_PENDING;
     win_tick.matched = current.matched;
   end
@@ -909,9 +1027,6 @@ module gsb_corr_bank
   a_entry_width :
   assert property (@(posedge clk) $bits(gsb_entry_t) == ENTRY_W);
 
-  a_tree_levels :
-  assert property (@(posedge clk) tree_levels(NTREE) == LEVELS);
-
   a_no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
 
@@ -940,7 +1055,8 @@ module gsb_corr_bank
 
   a_reader_keeps_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
-    decided && !holds_buckets(decide_req.op.op) |-> reader_keeps_entries);
+    decided && !converts_own(decide_req.op.op) && (decide_req.op.op != OP_INSERT) |->
+    reader_keeps_entries);
 
   a_forward_hit_registered :
   assert property (@(posedge clk) disable iff (!rst_n)

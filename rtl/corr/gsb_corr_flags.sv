@@ -12,7 +12,6 @@ module gsb_corr_flags
     localparam int unsigned NW       = 2 * WAYS,
     localparam int unsigned NS       = CFG.stash_depth,
     localparam int unsigned NSLOT    = NW + NS,
-    localparam int unsigned NTREE    = NSLOT + NA,
     localparam int unsigned SIW      = $clog2(NSLOT),
     localparam int unsigned AIW      = (NA > 1) ? $clog2(NA) : 1,
     localparam int unsigned ROW_BITS = WAYS * ENTRY_W,
@@ -27,13 +26,19 @@ module gsb_corr_flags
     input gsb_tbl_op_t                        op,
     input gsb_tbl_op_t                        ahead_op       [       NA],
     input logic              [        NA-1:0] ahead_valid,
+    input logic              [     NSLOT-1:0] stored_mask,
+    input logic              [        NA-1:0] pending_mask,
 
     output logic       [      NW-1:0] way_reclaim,
     output logic       [      NW-1:0] way_stale,
     output logic       [      NW-1:0] way_free,
-    output logic       [   NTREE-1:0] slot_candidate,
-    output logic       [  SORT_W-1:0] slot_key      [NTREE],
-    output corr_slot_t                slot_data     [NTREE],
+    output logic       [   NSLOT-1:0] stored_candidate,
+    output logic       [  SORT_W-1:0] stored_key       [NSLOT],
+    output corr_tick_t                stored_tick      [NSLOT],
+    output logic       [      NA-1:0] pending_candidate,
+    output logic       [  SORT_W-1:0] pending_key      [   NA],
+    output logic       [      NA-1:0] pending_not_after,
+    output logic       [         2:0] pending_fits     [   NA],
     output logic                      own_found,
     output logic       [     SIW-1:0] own_index,
     output logic                      own_ahead_found,
@@ -186,9 +191,13 @@ module gsb_corr_flags
   logic       [       NW-1:0] reclaim_c;
   logic       [       NW-1:0] stale_c;
   logic       [       NW-1:0] free_c;
-  logic       [    NTREE-1:0] candidate_c;
-  logic       [   SORT_W-1:0] key_c       [NTREE];
-  corr_slot_t                 data_c      [NTREE];
+  logic       [    NSLOT-1:0] stored_c;
+  logic       [   SORT_W-1:0] stored_key_c [NSLOT];
+  corr_tick_t                 stored_tick_c[NSLOT];
+  logic       [       NA-1:0] pending_c;
+  logic       [   SORT_W-1:0] pending_key_c[   NA];
+  logic       [       NA-1:0] not_after_c;
+  logic       [          2:0] fits_c       [   NA];
   logic       [    NSLOT-1:0] own_c;
   logic       [       NA-1:0] own_ahead_c;
   logic                       own_found_c;
@@ -196,6 +205,8 @@ module gsb_corr_flags
   logic                       own_ahead_found_c;
   logic       [      AIW-1:0] own_ahead_index_c;
 
+  // A masked slot holds the own entry of a retract or tick commit ahead,
+  // which is no longer PENDING when this operation decides
   always_comb begin
     gsb_entry_t        way;
     corr_stash_entry_t st;
@@ -237,10 +248,10 @@ module gsb_corr_flags
         stale_c[i]   = j.stale;
         free_c[i]    = !j.present;
       end
-      own_c[i]       = j.own;
-      candidate_c[i] = j.candidate;
-      key_c[i]       = j.key;
-      data_c[i]      = '{tick: j.tick, fits: '1};
+      own_c[i]         = j.own;
+      stored_c[i]      = j.candidate && !stored_mask[i];
+      stored_key_c[i]  = j.key;
+      stored_tick_c[i] = j.tick;
     end
 
     // Pending slot v is the tick that the insert or tick commit v + 1 places
@@ -258,10 +269,11 @@ module gsb_corr_flags
           (ahead_op[v].key[RIGHT_IDX_LSB+:LBW] == op.key[RIGHT_IDX_LSB+:LBW]);
       fits[FIT_STASH] = st.key == op.key[KEY_W-1:LEFT_IDX_LSB];
       j = judge(st, adds && (fits != '0), 1'b1);
-      own_ahead_c[v] = j.own;
-      candidate_c[NSLOT+v] = j.candidate;
-      key_c[NSLOT+v] = j.key;
-      data_c[NSLOT+v] = '{tick: j.tick, fits: fits};
+      own_ahead_c[v]   = j.own;
+      pending_c[v]     = j.candidate && !pending_mask[v];
+      pending_key_c[v] = j.key;
+      not_after_c[v]   = j.tick.not_after;
+      fits_c[v]        = fits;
     end
   end
 
@@ -293,16 +305,20 @@ module gsb_corr_flags
   // The flags are registered before the selection tree, whose first level
   // would not fit in the same cycle as the time compares
   always_ff @(posedge clk) begin
-    way_reclaim     <= reclaim_c;
-    way_stale       <= stale_c;
-    way_free        <= free_c;
-    slot_candidate  <= candidate_c;
-    slot_key        <= key_c;
-    slot_data       <= data_c;
-    own_found       <= own_found_c;
-    own_index       <= own_index_c;
-    own_ahead_found <= own_ahead_found_c;
-    own_ahead_index <= own_ahead_index_c;
+    way_reclaim       <= reclaim_c;
+    way_stale         <= stale_c;
+    way_free          <= free_c;
+    stored_candidate  <= stored_c;
+    stored_key        <= stored_key_c;
+    stored_tick       <= stored_tick_c;
+    pending_candidate <= pending_c;
+    pending_key       <= pending_key_c;
+    pending_not_after <= not_after_c;
+    pending_fits      <= fits_c;
+    own_found         <= own_found_c;
+    own_index         <= own_index_c;
+    own_ahead_found   <= own_ahead_found_c;
+    own_ahead_index   <= own_ahead_index_c;
   end
 
 endmodule

@@ -208,13 +208,20 @@ package gsb_corr_pkg;
     return levels;
   endfunction
 
-  // Levels of the bank's selection tree over the stored slots and the
-  // pending slots, one for each stage from the flags to the decision
-  function automatic int unsigned bank_levels(int unsigned stored);
-    int unsigned levels;
-    levels = tree_levels(stored);
-    while (tree_levels(stored + levels + 2) > levels) levels = levels + 1;
-    return levels;
+  // Tick that an insert or tick commit writes, as the selection sees it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic corr_tick_t pending_tick(gsb_tbl_op_t op);
+    corr_tick_t tick;
+    tick           = '0;
+    tick.pending   = op.op == OP_INSERT;
+    tick.gen       = op.gen;
+    tick.tick_time = op.time16[ENTRY_TIME_W-1:0];
+    tick.epoch     = op.epoch;
+    tick.locked    = op.locked;
+    tick.port      = op.port;
+    tick.tag       = op.tag;
+    return tick;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
