@@ -27,7 +27,7 @@ LINT_BUILDS := \
 	gsb_crc32:rtl/prim/prim.f \
 	gsb_prbs:rtl/prim/prim.f \
 	gsb_prim_elab:syn/prim_elab.f \
-	gsb_prim_elab:syn/prim_elab.f:-DGSB_ASAP7_MACROS,rtl/prim/sim/fakeram7_256x256.sv,rtl/prim/sim/fakeregfile_128x64.sv
+	gsb_prim_elab:syn/prim_elab.f:-DGSB_ASAP7_MACROS,rtl/prim/sim/fakeram7_64x256.sv,rtl/prim/sim/fakeram7_256x256.sv,rtl/prim/sim/fakeregfile_128x64.sv
 
 LINT_WAIVERS := syn/lint_waivers.vlt
 

@@ -108,6 +108,7 @@ module gsb_prim_elab (
   // RAMs
   // --------------------------------------------------------------------------
   logic [511:0] table_rdata;
+  logic [511:0] short_table_rdata;
   logic [ 63:0] bank_rdata;
   logic [191:0] ring_rdata;
 
@@ -121,6 +122,18 @@ module gsb_prim_elab (
       .addr (data_in[7:0]),
       .wdata({4{data_in}}),
       .rdata(table_rdata)
+  );
+
+  gsb_sram_1rw #(
+      .WORDS(64),
+      .WIDTH(512)
+  ) u_short_table (
+      .clk  (clk_core),
+      .en   (control_in[4]),
+      .we   (control_in[5]),
+      .addr (data_in[13:8]),
+      .wdata({4{data_in}}),
+      .rdata(short_table_rdata)
   );
 
   gsb_sram_1r1w #(
@@ -186,7 +199,9 @@ module gsb_prim_elab (
   // Outputs
   // --------------------------------------------------------------------------
   assign data_out = {
-    table_rdata[511:384] ^ table_rdata[383:256] ^ table_rdata[255:128] ^ table_rdata[127:0]
+    table_rdata[511:384] ^ table_rdata[383:256] ^ table_rdata[255:128] ^ table_rdata[127:0] ^
+    short_table_rdata[511:384] ^ short_table_rdata[383:256] ^ short_table_rdata[255:128] ^
+    short_table_rdata[127:0]
   } ^ {bank_rdata, prbs_data} ^ {ring_rdata[191:128], ring_rdata[127:64] ^ prbs_error}
     ^ {fifo_rdata[71:0], async_rdata[55:0]} ^ {64'd0, ring_rdata[63:0]};
   assign status_out = crc ^ {prbs_state ^ prbs_seed, crc_ok}

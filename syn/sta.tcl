@@ -16,7 +16,7 @@ foreach group {AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21
 }
 # Timing groups on output pins of the ASAP7 cells are known and harmless
 suppress_msg 1212
-foreach macro {fakeram7_256x256 fakeregfile_128x64} {
+foreach macro {fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64} {
   read_liberty $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/$macro.lib
 }
 

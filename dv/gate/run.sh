@@ -198,7 +198,8 @@ reset_check() {
   shift
   if step "$dir" "iverilog_$scope" "$reset_mem_gb" iverilog -g2012 "$@" -o "$dir/reset_$scope" \
     -s tb_gate_reset dv/gate/tb_gate_reset.sv "${cell_models[@]}" "$cells/empty.v" \
-    rtl/prim/sim/fakeram7_256x256.sv rtl/prim/sim/fakeregfile_128x64.sv; then
+    rtl/prim/sim/fakeram7_64x256.sv rtl/prim/sim/fakeram7_256x256.sv \
+    rtl/prim/sim/fakeregfile_128x64.sv; then
     for order in together staggered; do
       step "$dir" "reset_${scope}_$order" "$reset_mem_gb" vvp -n "$dir/reset_$scope" +order=$order
       grep -E "^(PASS|FAIL|INFO) " "$dir/reset_${scope}_$order.log"
@@ -346,6 +347,7 @@ unit_test() {
       echo "$dir/gsb_port_rtl.sv"
     fi
     echo "dv/gate/shell/$unit.sv"
+    echo "rtl/prim/sim/fakeram7_64x256.sv"
     echo "rtl/prim/sim/fakeram7_256x256.sv"
     echo "rtl/prim/sim/fakeregfile_128x64.sv"
     echo "$dir/netlist.v"

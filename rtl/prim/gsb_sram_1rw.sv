@@ -17,12 +17,15 @@ module gsb_sram_1rw #(
 
 `ifdef GSB_ASAP7_MACROS
   // --------------------------------------------------------------------------
-  // Tiling onto fakeram7_256x256
+  // Tiling onto fakeram7_64x256 or fakeram7_256x256
   // --------------------------------------------------------------------------
   // Sizes are padded up to whole tiles. Unused columns are written with zero.
-  localparam int TILE_WORDS = 256;
+  // An array of at most 64 words takes the 64-word macro, which has a little
+  // over half the area of the 256-word one.
+  localparam bit SHORT_TILE = (WORDS <= 64);
+  localparam int TILE_WORDS = SHORT_TILE ? 64 : 256;
   localparam int TILE_WIDTH = 256;
-  localparam int TILE_AW = 8;
+  localparam int TILE_AW = SHORT_TILE ? 6 : 8;
   localparam int ROWS = (WORDS + TILE_WORDS - 1) / TILE_WORDS;
   localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int RW = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -40,14 +43,25 @@ module gsb_sram_1rw #(
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar c = 0; c < COLS; c++) begin : g_col
-      fakeram7_256x256 u_tile (
-          .clk    (clk),
-          .ce_in  (en && (row == RW'(r))),
-          .we_in  (we),
-          .addr_in(addr_wide[TILE_AW-1:0]),
-          .wd_in  (wdata_wide[c*TILE_WIDTH+:TILE_WIDTH]),
-          .rd_out (rdata_row[r][c*TILE_WIDTH+:TILE_WIDTH])
-      );
+      if (SHORT_TILE) begin : g_short
+        fakeram7_64x256 u_tile (
+            .clk    (clk),
+            .ce_in  (en && (row == RW'(r))),
+            .we_in  (we),
+            .addr_in(addr_wide[TILE_AW-1:0]),
+            .wd_in  (wdata_wide[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (rdata_row[r][c*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end else begin : g_long
+        fakeram7_256x256 u_tile (
+            .clk    (clk),
+            .ce_in  (en && (row == RW'(r))),
+            .we_in  (we),
+            .addr_in(addr_wide[TILE_AW-1:0]),
+            .wd_in  (wdata_wide[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (rdata_row[r][c*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
     end
   end
 

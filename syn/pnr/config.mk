@@ -69,9 +69,11 @@ export ADDER_MAP_FILE :=
 # ----------------------------------------------------------------------------
 # Libraries and corners
 # ----------------------------------------------------------------------------
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
 export CORNER       = WC
@@ -95,9 +97,10 @@ PNR_UTIL_gsb_pnr_cls_match = 25
 PNR_UTIL_gsb_cls_key       = 25
 PNR_UTIL_gsb_cls_regs      = 9
 PNR_UTIL_gsb_port_asm      = 35
-# The correlator bank's eight RAM tiles are three quarters empty at the layout
-# size, and at 45% their die outgrew the detailed router's memory.
-PNR_UTIL_gsb_corr_bank     = 70
+# At the layout size the correlator bank's 16 RAM tiles are 64-word macros,
+# which hold its sub-arrays without padding. With the 256-word macros its
+# die outgrew the detailed router's memory at 45% and congested at 70%.
+PNR_UTIL_gsb_corr_bank     = 50
 export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),45)
 
 # The detailed router's memory grows with the core area, about half a GB per

@@ -6,9 +6,9 @@ module tb_prim_sram;
 
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int CONFIGS = 3;
-  localparam int WORDS_LIST[CONFIGS] = '{300, 512, 200};
-  localparam int WIDTH_LIST[CONFIGS] = '{40, 512, 100};
+  localparam int CONFIGS = 5;
+  localparam int WORDS_LIST[CONFIGS] = '{300, 512, 200, 64, 40};
+  localparam int WIDTH_LIST[CONFIGS] = '{40, 512, 100, 512, 300};
   localparam int CYCLES = 20000;
 
   logic clk = 1'b0;
