@@ -204,6 +204,26 @@ one_tick_rate           2,000 64-byte ticks of one key of an all-match group bac
 one_tick_four           500 such ticks on each of ports 0 to 3 at once, their
                         SOFs 3 ns apart, then one order, DUPLICATES 1,999 and
                         one sample
+bad_ticks_a             1,000 64-byte ticks of one key with a bad FCS back to back
+                        at line rate on each of ports 0 and 1, half a frame
+                        (13.44 ns) apart, and 1,000 good orders of the key on
+                        port 4 from 4 ns after the first tick, no INGRESS_OVERRUNS
+                        on any port, RETRACTS 2,000, UNMATCHED 1,000 and no sample
+bad_ticks_b             the same key pattern with 2,000 bad ticks on port 0 and
+                        2,000 good orders on each of ports 4 and 5, 4 ns and
+                        17.44 ns after the first tick, RETRACTS 2,000 and
+                        UNMATCHED 4,000
+bad_ticks_offsets       1,000 bad ticks on port 0 and 1,000 orders on port 4 for
+                        each of eight order offsets across the frame period (0 to
+                        23.52 ns in steps of 3.36 ns), a new key each time, no
+                        INGRESS_OVERRUNS, RETRACTS and UNMATCHED 8,000
+full_pair_ticks         AGE_LIMIT 3. The first tick of a key and its 11 copies on
+                        ports 0 and 1, then 11 ticks of colliding keys that fill
+                        the eight ways of the pair and the four stash entries,
+                        then 80 ticks of the key on each of ports 0 and 1 and 80
+                        orders on port 4 at line rate. Every late tick must count
+                        in TABLE_FULL (160), with DUPLICATES 11, UNMATCHED 80, no
+                        sample, STASH_PEAK 4 and no INGRESS_OVERRUNS
 ======================  =============================================================
 
 The ``backstep`` run sets the replicas back by holding ``clk_core`` low for
@@ -231,6 +251,17 @@ ticks get no order, and the two of them that were stored must count in
 EXPIRED after their deadline, the
 guard and one whole sweep, after which more ticks of the same pair must
 again fill exactly 12 entries.
+
+The ``full_pair_ticks`` run fills a pair with colliding keys in the same way.
+The key's own ticks would also fill it at line rate with AGE_LIMIT 3, one new
+entry every 256 ns until the first one is reclaimable, but whether a copy
+still PENDING takes the last free entry then depends on the order of one
+tick's commit and a later tick's insert. The specification leaves that order
+free, so TABLE_FULL and DUPLICATES would not be exact. The copies of the
+first tick end 148 ns after it and the colliding keys start 600 ns after it,
+so every copy has committed before the fill. The last late tick must start at
+least 12 units (768 ns) before the first entry becomes reclaimable, and the
+run fails otherwise, so no entry is freed while the late ticks arrive.
 
 The ``reset_storm`` runs draw each reset from ``gsb_reset_item``. Its
 fields are the target port, the anchor, the offset from it, the duration in
@@ -586,8 +617,10 @@ as ``make full_long`` on the same build, with 120 us of traffic from four
 distinct tick feeds, so that it reaches steady state over more than one age
 limit. Both require no table-full count, no ingress overrun and no lost
 tick, order or histogram count. The runs ``age_max``, ``one_key_rate``,
-``one_key_ports``, ``one_tick_rate`` and ``max_length_in_frame`` of
-``top_sys`` also run on this build, with the same checks.
+``one_key_ports``, ``one_tick_rate``, ``max_length_in_frame``,
+``bad_ticks_a``, ``bad_ticks_b`` and ``bad_ticks_offsets`` of ``top_sys``
+also run on this build, with the same checks. There ``bad_ticks_b`` sends
+1,000 frames a port.
 
 Cover points
 ============
@@ -1781,7 +1814,8 @@ by testbench and run, and ``top_sys`` is left out of the names.
      - port counters with no overrun or cut, histogram counts, DROP_FULL and
        DROP_STAGING against the records offered
      - ingress_64, ingress_jumbo, worst, one_key_rate, one_key_ports,
-       one_key_four, one_tick_rate, one_tick_four, top_dma/overload,
+       one_key_four, one_tick_rate, one_tick_four, bad_ticks_a, bad_ticks_b,
+       bad_ticks_offsets, full_pair_ticks, top_dma/overload,
        top_dma/burst_limit, top_dma/full_commit
    * - Units, port front end
      - FRAMES, GOOD_FRAMES, BYTES and every error counter, MAX_LENGTH, gap

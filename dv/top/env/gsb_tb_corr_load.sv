@@ -77,11 +77,12 @@ class gsb_corr_load_test extends gsb_backstep_test;
   // idles) on every listed port, each port starting stagger ns after the one
   // listed before it
   function automatic frame_queue_t key_burst(string name, int number, int ports[$], int per_port,
-                                             realtime at, real stagger = 0.0);
+                                             realtime at, real stagger = 0.0,
+                                             err_e err = ERR_NONE);
     frame_queue_t sent;
     foreach (ports[i])
       for (int k = 0; k < per_port; k++) begin
-        gsb_frame f = env.make_frame(name, number);
+        gsb_frame f = env.make_frame(name, number, err);
         env.send(ports[i], f, at + real'(i) * stagger);
         sent.push_back(f);
       end

@@ -2,7 +2,7 @@
 // gsb_tb_settings.sv : map commit waits and port settings in a frame
 // ============================================================================
 
-class gsb_settings_test extends gsb_corr_load_test;
+class gsb_settings_test extends gsb_bad_tick_test;
 
   // Scan and commit figures
   localparam int HIST_BINS               = 512;

@@ -28,6 +28,7 @@ package gsb_top_env_pkg;
   `include "gsb_tb_status.sv"
   `include "gsb_tb_backstep.sv"
   `include "gsb_tb_corr_load.sv"
+  `include "gsb_tb_bad_ticks.sv"
   `include "gsb_tb_settings.sv"
 
 endpackage
