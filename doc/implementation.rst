@@ -1301,11 +1301,15 @@ the RAMs, and placement legalization moved them off the macros, which
 lengthened the leaf nets. An obstruction-aware tree with a buffer beside each
 RAM clock pin has not been tried.
 
-The correlator bank (``gsb_corr_bank``) failed twice, in detailed routing
-for memory and in global routing for congestion. Section 8.4 gives both
-attempts with their figures. Its 16 RAM tiles are three quarters empty at
-the layout size, so a die that the router can hold needs smaller RAM macros
-or a bank laid out in parts, neither of which has been tried.
+The correlator bank (``gsb_corr_bank``) failed twice on 256-word RAM tiles,
+in detailed routing for memory and in global routing for congestion. Section
+8.4 gives both attempts with their figures. Those tiles were three quarters
+empty at the layout size. The RAM wrapper now places an array of at most 64
+words on ``fakeram7_64x256``, which cuts the bank's 16 tiles from 44,688 to
+24,898 um2. A layout on the smaller tiles at 50% utilization (80,480 cells,
+72,798 um2 of core) met timing after clock-tree synthesis, at +410.9 ps of
+setup (WC) and +15.0 ps of hold (BC), and was stopped at the start of global
+routing. Its routability is therefore not yet known.
 
 Sub-module layouts
 ------------------
@@ -1367,7 +1371,7 @@ index that each compares.
      - 81.6%
      - 80,488
      - 1,062
-     - 70%
+     - 50%
    * - ``gsb_corr_regs`` (``u_regs``)
      - ``gsb_corr_regs``
      - 16,813
@@ -1395,7 +1399,7 @@ The ring row predates the tick marks, which give each ring a further RAM
 macro (6 in the ring of the layout table, 5 before). The cells in the unit
 predate the bank's write-back forwarding and its pending slots and replay,
 which took the bank alone from 50,633 to 80,488 cells (flow synthesis, 16
-RAM tiles). Its two layout attempts on this machine both failed:
+RAM tiles). Its two layout attempts on 256-word tiles both failed:
 
 * The first ran on commit f5ff609 at 45% utilization (124,798 um2 of core,
   most of it the RAM tiles, which are three quarters empty at the layout

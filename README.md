@@ -159,7 +159,7 @@ The known issues are listed below, each with its reason.
 |---|---|
 | DMA layout misses hold by 2.2 ps | It ran on an earlier write channel with the earlier SDC, whose hold repair had no margin, and no second attempt has been run. |
 | Histogram engine layout misses hold at its RAMs | After global routing the clock leaf nets to the 84 RAM clock pins carry up to 405 ps of wire delay, probably because legalization moved the clock buffers off the macros. |
-| Correlator bank layout fails | The bank is 80,488 cells at the layout configuration with 16 RAM tiles that are three quarters empty. At 45% utilization its detailed routing outgrew the machine's 24 GB, after global routing at +22.1 ps of setup (WC) and +14.6 ps of hold (BC). At 70% its global routing could not remove congestion. Smaller RAM macros or a layout in parts have not been tried. |
+| Correlator bank layout fails | The bank is 80,488 cells at the layout configuration. On 256-word RAM tiles, which were three quarters empty, its detailed routing outgrew the machine's 24 GB at 45% utilization, after global routing at +22.1 ps of setup (WC) and +14.6 ps of hold (BC), and at 70% its global routing could not remove congestion. A layout on 64-word tiles at 50% was stopped at the start of global routing, and a layout in parts has not been tried. |
 | Classifier rule registers not laid out | `gsb_cls_regs` (48,818 cells, 6,623 pins) has not been laid out, for lack of machine time and memory. |
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
 | Layout of an earlier RTL | The passing layout of `gsb_cls_exit` predates a small logic fix in the classifier (design review C40), which has not been laid out. |
