@@ -234,8 +234,8 @@ after such a set, C36 from a review of the sample router and the
 histogram engine against their chapters, C37 from a second review of the
 probe generator and checker, C38 to C42 from reviews of the port, the
 classifier, the commit logic and the record DMA against their chapters, and
-C43 to C47 from top-level runs written from the interface specification. Each
-fix of C1 to C3, C5, C6, C17 to C22 and C24 to C47 has a test that failed on
+C43 to C48 from top-level runs written from the interface specification. Each
+fix of C1 to C3, C5, C6, C17 to C22 and C24 to C48 has a test that failed on
 the earlier design. C4 needed no fix, and for
 C7 to C16 and C23 the test or run named covers the case in the present
 design. The cases are listed below.
@@ -874,6 +874,28 @@ design. The cases are listed below.
        ``top_sys`` runs ``one_tick_rate`` and ``one_tick_four`` and
        ``top_full`` run ``one_tick_rate``, which lost 12, 1,374 and 160
        ticks to INGRESS_OVERRUNS.
+   * - C48
+     - Bad ticks of one key at line rate beside orders of that key, and
+       ticks of one key on a full bucket pair and stash. A lookup took the
+       key's latest bad tick as its earliest candidate although the tick's
+       retract was among the operations ahead of it, so its decision check
+       failed, and every failure replayed the pipeline under the hold rule
+       for about 30 cycles. Failed inserts and duplicate tick commits that
+       won as pending slots did the same. The bank queue filled, the intake
+       waited past its budget and ticks and orders were lost at the ingress.
+     - serious
+     - Each retract and tick commit ahead of an operation masks its own
+       entry at the operation's flag stage. Pending slots are kept out of
+       the selection tree and count at the decision only once their tick is
+       written where the key compares equal. A check now fails only for a
+       later copy freed by a tick commit whose own tick is no candidate, and
+       a replay waits only behind tick commits on its buckets.
+     - ``top_sys`` runs ``bad_ticks_a``, ``bad_ticks_b`` and
+       ``full_pair_ticks`` and ``top_full`` runs ``bad_ticks_a``,
+       ``bad_ticks_b`` and ``bad_ticks_offsets``, which failed on the
+       earlier design with 258 of 3,000, 412 of 6,000, 48 of 240, 532 and
+       167 of 3,000 and 672 of 16,000 frames lost to INGRESS_OVERRUNS.
+       UNIT_RUNS_PLACEHOLDER
 
 Specification review
 ====================

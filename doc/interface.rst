@@ -776,17 +776,21 @@ judges at a time P cycles earlier than any operation in the pipeline.
 At the decision the operation still checks that its earliest candidate is
 stored, with its port, tag and tick time, in the slot where it was read or
 written, and that it is PENDING or VALID (VALID for a tick commit). The check
-fails only when a tick commit ahead has freed that candidate as its later
-copy and the tick it keeps is no candidate of the operation, because the
-tick's deadline has passed at the operation's SOF or the tick is not eligible
-under the operation's generation. This needs a tick verdict that follows the
-verdict of a later copy by less than P - 2 cycles of the bank, at the end of
-the earlier tick's life or across a restart of its group. The operation and
-every operation issued after it are then dropped before their write-back and
-issued again, in order, from a replay buffer of P entries, one cycle later.
-A replayed operation waits while a tick commit on either of its buckets is in
+fails in two cases. In the first, a tick commit ahead has freed that candidate
+as its later copy, and the tick it keeps is no candidate of the operation,
+because the tick's deadline has passed at the operation's SOF or the tick is
+not eligible under the operation's generation. This needs a lookup, order
+commit or tick commit of the key issued within P - 2 cycles after the commit
+of a tick whose later copy committed first, at the end of the earlier tick's
+life or across a restart of its group. In the second, at the reduced size,
+the freed later copy is stored under a key that aliases the committing
+tick's key in one half only, and the kept tick is stored in the other half,
+where it does not compare equal for the operation. The operation and every
+operation issued after it are then dropped before their write-back and issued
+again, in order, from a replay buffer of P entries, one cycle later. A
+replayed operation waits while a tick commit on either of its buckets is in
 the pipeline short of its write-back, so its check cannot fail. A failed
-check costs the bank P + 1 issue cycles, and P more for each replayed
+check costs the bank P + 1 issue cycles, and P - 1 more for each replayed
 operation that waits behind a replayed tick commit on its buckets.
 ``BANK_OPS`` counts an operation once, at its first issue.
 

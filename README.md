@@ -138,6 +138,8 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Orders for one key at line rate, 64-byte frames on one, two and four ports | nothing lost | 2,000, 128 and 256 samples, 0 ingress overruns | `make test` (`top_sys` runs `one_key_rate`, `one_key_ports`, `one_key_four`) |
 | Full-size table, orders for one key at line rate on four ports | nothing lost, intake waits within 20 cycles | 2,000 samples of 2,000 orders, longest intake wait 0 cycles | `make test` (`corr_full` run `one_key4`) |
 | Ticks for one key at line rate, 64-byte frames on one port and then two, and on four ports | nothing lost | 2,128 and 2,000 ticks received, DUPLICATES 2,127 and 1,999, record FIFO peak 3 of 128, 0 ingress overruns, also at full size | `make test` (`top_sys` runs `one_tick_rate`, `one_tick_four`, `top_full` run `one_tick_rate`) |
+| Bad ticks of one key at line rate beside orders of that key, 64-byte frames (two tick ports and one order port, one tick port and two order ports, one of each at eight offsets) | nothing lost | 0 ingress overruns, every tick retracted and every order unmatched, record FIFO peak 3 of 128, also at full size | `make test` (`top_sys` and `top_full` runs `bad_ticks_a`, `bad_ticks_b`, `bad_ticks_offsets`) |
+| Ticks of one key at line rate into a full bucket pair and stash, with orders of that key | nothing lost | TABLE_FULL 160, DUPLICATES 11, 0 ingress overruns | `make test` (`top_sys` run `full_pair_ticks`) |
 | Full-size table, ticks for one key at line rate on four ports | nothing lost, intake waits within 20 cycles | DUPLICATES 1,999 of 2,000 ticks, longest intake wait 0 cycles | `make test` (`corr_full` run `one_tick4`) |
 | Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns (earlier RTL) | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 0 dropped, 31 bursts outstanding at peak | `make test` (`dma`, `top_dma`) |
@@ -178,7 +180,7 @@ The known issues are listed below, each with its reason.
 | Frame generation boundary checked inside the block | The generation boundary of each frame is checked on the descriptor channel, and at the ports only through the generations of the records. |
 | Rings wait on each other after a backward coarse set | After a coarse set moves a port's times back, two correlator rings can wait on each other until the waited-for ticks go stale (about 8.2 us). The orders involved count as unmatched and their ticks as stale and table full (`corr_table` run `slots_full`). At the ports, `top_sys` run `backstep` checks ring waits across a backward set of every replica (core clock held 1.25 us), but cannot place the cycle, because a port takes only one frame while the core clock is held. |
 | Correlator unit watchdog longer than the run limit | The cycle watchdog of `corr_table` and `corr_full` fires after 20,000,000 cycles, which those builds reach only after the 300 s CPU limit, so a hung run ends as a time-out. Only run `stash_commit` sets a shorter watchdog. |
-| Replays on one bucket pair are slow | When the bank's decision check fails, the operation and those behind it are replayed, and a replayed insert, tick commit or retract holds the later replayed operations on its buckets up to its write-back. A failed check inside a line-rate stream of one key can thus stop the bank for up to P(P + 1) cycles (56 at full size) and make the intake wait past its 20-cycle budget. A check fails only when a candidate is freed, or an insert or tick commit does not write, within P - 2 cycles of an operation on the same key. No `corr_table` or `corr_full` run of one key (`one_key`, `one_tick`, `one_key_mixed`, `one_tick_bad`) has failed a check. At the top level, bad ticks of one key at line rate beside orders of that key, and ticks of one key on a full bucket pair and stash, do fail it, and the ingress overruns. The `top_sys` runs `bad_ticks_a`, `bad_ticks_b` and `full_pair_ticks` drop 258 of 3,000, 412 of 6,000 and 48 of 240 frames, and the `top_full` runs `bad_ticks_a` and `bad_ticks_b` drop 532 and 167 of 3,000 (listed known failures). One bad-tick port beside one order port loses nothing at the reduced size at any of eight offsets across the frame period (`top_sys` run `bad_ticks_offsets`), but at full size it loses 672 of 16,000 frames, all at the four offsets from 13.44 ns on (`top_full` run `bad_ticks_offsets`, a listed known failure). |
+| Failed bank check after a freed later copy | The bank's decision check fails only when a tick commit frees its later copy (a copy with a later SOF that committed first) while the tick it keeps is no candidate of a lookup, order commit or tick commit of the key issued within P - 2 cycles after it, or, at the reduced size, when the two ticks are stored under keys that alias in one half only. The operation and those behind it are then replayed, and a replayed operation waits behind each replayed tick commit on its buckets, so one failure can stop the bank for up to P + 1 + (P - 1)^2 cycles (44 at full size). REPLAY_RUNS_PLACEHOLDER |
 | Retirement by SOF time after a taken mark | A waited-for tick whose mark a later tick of its port has taken (after a port reset, or 128 frames later while it still waits) is retired by SOF time instead of by its ring sequence number, so a coarse set of its replica that moves time back can reissue an order early, or release it late and lose its sample if the tick is reclaimed first. `corr_table` run `mark_taken` covers this with rising times, and runs `mark_ahead` and `mark_behind` with a backward set. In `mark_ahead` the order commit finds its tick PENDING 87 times in about 2.4 us, one bank cycle each, and in `mark_behind` the order counts as unmatched and its sample is lost. |
 | DMA register edge rules bracketed at the ports | A register write lands at an unspecified edge of its AXI4-Lite span, so `top_dma` runs `clear_edge` and `enable_edge` bracket the CLEAR and ENABLE rules, and only the `dma` unit runs check the same-edge outcomes exactly. |
 | Lock change bound set by verification | The Interface Specification (Probes) bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, plus an assembler wait, a figure set by verification. `top_probe` measured 22 to 53 cycles before the runs `lock_in_frame` and `lock_barriers` were added, and checks the bound inside commit barriers (`lock_commit`) and with three barriers pending (`lock_barriers`). |
