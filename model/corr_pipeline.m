@@ -1,5 +1,5 @@
 -- ============================================================================
--- corr_pipeline.m : bank issue, forwarding, replay and write-back by cycle
+-- corr_pipeline.m : bank issue, masks, selection, check and replay by cycle
 -- ============================================================================
 
 -- Ways 0 and 1 form the left row, ways 2 and 3 the right row, way 4 is the
@@ -28,6 +28,7 @@ type
   row_t        : 0..1;
   stage_t      : 0..DEPTH-1;
   ahead_t      : 0..AHEAD-1;
+  slot_t       : 0..AHEAD;
   place_t      : 0..NOWHERE;
   replay_t     : 0..DEPTH-1;
   tick_t       : 0..TICKS;
@@ -40,26 +41,38 @@ type
   kind_t       : enum { INSERT, COMMIT, RETRACT, ORDER, LOOKUP, SWEEP };
   answer_t     : enum { DONE, FULL, SAMPLE, REPEAT, UNMATCHED, WAIT, NONE };
   life_t       : enum { UNUSED, INSERTED, CLOSED };
+  start_t      : enum { OPEN, FULL_STASH, COPIES };
 
+  -- long: the tick's age limit is one time unit longer than the usual one
   entry_r : record
     state    : state_t;
     key      : key_t;
     tick     : tick_t;
     matched  : boolean;
     deadline : deadline_t;
+    long     : boolean;
   end;
 
   table_t : array [way_t] of entry_r;
 
   -- now is the SOF time (the tick's own for a tick commit or retract), at
-  -- the flag time
+  -- the flag time, alone set when the operation issued into an empty
+  -- pipeline
   op_r : record
-    kind     : kind_t;
-    key      : key_t;
-    tick     : tick_t;
-    now      : time_t;
-    at       : time_t;
-    replayed : boolean;
+    kind  : kind_t;
+    key   : key_t;
+    tick  : tick_t;
+    long  : boolean;
+    now   : time_t;
+    at    : time_t;
+    alone : boolean;
+  end;
+
+  -- Pending slot that precedes the stored winner, AHEAD in slot for none
+  ranked_r : record
+    slot  : slot_t;
+    tick  : tick_t;
+    valid : boolean;
   end;
 
   -- Places: ways 0 to 4 as read, FIRST_AHEAD + v for the pending slot of
@@ -67,9 +80,9 @@ type
   flags_r : record
     reclaim : array [bucket_way_t] of boolean;
     free    : array [bucket_way_t] of boolean;
-    winner  : place_t;
+    stored  : place_t;
     tick    : tick_t;
-    own     : place_t;
+    ranked  : array [ahead_t] of ranked_r;
   end;
 
   -- Conditional stash write: applied only while the entry still holds the
@@ -94,25 +107,32 @@ type
     added   : boolean;
     slot    : way_t;
     fill    : boolean;
+    freed   : way_t;
+    partner : boolean;
   end;
 
-  -- Tick that a write-back added (an insert's entry or a committed one),
-  -- and whether an insert filled a way
+  -- Written place of the tick that a write-back added (an insert's entry or
+  -- a committed one), whether an insert filled a way, and the way of the
+  -- later copy that a tick commit freed, its own entry or its partner
   written_r : record
-    added : boolean;
-    slot  : way_t;
-    fill  : boolean;
+    added   : boolean;
+    slot    : way_t;
+    fill    : boolean;
+    freed   : way_t;
+    partner : boolean;
   end;
 
   stage_r : record
     op     : op_r;
     flags  : flags_r;
+    own    : place_t;
     result : write_r;
   end;
 
   born_r : record
-    key : key_t;
-    now : time_t;
+    key  : key_t;
+    now  : time_t;
+    long : boolean;
   end;
 
 var
@@ -132,7 +152,7 @@ var
   born    : array [new_t] of born_r;
   next    : 0..TICKS;
   now     : time_t;
-  full    : boolean;
+  start   : start_t;
 
 -- ----------------------------------------------------------------------------
 -- Table functions
@@ -163,19 +183,20 @@ begin
   return e.state = PENDING | (e.state = VALID & !reclaimable(e, at));
 end;
 
-function deadline_of(sof : time_t) : deadline_t;
+function deadline_of(sof : time_t; long : boolean) : deadline_t;
 begin
-  return sof + 1;
+  return long ? sof + 2 : sof + 1;
+end;
+
+-- Only new ticks are asked for their SOF
+function sof_of(e : entry_r) : time_t;
+begin
+  return e.long ? e.deadline - 2 : e.deadline - 1;
 end;
 
 function takes_winner(k : kind_t) : boolean;
 begin
   return k = ORDER | k = LOOKUP | k = COMMIT;
-end;
-
-function holds(k : kind_t) : boolean;
-begin
-  return k = INSERT | k = COMMIT | k = RETRACT;
 end;
 
 -- A tick is a copy of the committing one when the earlier of the two has
@@ -185,7 +206,7 @@ begin
   if earlier(e.tick, o.tick) then
     return o.now < e.deadline;
   else
-    return e.deadline - 1 < deadline_of(o.now);
+    return sof_of(e) < deadline_of(o.now, o.long);
   end;
 end;
 
@@ -204,10 +225,14 @@ begin
   return o.now < e.deadline;
 end;
 
+function verdict(k : kind_t) : boolean;
+begin
+  return k = COMMIT | k = RETRACT;
+end;
+
 function own(e : entry_r; o : op_r) : boolean;
 begin
-  return (o.kind = COMMIT | o.kind = RETRACT) & e.state = PENDING
-         & e.key = o.key & e.tick = o.tick;
+  return verdict(o.kind) & e.state = PENDING & e.key = o.key & e.tick = o.tick;
 end;
 
 -- Earliest tick first, then VALID before PENDING
@@ -226,7 +251,8 @@ begin
   e.key      := o.key;
   e.tick     := o.tick;
   e.matched  := false;
-  e.deadline := deadline_of(o.now);
+  e.deadline := deadline_of(o.now, o.long);
+  e.long     := o.long;
   return e;
 end;
 
@@ -236,6 +262,11 @@ begin
   undefine e;
   e.state := FREE;
   return e;
+end;
+
+function matched_now(e : entry_r) : boolean;
+begin
+  return e.state = VALID & e.matched;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -345,7 +376,7 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
--- Flags: slots as read and pending slots of the operations ahead
+-- Flags: masks, stored winner and pending slots
 -- ----------------------------------------------------------------------------
 
 -- The tick that an insert or tick commit ahead may write
@@ -366,62 +397,148 @@ begin
 end;
 
 -- Taken in stage 1 from the table at the start of the cycle, before the
--- write-back of that cycle. A pending slot is never reclaimable.
-procedure take_flags(o : op_r; var f : flags_r);
-var e    : entry_r;
-    best : entry_r;
+-- write-back of that cycle, so written[0] still holds the operation four
+-- places ahead. A pending slot is never reclaimable.
+procedure take_flags(o : op_r; var f : flags_r; var own_place : place_t);
+var e            : entry_r;
+    best         : entry_r;
+    masked_way   : array [way_t] of boolean;
+    masked_slot  : array [ahead_t] of boolean;
+    take         : array [ahead_t] of boolean;
+    held         : array [ahead_t] of entry_r;
+    a            : op_r;
+    p            : place_t;
+    u            : 0..2*AHEAD;
+    y            : way_t;
+    pick         : slot_t;
+    hit_retract  : boolean;
+    hit_commit   : boolean;
+    hit_history  : boolean;
 begin
   undefine f;
-  f.winner := NOWHERE;
-  f.own    := NOWHERE;
   undefine best;
+  undefine held;
+  own_place   := NOWHERE;
+  hit_retract := false;
+  hit_commit  := false;
+  hit_history := false;
 
-  for y : way_t do
-    e := mem[y];
-    if y < STASH then
-      f.reclaim[y] := reclaimable(e, o.at);
-      f.free[y]    := !present(e, o.at);
-    end;
-    if candidate(e, o, present(e, o.at)) then
-      if f.winner = NOWHERE then
-        f.winner := y;
-        best     := e;
-      elsif before(e, best) then
-        f.winner := y;
-        best     := e;
-      end;
-    end;
-    if own(e, o) & f.own = NOWHERE then
-      f.own := y;
-    end;
-  end;
-
+  -- masks for the own entries of verdicts ahead
+  for x : way_t do masked_way[x] := false; end;
+  for v : ahead_t do masked_slot[v] := false; end;
   for v : ahead_t do
-    if adds(v + 2) then
-      e := carried(stage[v + 2].op);
-      if candidate(e, o, true) then
-        if f.winner = NOWHERE then
-          f.winner := FIRST_AHEAD + v;
-          best     := e;
-        elsif before(e, best) then
-          f.winner := FIRST_AHEAD + v;
-          best     := e;
+    if !isundefined(stage[v + 2].op.kind) then
+      a := stage[v + 2].op;
+      p := stage[v + 2].own;
+      if verdict(a.kind) & p != NOWHERE then
+        if p < FIRST_AHEAD then
+          y := p;
+          masked_way[y] := true;
+          if candidate(mem[y], o, present(mem[y], o.at)) then
+            if a.kind = RETRACT then hit_retract := true; else hit_commit := true; end;
+          end;
+        else
+          u := v + (p - FIRST_AHEAD) + 1;
+          if u < AHEAD then
+            masked_slot[u] := true;
+            if candidate(carried(stage[u + 2].op), o, true) then
+              if a.kind = RETRACT then hit_retract := true; else hit_commit := true; end;
+            end;
+          -- An insert further ahead than the pending slots wrote back
+          -- before the read, so its place comes from the history.
+          elsif written[u - AHEAD].added then
+            y := written[u - AHEAD].slot;
+            masked_way[y] := true;
+            if candidate(mem[y], o, present(mem[y], o.at)) then
+              hit_history := true;
+              if a.kind = RETRACT then hit_retract := true; else hit_commit := true; end;
+            end;
+          end;
         end;
       end;
-      if own(e, o) & f.own = NOWHERE then
-        f.own := FIRST_AHEAD + v;
+    end;
+  end;
+  cover "masked retract target" hit_retract;
+  cover "masked tick-commit target" hit_commit;
+  cover "mask from an insert already written" hit_history;
+
+  -- stored slots: reclaim and free flags, own entry, tree winner
+  f.stored := NOWHERE;
+  for x : way_t do
+    e := mem[x];
+    if x < STASH then
+      f.reclaim[x] := reclaimable(e, o.at);
+      if o.kind = INSERT then
+        f.free[x] := !present(e, o.at);
+      end;
+    end;
+    if !masked_way[x] & candidate(e, o, present(e, o.at)) then
+      if f.stored = NOWHERE then
+        f.stored := x;
+        best     := e;
+      elsif before(e, best) then
+        f.stored := x;
+        best     := e;
+      end;
+    end;
+    if own(e, o) & own_place = NOWHERE then
+      own_place := x;
+    end;
+  end;
+  if f.stored != NOWHERE then
+    f.tick := best.tick;
+  end;
+
+  -- pending slots that precede the stored winner
+  for v : ahead_t do
+    take[v] := false;
+    if adds(v + 2) then
+      e := carried(stage[v + 2].op);
+      if !masked_slot[v] & candidate(e, o, true) then
+        if f.stored = NOWHERE then
+          take[v] := true;
+        elsif before(e, best) then
+          take[v] := true;
+        end;
+        if take[v] then held[v] := e; end;
+      end;
+      if own(e, o) & own_place = NOWHERE then
+        own_place := FIRST_AHEAD + v;
       end;
     end;
   end;
 
-  if f.winner != NOWHERE then
-    f.tick := best.tick;
+  -- order among them, earliest first
+  for i : ahead_t do
+    pick := AHEAD;
+    for v : ahead_t do
+      if take[v] then
+        if pick = AHEAD then
+          pick := v;
+        elsif before(held[v], held[pick]) then
+          pick := v;
+        end;
+      end;
+    end;
+    f.ranked[i].slot := pick;
+    if pick != AHEAD then
+      f.ranked[i].tick  := held[pick].tick;
+      f.ranked[i].valid := held[pick].state = VALID;
+      take[pick] := false;
+    end;
   end;
 end;
 
 -- ----------------------------------------------------------------------------
 -- Decision and write-back
 -- ----------------------------------------------------------------------------
+
+-- A pending slot counts once its tick is written in a place where its key
+-- compares equal, which holds for every written place at this size
+function counts(v : ahead_t) : boolean;
+begin
+  return written[v].added;
+end;
 
 -- Way of a place as it stands at the decision, or 5 when a pending slot's
 -- tick was not written
@@ -434,6 +551,23 @@ begin
     return written[p - FIRST_AHEAD].slot;
   end;
   return 5;
+end;
+
+function in_place(e : entry_r; o : op_r; t : tick_t) : boolean;
+begin
+  return (e.state = VALID | (e.state = PENDING & o.kind != COMMIT)) & e.tick = t;
+end;
+
+-- A failed check is expected only where a tick commit ahead has freed the
+-- winner as the later copy of its own tick
+function freed_partner(x : way_t) : boolean;
+begin
+  for v : ahead_t do
+    if !isundefined(written[v].freed) then
+      if written[v].partner & written[v].freed = x then return true; end;
+    end;
+  end;
+  return false;
 end;
 
 procedure slot_write(var w : write_r; var s : 0..2; x : way_t; expect : state_t;
@@ -457,16 +591,20 @@ begin
 end;
 
 -- Rows and stash are taken as they stand after the write-back of the
--- operation just ahead. ok is false when the earliest candidate is no longer
--- stored where it was read or written.
-procedure bank_decide(o : op_r; f : flags_r; var w : write_r; var ok : boolean);
-var filled : array [bucket_way_t] of boolean;
-    empty  : array [bucket_way_t] of boolean;
-    cl, cr : 0..2;
-    x, y   : 0..5;
-    own_x  : 0..5;
-    s      : 0..2;
-    e      : entry_r;
+-- operation just ahead. ok is false when the winner is no longer stored
+-- where it was read or written.
+procedure bank_decide(o : op_r; f : flags_r; own_place : place_t;
+                      var w : write_r; var ok : boolean);
+var filled  : array [bucket_way_t] of boolean;
+    empty   : array [bucket_way_t] of boolean;
+    cl, cr  : 0..2;
+    x, y    : 0..5;
+    own_x   : 0..5;
+    s       : 0..2;
+    e       : entry_r;
+    found   : boolean;
+    pending : boolean;
+    tick    : tick_t;
 begin
   undefine w;
   for r : row_t do w.row_we[r] := false; end;
@@ -486,23 +624,50 @@ begin
     end;
   end;
 
-  -- earliest candidate still in place
+  -- earliest counted pending slot ahead of the stored winner
+  found   := false;
+  pending := false;
+  x := 5;
+  undefine tick;
+  for i : ahead_t do
+    if !found & f.ranked[i].slot != AHEAD then
+      if counts(f.ranked[i].slot) then
+        found   := true;
+        pending := true;
+        tick    := f.ranked[i].tick;
+        x       := place_way(FIRST_AHEAD + f.ranked[i].slot);
+      end;
+    end;
+  end;
+  if f.ranked[0].slot != AHEAD then
+    if !written[f.ranked[0].slot].added then
+      cover "failed insert not counted" !f.ranked[0].valid;
+      cover "duplicate tick commit not counted" f.ranked[0].valid
+            & !isundefined(written[f.ranked[0].slot].freed);
+    end;
+  end;
+  if !found & f.stored != NOWHERE then
+    found := true;
+    tick  := f.tick;
+    x     := f.stored;
+  end;
+  cover "pending slot wins" pending;
+
+  -- check
   ok := true;
-  x  := 5;
   undefine e;
-  if f.winner != NOWHERE then
-    x := place_way(f.winner);
+  if found then
     if x = 5 then
       ok := false;
     else
       e  := mem[x];
-      ok := (e.state = VALID | (e.state = PENDING & o.kind != COMMIT)) & e.tick = f.tick;
+      ok := in_place(e, o, tick);
     end;
   end;
   if !ok then
-    cover "candidate freed after the read" f.winner < FIRST_AHEAD;
-    cover "pending tick not written" x = 5;
-    cover "written tick freed before the decision" f.winner >= FIRST_AHEAD & x != 5;
+    assert x != 5 & freed_partner(x) "check fails other than for a freed later copy";
+    cover "stored winner freed as a later copy" !pending;
+    cover "pending winner freed as a later copy" pending;
     undefine w;
     return;
   end;
@@ -548,41 +713,45 @@ begin
 
   case COMMIT, RETRACT:
     own_x := 5;
-    if f.own != NOWHERE then
-      own_x := place_way(f.own);
+    if own_place != NOWHERE then
+      own_x := place_way(own_place);
     end;
     if own_x = 5 then
       w.answer := FULL;
     elsif o.kind = RETRACT then
       slot_write(w, s, own_x, PENDING, o.tick, FREE, false);
-    elsif f.winner = NOWHERE then
+    elsif !found then
       slot_write(w, s, own_x, PENDING, o.tick, VALID, false);
       w.added := true;
       w.slot  := own_x;
-    elsif earlier(f.tick, o.tick) then
+    elsif earlier(tick, o.tick) then
       slot_write(w, s, own_x, PENDING, o.tick, FREE, false);
+      w.freed   := own_x;
+      w.partner := false;
     else
       slot_write(w, s, own_x, PENDING, o.tick, VALID, e.matched);
-      slot_write(w, s, x, VALID, f.tick, FREE, e.matched);
+      slot_write(w, s, x, VALID, tick, FREE, e.matched);
       w.added := true;
-      w.slot  := own_x;
+      w.slot    := own_x;
+      w.freed   := x;
+      w.partner := true;
     end;
 
   case ORDER, LOOKUP:
-    if f.winner = NOWHERE then
+    if !found then
       w.answer := (o.kind = ORDER) ? UNMATCHED : NONE;
     elsif e.state = PENDING then
       w.answer := WAIT;
-      w.tick   := f.tick;
+      w.tick   := tick;
     elsif o.kind = LOOKUP then
       w.answer := NONE;
-    elsif e.matched then
+    elsif matched_now(e) then
       w.answer := REPEAT;
-      w.tick   := f.tick;
+      w.tick   := tick;
     else
       w.answer := SAMPLE;
-      w.tick   := f.tick;
-      slot_write(w, s, x, VALID, f.tick, VALID, true);
+      w.tick   := tick;
+      slot_write(w, s, x, VALID, tick, VALID, true);
     end;
 
   case SWEEP:
@@ -633,7 +802,7 @@ begin
     return true;
   end;
   return a.key = b.key & a.tick = b.tick & a.matched = b.matched
-         & a.deadline = b.deadline;
+         & a.deadline = b.deadline & a.long = b.long;
 end;
 
 function same_answer(a : write_r; b : write_r) : boolean;
@@ -648,14 +817,19 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
--- Start state
+-- Start states
 -- ----------------------------------------------------------------------------
 
 -- Every way holds an older tick, so that an insert before the first time
--- step reaches the stash, or fails in the full start, where the stash holds
--- an older tick as well. Ways 1 and 3 become reclaimable after the first
--- step and ways 0 and 2 after the second. Only key 0 has older candidates
--- at time 0, so a new tick of key 1 can be the earliest. Way 1 is matched.
+-- step reaches the stash, or fails where the stash holds an older tick as
+-- well. Ways 1 and 3 become reclaimable after the first step and ways 0 and
+-- 2 after the second. Only key 0 has older candidates at time 0, so a new
+-- tick of key 1 can be the earliest. Way 1 is matched.
+--
+-- The third start holds ticks 0 and 1 of key 0 PENDING in ways 0 and 2,
+-- both with SOF 0 and without a verdict. Tick 1 has the longer age limit, so
+-- it is a later copy of tick 0 and outlives it, which reaches the failed
+-- check of an operation whose winner a tick commit ahead frees.
 procedure prefill();
 begin
   for x : bucket_way_t do
@@ -664,43 +838,64 @@ begin
     mem[x].tick     := TICKS;
     mem[x].matched  := (x = 1);
     mem[x].deadline := (x = 1 | x = 3) ? 0 : 1;
+    mem[x].long     := false;
   end;
   mem[STASH] := free_entry();
-  if full then
+  for k : new_t do
+    life[k] := UNUSED;
+  end;
+  undefine born;
+  next := 0;
+
+  switch start
+  case FULL_STASH:
     mem[STASH] := mem[0];
+  case COPIES:
+    for k := 0 to 1 do
+      life[k]      := INSERTED;
+      born[k].key  := 0;
+      born[k].now  := 0;
+      born[k].long := (k = 1);
+      mem[2 * k].state    := PENDING;
+      mem[2 * k].tick     := k;
+      mem[2 * k].matched  := false;
+      mem[2 * k].deadline := (k = 1) ? 2 : 1;
+      mem[2 * k].long     := (k = 1);
+    end;
+    next := 2;
   end;
   shadow := mem;
 end;
 
 procedure clear_history();
 begin
+  undefine written;
   for v : ahead_t do
-    undefine written[v];
     written[v].added := false;
   end;
 end;
 
-ruleset stash_full : boolean do
+procedure begin_run();
+begin
+  issued  := 0;
+  retired := 0;
+  expired := 0;
+  counted := 0;
+  now     := 0;
+  flushed := false;
+  clear_history();
+  prefill();
+end;
+
+ruleset first : start_t do
 startstate "start"
 begin
-  full := stash_full;
+  start := first;
   undefine queue;
   undefine stage;
   undefine replay;
   replays := 0;
-  flushed := false;
-  clear_history();
-  prefill();
-  expired := 0;
-  counted := 0;
-  issued  := 0;
-  retired := 0;
-  for k : new_t do
-    life[k] := UNUSED;
-  end;
-  undefine born;
-  next := 0;
-  now  := 0;
+  begin_run();
 end;
 end;
 
@@ -710,9 +905,8 @@ end;
 
 procedure enqueue(k : kind_t);
 begin
-  queue.kind     := k;
-  queue.now      := now;
-  queue.replayed := false;
+  queue.kind := k;
+  queue.now  := now;
   issued := issued + 1;
 end;
 
@@ -729,9 +923,11 @@ ruleset k : key_t do
     enqueue(INSERT);
     queue.key  := k;
     queue.tick := next;
+    queue.long := false;
     life[next] := INSERTED;
-    born[next].key := k;
-    born[next].now := now;
+    born[next].key  := k;
+    born[next].now  := now;
+    born[next].long := false;
     next := next + 1;
   end;
 
@@ -761,6 +957,7 @@ ruleset t : new_t do
     queue.key  := born[t].key;
     queue.tick := t;
     queue.now  := born[t].now;
+    queue.long := born[t].long;
     life[t] := CLOSED;
     undefine born[t];
   end;
@@ -773,6 +970,7 @@ ruleset t : new_t do
     queue.key  := born[t].key;
     queue.tick := t;
     queue.now  := born[t].now;
+    queue.long := born[t].long;
     life[t] := CLOSED;
     undefine born[t];
   end;
@@ -788,7 +986,8 @@ end;
 -- The guard is modelled by letting time step only while every operation in
 -- flight, and every tick without a verdict, started at the present time. No
 -- operation then sees two time steps, so none finds its candidate, or a tick
--- that an operation ahead commits, reclaimable.
+-- that an operation ahead commits, reclaimable. A verdict can still come
+-- after its tick's deadline.
 function settled() : boolean;
 begin
   if !isundefined(queue.kind) & queue.now != now then
@@ -843,14 +1042,14 @@ var w             : write_r;
     check         : write_r;
     ok            : boolean;
     flush         : boolean;
-    hazard        : boolean;
     idle          : boolean;
+    alone         : boolean;
     stash_written : boolean;
 begin
   -- stage 1: flags and flag time
   if !isundefined(stage[1].op.kind) then
     stage[1].op.at := now;
-    take_flags(stage[1].op, stage[1].flags);
+    take_flags(stage[1].op, stage[1].flags, stage[1].own);
   end;
 
   -- write-back, then retire against the serial shadow
@@ -867,6 +1066,10 @@ begin
     if w.added then
       written[0].slot := w.slot;
       written[0].fill := w.fill;
+    end;
+    if !isundefined(w.freed) then
+      written[0].freed   := w.freed;
+      written[0].partner := w.partner;
     end;
     expired := expired + w.expired;
     retired := retired + 1;
@@ -893,10 +1096,11 @@ begin
   -- decision, or a failed check that drops the operation and those behind
   flush := false;
   if !isundefined(stage[DECIDE].op.kind) then
-    bank_decide(stage[DECIDE].op, stage[DECIDE].flags, stage[DECIDE].result, ok);
+    bank_decide(stage[DECIDE].op, stage[DECIDE].flags, stage[DECIDE].own,
+                stage[DECIDE].result, ok);
     undefine stage[DECIDE].flags;
     if !ok then
-      assert !stage[DECIDE].op.replayed "replayed operation fails its check";
+      assert !stage[DECIDE].op.alone "operation issued alone fails its check";
       flush := true;
       replays := 0;
       undefine replay;
@@ -904,7 +1108,7 @@ begin
         if !isundefined(stage[k].op.kind) then
           replay[replays] := stage[k].op;
           undefine replay[replays].at;
-          replay[replays].replayed := true;
+          undefine replay[replays].alone;
           replays := replays + 1;
           undefine stage[k];
         end;
@@ -912,34 +1116,33 @@ begin
     end;
   end;
 
-  -- a replayed operation waits for every insert, tick commit or retract
-  -- short of its write-back
-  hazard := false;
-  for k : stage_t do
-    if k < WRITE & !isundefined(stage[k].op.kind) then
-      if holds(stage[k].op.kind) then hazard := true; end;
-    end;
-  end;
-
-  -- advance and issue
+  -- advance
   for k := WRITE to 1 by -1 do
     stage[k] := stage[k - 1];
   end;
   undefine stage[0];
+  undefine stage[WRITE].op.alone;
+  alone := true;
+  for k : stage_t do
+    if !isundefined(stage[k].op.kind) then alone := false; end;
+  end;
+
+  -- issue, replayed operations first and one per cycle
   if !flush & !flushed then
     if replays > 0 then
-      if !hazard then
-        cover "replayed operation issued" true;
-        stage[0].op := replay[0];
-        for i := 0 to DEPTH - 2 do
-          replay[i] := replay[i + 1];
-        end;
-        undefine replay[DEPTH - 1];
-        replays := replays - 1;
+      cover "replayed operation issued" true;
+      stage[0].op := replay[0];
+      for i := 0 to DEPTH - 2 do
+        replay[i] := replay[i + 1];
       end;
+      undefine replay[DEPTH - 1];
+      replays := replays - 1;
     elsif !isundefined(queue.kind) then
       stage[0].op := queue;
       undefine queue;
+    end;
+    if !isundefined(stage[0].op.kind) then
+      stage[0].op.alone := alone;
     end;
   end;
   flushed := flush;
@@ -961,7 +1164,7 @@ end;
 -- b's SOF lies before a's deadline, a being the earlier tick
 function copy_pair(a : entry_r; b : entry_r) : boolean;
 begin
-  return b.deadline - 1 < a.deadline;
+  return sof_of(b) < a.deadline;
 end;
 
 -- The older ticks of the start state are no copies of each other
@@ -978,17 +1181,5 @@ rule "drained"
 ==>
 begin
   assert retired = OPS "operation lost or retired twice";
-  issued  := 0;
-  retired := 0;
-  expired := 0;
-  counted := 0;
-  for k : new_t do
-    life[k] := UNUSED;
-  end;
-  undefine born;
-  next := 0;
-  now  := 0;
-  flushed := false;
-  clear_history();
-  prefill();
+  begin_run();
 end;
