@@ -203,15 +203,15 @@ Model checks
 ------------
 
 ``make model`` runs the two Murphi models of the correlator with ``JOBS``
-verifier threads. The results of ``make model JOBS=1`` on commit d0c70e9,
-run on one core of a shared machine, are given below. The pipeline model
-peaked at 1.3 GB of memory and reached each of its cover points.
+verifier threads. The results of ``make model JOBS=2`` on commit 19304cc,
+run on two cores of a shared machine, are given below. The pipeline model
+peaked at 2.6 GB of memory and reached each of its cover points.
 
 ==================  ==============  ============  =========  ============  ===============
 Model               States          Rules fired   Time (s)   Limit (s)     Result
 ==================  ==============  ============  =========  ============  ===============
-``corr_protocol``   445,505         1,777,527     9          300           no error found
-``corr_pipeline``   8,513,120       12,839,353    162        300           no error found
+``corr_protocol``   445,505         1,777,527     7          300           no error found
+``corr_pipeline``   14,095,085      21,491,544    226        300           no error found
 ==================  ==============  ============  =========  ============  ===============
 
 Further seeds and the full-size run
