@@ -7,7 +7,8 @@
 -- Tick number TICKS marks the older ticks of the start state, which sort
 -- before every new tick. The stages are those of a one-level selection
 -- tree: stage 1 takes the flags, stage DECIDE decides and stage WRITE writes
--- back.
+-- back. Sweeps are left out, because every operation reclaims the flagged
+-- ways of its rows as a sweep does.
 
 const
   OPS         : 4;
@@ -38,10 +39,10 @@ type
   deadline_t   : 0..TIMES;
   count_t      : 0..OPS;
   state_t      : enum { FREE, PENDING, VALID };
-  kind_t       : enum { INSERT, COMMIT, RETRACT, ORDER, LOOKUP, SWEEP };
+  kind_t       : enum { INSERT, COMMIT, RETRACT, ORDER, LOOKUP };
   answer_t     : enum { DONE, FULL, SAMPLE, REPEAT, UNMATCHED, WAIT, NONE };
   life_t       : enum { UNUSED, INSERTED, CLOSED };
-  start_t      : enum { OPEN, FULL_STASH, COPIES };
+  start_t      : enum { OPEN, FULL_STASH, COPIES, COMMITTED_COPY };
 
   -- long: the tick's age limit is one time unit longer than the usual one
   entry_r : record
@@ -57,15 +58,16 @@ type
 
   -- now is the SOF time (the tick's own for a tick commit or retract), at
   -- the flag time, alone set when the operation issued into an empty
-  -- pipeline
+  -- pipeline and replayed when it issued from the replay buffer
   op_r : record
-    kind  : kind_t;
-    key   : key_t;
-    tick  : tick_t;
-    long  : boolean;
-    now   : time_t;
-    at    : time_t;
-    alone : boolean;
+    kind     : kind_t;
+    key      : key_t;
+    tick     : tick_t;
+    long     : boolean;
+    now      : time_t;
+    at       : time_t;
+    alone    : boolean;
+    replayed : boolean;
   end;
 
   -- Pending slot that precedes the stored winner, AHEAD in slot for none
@@ -370,8 +372,6 @@ begin
       w.tick   := t[x].tick;
       t[x].matched := true;
     end;
-
-  case SWEEP:
   end;
 end;
 
@@ -753,8 +753,6 @@ begin
       w.tick   := tick;
       slot_write(w, s, x, VALID, tick, VALID, true);
     end;
-
-  case SWEEP:
   end;
 end;
 
@@ -830,6 +828,10 @@ end;
 -- both with SOF 0 and without a verdict. Tick 1 has the longer age limit, so
 -- it is a later copy of tick 0 and outlives it, which reaches the failed
 -- check of an operation whose winner a tick commit ahead frees.
+--
+-- The fourth start is the third with tick 1 already committed and
+-- unmatched. It saves an operation, so that a tick commit of a new tick can
+-- fail its check on tick 1 and be replayed ahead of another operation.
 procedure prefill();
 begin
   for x : bucket_way_t do
@@ -850,7 +852,7 @@ begin
   switch start
   case FULL_STASH:
     mem[STASH] := mem[0];
-  case COPIES:
+  case COPIES, COMMITTED_COPY:
     for k := 0 to 1 do
       life[k]      := INSERTED;
       born[k].key  := 0;
@@ -863,6 +865,11 @@ begin
       mem[2 * k].long     := (k = 1);
     end;
     next := 2;
+    if start = COMMITTED_COPY then
+      life[1]      := CLOSED;
+      mem[2].state := VALID;
+      undefine born[1];
+    end;
   end;
   shadow := mem;
 end;
@@ -976,13 +983,6 @@ ruleset t : new_t do
   end;
 end;
 
-rule "queue sweep"
-  can_enqueue()
-==>
-begin
-  enqueue(SWEEP);
-end;
-
 -- The guard is modelled by letting time step only while every operation in
 -- flight, and every tick without a verdict, started at the present time. No
 -- operation then sees two time steps, so none finds its candidate, or a tick
@@ -999,7 +999,7 @@ begin
     end;
   end;
   for i : replay_t do
-    if i < replays then
+    if !isundefined(replay[i].kind) then
       if replay[i].now != now then return false; end;
     end;
   end;
@@ -1035,6 +1035,15 @@ begin
   return false;
 end;
 
+procedure shift_replay();
+begin
+  for i := 0 to DEPTH - 2 do
+    replay[i] := replay[i + 1];
+  end;
+  undefine replay[DEPTH - 1];
+  replays := replays - 1;
+end;
+
 rule "cycle"
   busy()
 ==>
@@ -1042,10 +1051,19 @@ var w             : write_r;
     check         : write_r;
     ok            : boolean;
     flush         : boolean;
+    held          : boolean;
     idle          : boolean;
     alone         : boolean;
     stash_written : boolean;
 begin
+  -- replay hold, judged on the stages before this cycle's write-back
+  held := false;
+  for k := 0 to DECIDE do
+    if !isundefined(stage[k].op.kind) then
+      if stage[k].op.kind = COMMIT then held := true; end;
+    end;
+  end;
+
   -- stage 1: flags and flag time
   if !isundefined(stage[1].op.kind) then
     stage[1].op.at := now;
@@ -1101,17 +1119,28 @@ begin
     undefine stage[DECIDE].flags;
     if !ok then
       assert !stage[DECIDE].op.alone "operation issued alone fails its check";
+      assert !stage[DECIDE].op.replayed "replayed operation fails its check";
+      assert replays = 0 "check fails while replay entries wait";
       flush := true;
       replays := 0;
       undefine replay;
-      for k := DECIDE to 0 by -1 do
-        if !isundefined(stage[k].op.kind) then
-          replay[replays] := stage[k].op;
-          undefine replay[replays].at;
-          undefine replay[replays].alone;
-          replays := replays + 1;
-          undefine stage[k];
+      for j := 0 to DECIDE do
+        if !isundefined(stage[DECIDE - j].op.kind) then
+          replay[j] := stage[DECIDE - j].op;
+          undefine replay[j].at;
+          undefine replay[j].alone;
+          undefine replay[j].replayed;
+          replays := j + 1;
+          undefine stage[DECIDE - j];
         end;
+      end;
+
+      -- The queue head issues in this cycle and is dropped with the rest,
+      -- so it takes the last entry and every empty stage costs a cycle.
+      if !isundefined(queue.kind) then
+        replay[DEPTH - 1] := queue;
+        replays := DEPTH;
+        undefine queue;
       end;
     end;
   end;
@@ -1122,23 +1151,30 @@ begin
   end;
   undefine stage[0];
   undefine stage[WRITE].op.alone;
+  undefine stage[WRITE].op.replayed;
   alone := true;
   for k : stage_t do
     if !isundefined(stage[k].op.kind) then alone := false; end;
   end;
 
-  -- issue, replayed operations first and one per cycle
+  -- issue, replayed operations first and one per cycle. A replayed
+  -- operation waits while a tick commit is short of its write-back, because
+  -- that commit could free its winner as a later copy.
   if !flush & !flushed then
     if replays > 0 then
-      cover "replayed operation issued" true;
-      stage[0].op := replay[0];
-      for i := 0 to DEPTH - 2 do
-        replay[i] := replay[i + 1];
+      if isundefined(replay[0].kind) then
+        shift_replay();
+      elsif held then
+        cover "replay held behind a tick commit" true;
+      else
+        cover "replayed operation issued" true;
+        stage[0].op := replay[0];
+        stage[0].op.replayed := true;
+        shift_replay();
       end;
-      undefine replay[DEPTH - 1];
-      replays := replays - 1;
     elsif !isundefined(queue.kind) then
       stage[0].op := queue;
+      stage[0].op.replayed := false;
       undefine queue;
     end;
     if !isundefined(stage[0].op.kind) then
