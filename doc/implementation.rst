@@ -203,15 +203,15 @@ Model checks
 ------------
 
 ``make model`` runs the two Murphi models of the correlator with ``JOBS``
-verifier threads. The results of ``make model JOBS=2`` on commit 19304cc,
+verifier threads. The results of ``make model JOBS=2`` on commit 0cf70d8,
 run on two cores of a shared machine, are given below. The pipeline model
-peaked at 2.6 GB of memory and reached each of its cover points.
+peaked at 2.1 GB of memory and reached each of its cover points.
 
 ==================  ==============  ============  =========  ============  ===============
 Model               States          Rules fired   Time (s)   Limit (s)     Result
 ==================  ==============  ============  =========  ============  ===============
-``corr_protocol``   445,505         1,777,527     7          300           no error found
-``corr_pipeline``   14,095,085      21,491,544    226        300           no error found
+``corr_protocol``   445,505         1,777,527     5          300           no error found
+``corr_pipeline``   11,836,087      17,967,021    142        300           no error found
 ==================  ==============  ============  =========  ============  ===============
 
 Further seeds and the full-size run
