@@ -435,11 +435,11 @@ each cover task reaches every cover point. Every proof passes.
      - one bank, 4 buckets a half, 1 or 2 ways, 1 stash entry, 1-entry
        queue (2 entries in a third task with 1 way), 3 ticks in flight
        over 4 keys
-     - 22 (1 and 2 ways), 17 (two-entry queue)
-     - pass in 6.5 min with one way, 12.7 min with two ways and 1 min
-       with the two-entry queue, the three tasks side by side beside
-       other work
-     - 52 s (50 s)
+     - 21 (1 way), 22 (2 ways), 16 (two-entry queue)
+     - 1,294 s (1,005 s) for the three tasks in turn, of which the solver
+       took 408 s with one way, 731 s with two ways and 94 s with the
+       two-entry queue
+     - 358 s (237 s)
    * - ``hist_no_lost_increment``
      - no lost histogram increment through forwarding and a bank swap
      - abc pdr
@@ -448,37 +448,53 @@ each cover task reaches every cover point. Every proof passes.
      - 1,231 s (314 s)
      - 2 s (0 s)
 
-The bank of ``corr_no_duplicate`` has a two-level selection tree with one
-and with two ways a half, so an operation passes six stages from issue to
-write-back and meets four pending slots. All keys of the harness share right
-bucket 0, and no operation holds the pair. The first operation issues in
-cycle 3, and a one-entry queue lets operations issue every other cycle. The
-third task has a two-entry queue, so that they issue back to back. Clocked
-assertions and covers are sampled one cycle after they occur. The steps at
-which the cover run first reaches each point are given below.
+The selection tree of the bank takes the stored slots only. With one way a
+half (three slots) it has one level, so an operation passes five stages from
+issue to write-back and meets three pending slots. With two ways (five slots)
+it has two levels, six stages and four pending slots. All keys of the
+harness share right bucket 0. The first operation issues in cycle 3, and a
+one-entry queue lets operations issue every other cycle. The third task has
+a two-entry queue, so that they issue back to back. Clocked assertions and
+covers are sampled one cycle after they occur. The steps at which the cover
+run first reaches each point are given below.
 
 =======================================  =======  ========  ===============
 Cover point                              1 way    2 ways    2-entry queue
 =======================================  =======  ========  ===============
-order matched to a committed tick        15       15        13
-duplicate resolution at its check        17       17        14
-pending insert wins the selection tree   11       11        10
-pending tick commit wins the tree        13       13        11
-failed check, first replayed issue       15       15        13
-replayed operation at its write-back     21       21        19
+order matched to a committed tick        14       15        12
+duplicate resolution at its check        16       17        13
+pending insert wins                      10       11        9
+pending tick commit wins                 12       13        10
+masked stored candidate                  11       12        11
+masked pending candidate                 26       11        9
+pending slot left uncounted              16       17        12
+failed check, first replayed issue       18       19        14
+replayed operation at its write-back     23       25        19
 =======================================  =======  ========  ===============
 
-A duplicate resolution needs two inserts and two tick commits of one key. The
-first failed check comes from an insert, a retract of that tick and a lookup
-behind them, and the lookup and the operation behind it are replayed. The
-bounds of 22 steps hold every cover point, but the duplicate check of the
-replayed write-back falls at step 22, one step past the bound. The bound of 17
-steps of the third task holds the first duplicate resolution and the failed
-check but not the replay. In both cases the next step alone runs past the
-900 s timeout (step 17 of the third task did not finish in 13 minutes and
-step 22 of one way in 17 minutes). The duplicate resolution by a
-replayed tick commit is first reached at step 28 with one way and 23 with the
-two-entry queue, outside the bounds, so it is not covered.
+A masked candidate is a slot that the mask of a retract or tick commit ahead
+removes and that a second copy of the flag stage in the harness, without
+masks, finds to be a candidate. An uncounted pending slot is one whose
+operation ahead has not written its tick. A failed check needs two inserts of
+one key, the tick commit of the later tick, then the tick commit of the
+earlier tick, which frees the later one as its copy, and a lookup behind them
+whose SOF is past the earlier tick's deadline under a short age limit. The
+lookup and the operations behind it are then replayed. With one way and a
+one-entry queue, a retract or tick commit is next to its own insert in the
+pipeline only when the two are replayed back to back, so the masked pending
+candidate comes late in that task.
+
+The bounds hold the first duplicate resolution, the failed check with its
+first replayed issue and every other cover point, except the masked pending
+candidate with one way and the write-back of a replayed operation in every
+task. The duplicate check of that write-back falls one step after the cover
+point (steps 24, 26 and 20). Near the bounds each step takes five to eight
+times as long as the one before, so one more step in any task would take the
+file past its time-out. Step 20 alone took 335 s with one way and
+step 21 took 622 s with two ways, against 50 s and 77 s for the step before,
+and step 15 took 90 s with the two-entry queue, whose step 16 did not finish
+in 6.5 minutes. The time-out of 3,000 s counts from the start of the file, so
+it covers the three tasks in turn.
 
 One way a half is the smallest size at which two inserts of one key collide
 and a third tick goes to the stash. Two ways add a choice of free way. The
@@ -489,8 +505,8 @@ generation is chosen once during reset, as the deadline rule of the
 Interface Specification (section "Times, deadlines and guard") requires. All
 ticks are on port 0, and a tag is taken again only with a later SOF, so no
 two ticks share port, tag and tick time. Ticks of generation 1 never have an
-SOF before a tick of generation 0 (see below). Memories are mapped to flops before the proof, so that a
-counterexample converts to a trace.
+SOF before a tick of generation 0 (see below). Memories are mapped to flops
+before the proof, so that a counterexample converts to a trace.
 
 The proof runs at one and two ways a half, which the simulation assertion
 ``a_ways_are_four`` of ``gsb_corr_bank`` rejects. That assertion and the

@@ -6,26 +6,29 @@
 # write-back. One bank with four buckets a half, one stash entry and a
 # one-entry queue, three ticks in flight over four keys. Task one_way has one
 # way a half, the smallest size at which two inserts of one key collide, and
-# task two_ways has two, which adds a choice of free way. Both have a
-# two-level selection tree, so an operation passes six stages from issue to
-# write-back and meets four pending slots.
+# task two_ways has two, which adds a choice of free way. The selection tree
+# takes the stored slots only, so one_way has one level, five stages from
+# issue to write-back and three pending slots, and two_ways has two levels,
+# six stages and four pending slots.
 #
-# Every key of the harness maps to right bucket 0, and no operation holds the
-# bucket pair. The first operation issues in cycle 3. A one-entry queue takes
-# a push every other cycle at most, so operations issue every other cycle,
-# and task one_way_queue2 has two entries so that they issue back to back.
-# Clocked assertions and covers are sampled one cycle late in this flow. A
-# duplicate resolution needs two inserts and two tick commits of one key, and
-# the first one is checked at step 17 with one entry and at step 14 with two.
-# A failed check needs an insert, a retract and a lookup behind them, and the
-# replayed lookup writes back at step 21 with one entry and 19 with two (all
-# reached by corr_no_duplicate_cover). The bounds of 22 steps hold the first
-# duplicate resolution, a pending slot winning, a failed check and the
-# replayed write-back. The duplicate check of that write-back falls at step
-# 22, one step past the bound, because step 22 alone takes longer than the
-# timeout. The bound of 17 steps of one_way_queue2 holds the first duplicate
-# resolution and the failed check but not the replay, because step 17 alone
-# takes longer than the timeout. The sweeper first issues in cycle 64,
+# Every key of the harness maps to right bucket 0, and the first operation
+# issues in cycle 3. A one-entry queue takes a push every other cycle at most,
+# so operations issue every other cycle, and task one_way_queue2 has two
+# entries so that they issue back to back. Clocked assertions and covers are
+# sampled one cycle late in this flow. A failed check needs two inserts of one
+# key, the tick commit of the later tick, the tick commit of the earlier one,
+# which frees the later as its copy, and a lookup behind them that finds the
+# earlier tick past its deadline. The steps at which corr_no_duplicate_cover
+# first reaches each point are listed there.
+#
+# The bounds hold the first duplicate resolution, every pending-slot and
+# mask cover but the masked pending slot of one_way, and the failed check with
+# its first replayed issue (steps 18, 19 and 14). They do not hold the
+# write-back of a replayed operation (steps 23, 25 and 19) or its duplicate
+# check one step later. Near the bounds each step takes five to eight times
+# as long as the one before, so one more step in any task would take the
+# file past the timeout, which counts from the start of the file and so
+# covers the three tasks in turn. The sweeper first issues in cycle 64,
 # outside every bound.
 #
 # Memories are mapped to flops so that a counterexample of abc converts to a
@@ -37,9 +40,9 @@ one_way_queue2
 
 [options]
 mode bmc
-one_way: depth 22
+one_way: depth 21
 two_ways: depth 22
-one_way_queue2: depth 17
+one_way_queue2: depth 16
 timeout 3000
 
 [engines]

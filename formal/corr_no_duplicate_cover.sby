@@ -2,17 +2,24 @@
 # corr_no_duplicate_cover.sby : reachability of the correlator check
 # ============================================================================
 # Steps at which each cover is first reached are listed below, against the
-# bounds of corr_no_duplicate (22, 22 and 17). One-entry arrays of the small
+# bounds of corr_no_duplicate (21, 22 and 16). One-entry arrays of the small
 # configuration give zero-width addresses, which btormc cannot parse, so
 # memories are mapped to flops first.
 #
 #   cover                                one_way  two_ways  one_way_queue2
-#   order matched to a committed tick    15       15        13
-#   duplicate resolution at its check    17       17        14
-#   pending insert wins the tree         11       11        10
-#   pending tick commit wins the tree    13       13        11
-#   failed check, first replayed issue   15       15        13
-#   replayed operation at its write-back 21       21        19
+#   order matched to a committed tick    14       15        12
+#   duplicate resolution at its check    16       17        13
+#   pending insert wins                  10       11         9
+#   pending tick commit wins             12       13        10
+#   masked stored candidate              11       12        11
+#   masked pending candidate             26       11         9
+#   pending slot left uncounted          16       17        12
+#   failed check, first replayed issue   18       19        14
+#   replayed operation at its write-back 23       25        19
+#
+# With one way a half and a one-entry queue, a retract or tick commit is
+# never next to its own insert in the pipeline unless the two are replayed
+# back to back, so the masked pending candidate of one_way needs a replay.
 [tasks]
 one_way
 two_ways
@@ -20,8 +27,8 @@ one_way_queue2
 
 [options]
 mode cover
-one_way: depth 22
-two_ways: depth 22
+one_way: depth 27
+two_ways: depth 26
 one_way_queue2: depth 20
 timeout 900
 

@@ -118,18 +118,18 @@ module gsb_corr_dup_fv
     return key;
   endfunction
 
-  logic                         inserted_q   [TAGS];
-  logic                         used_q       [TAGS];
-  gsb_tbl_op_t                  tick_q       [TAGS];
-  logic                         full;
-  logic                         ready;
-  logic                         push;
-  corr_req_t                    req;
-  logic                         restart_q;
-  logic        [           3:0] short_ages_q;
-  logic        [DEADLINE_W-1:0] age_units;
-  logic                         gen0_seen_q;
-  logic                         gen1_seen_q;
+  logic                          inserted_q   [TAGS];
+  logic                          used_q       [TAGS];
+  gsb_tbl_op_t                   tick_q       [TAGS];
+  logic                          full;
+  logic                          ready;
+  logic                          push;
+  corr_req_t                     req;
+  logic                          restart_q;
+  logic        [            3:0] short_ages_q;
+  logic        [ DEADLINE_W-1:0] age_units;
+  logic                          gen0_seen_q;
+  logic                          gen1_seen_q;
   logic        [TICK_TIME_W-1:0] gen0_last_q;
   logic        [TICK_TIME_W-1:0] gen1_first_q;
 
@@ -273,13 +273,104 @@ module gsb_corr_dup_fv
   // --------------------------------------------------------------------------
 
   localparam int unsigned NSLOT = 2 * WAYS + CFG.stash_depth;
+  localparam int unsigned NA = tree_levels(NSLOT) + 2;
+  localparam int unsigned NWAY_SLOTS = 2 * WAYS;
+  localparam int unsigned SORT_BITS = REL_W + 1 + PORT_W;
+  localparam int unsigned SLOT_IDX_W = $clog2(NSLOT);
+  localparam int unsigned AHEAD_IDX_W = (NA > 1) ? $clog2(NA) : 1;
 
-  logic decide_takes_winner;
-  logic pending_wins;
+  logic             decide_takes_winner;
+  logic             pending_insert_wins;
+  logic             pending_commit_wins;
+  logic             pending_unwritten;
+  logic             stored_masked;
+  logic             pending_masked;
+  logic             first_replay_due_q;
+  logic [NSLOT-1:0] stored_mask_q;
+  logic [   NA-1:0] pending_mask_q;
 
-  assign decide_takes_winner = u_bank.decide_req.op.op inside {OP_LOOKUP, OP_ORDER_COMMIT, OP_TICK_COMMIT};
-  assign pending_wins = u_bank.decided && decide_takes_winner && u_bank.tree_found &&
-      (32'(u_bank.tree_index) >= NSLOT);
+  assign decide_takes_winner = u_bank.decided &&
+      (u_bank.decide_req.op.op inside {OP_LOOKUP, OP_ORDER_COMMIT, OP_TICK_COMMIT});
+
+  // Pending slots at the decision
+  always_comb begin
+    pending_insert_wins = 1'b0;
+    pending_commit_wins = 1'b0;
+    pending_unwritten   = 1'b0;
+    for (int v = 0; v < NA; v++) begin
+      if (decide_takes_winner && u_bank.pending_pick[v]) begin
+        if (u_bank.ahead_tick[v].pending) pending_insert_wins = 1'b1;
+        else pending_commit_wins = 1'b1;
+      end
+      if (decide_takes_winner && u_bank.decide_pending.candidate[v] && u_bank.pending_first[v] &&
+          !u_bank.written[v].added)
+        pending_unwritten = 1'b1;
+    end
+  end
+
+  // A second flag stage without masks shows whether a masked slot would have
+  // been a candidate. Its outputs are a cycle behind the masks, which are
+  // registered to match.
+  logic       [ NWAY_SLOTS-1:0] open_reclaim;
+  logic       [ NWAY_SLOTS-1:0] open_stale;
+  logic       [ NWAY_SLOTS-1:0] open_free;
+  logic       [      NSLOT-1:0] open_stored;
+  logic       [  SORT_BITS-1:0] open_stored_key      [NSLOT];
+  corr_tick_t                   open_stored_tick     [NSLOT];
+  logic       [         NA-1:0] open_pending;
+  logic       [  SORT_BITS-1:0] open_pending_key     [   NA];
+  logic       [         NA-1:0] open_not_after;
+  logic       [            2:0] open_fits            [   NA];
+  logic                         open_own_found;
+  logic       [ SLOT_IDX_W-1:0] open_own_index;
+  logic                         open_own_ahead_found;
+  logic       [AHEAD_IDX_W-1:0] open_own_ahead_index;
+
+  gsb_corr_flags #(
+      .CFG(CFG),
+      .NA (NA)
+  ) u_open_flags (
+      .clk              (clk),
+      .now64            (u_bank.now64),
+      .first_valid_gen  (first_valid_gen),
+      .read_group       (u_bank.stage_req_q[0].op.group),
+      .stash_entries    (u_bank.stash_next),
+      .rows             (u_bank.pipe_row_q[1]),
+      .op               (u_bank.stage_req_q[1].op),
+      .ahead_op         (u_bank.ahead_op),
+      .ahead_valid      (u_bank.ahead_valid),
+      .stored_mask      ('0),
+      .pending_mask     ('0),
+      .way_reclaim      (open_reclaim),
+      .way_stale        (open_stale),
+      .way_free         (open_free),
+      .stored_candidate (open_stored),
+      .stored_key       (open_stored_key),
+      .stored_tick      (open_stored_tick),
+      .pending_candidate(open_pending),
+      .pending_key      (open_pending_key),
+      .pending_not_after(open_not_after),
+      .pending_fits     (open_fits),
+      .own_found        (open_own_found),
+      .own_index        (open_own_index),
+      .own_ahead_found  (open_own_ahead_found),
+      .own_ahead_index  (open_own_ahead_index)
+  );
+
+  always_ff @(posedge clk) begin
+    stored_mask_q  <= u_bank.stage_valid_q[1] ? u_bank.stored_mask : '0;
+    pending_mask_q <= u_bank.stage_valid_q[1] ? u_bank.pending_mask : '0;
+  end
+
+  assign stored_masked  = (open_stored & stored_mask_q) != '0;
+  assign pending_masked = (open_pending & pending_mask_q) != '0;
+
+  // Armed by a failed check until the first replayed issue
+  always_ff @(posedge clk) begin
+    if (!rst_n) first_replay_due_q <= 1'b0;
+    else if (u_bank.flush) first_replay_due_q <= 1'b1;
+    else if (u_bank.issue && u_bank.replaying) first_replay_due_q <= 1'b0;
+  end
 
   // Order matched to a committed tick
   always_ff @(posedge clk) begin
@@ -291,19 +382,34 @@ module gsb_corr_dup_fv
     if (rst_n) cover (events.duplicate);
   end
 
-  // Pending insert wins the selection tree
+  // Pending insert wins
   always_ff @(posedge clk) begin
-    if (rst_n) cover (pending_wins && u_bank.tree_data.tick.pending);
+    if (rst_n) cover (pending_insert_wins);
   end
 
-  // Pending tick commit wins the selection tree
+  // Pending tick commit wins
   always_ff @(posedge clk) begin
-    if (rst_n) cover (pending_wins && !u_bank.tree_data.tick.pending);
+    if (rst_n) cover (pending_commit_wins);
+  end
+
+  // Masked stored candidate
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (stored_masked);
+  end
+
+  // Masked pending candidate
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (pending_masked);
+  end
+
+  // Pending slot left uncounted
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (pending_unwritten);
   end
 
   // Failed check, first replayed issue
   always_ff @(posedge clk) begin
-    if (rst_n) cover (u_bank.issue && u_bank.replaying);
+    if (rst_n) cover (u_bank.issue && u_bank.replaying && first_replay_due_q);
   end
 
   // Replayed operation at its write-back

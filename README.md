@@ -166,7 +166,7 @@ The known issues are listed below, each with its reason.
 | Map commits wait for the histogram scanner | A commit that changes a router or histogram map swaps banks, and is held while the quantile scanner reads the previous frozen bank, for up to one scan plus 64 core cycles (2,188 at the reduced size, 17,056 at full size), and, when it follows another map commit closely, also while the older generations of that swap drain. This misses the 64-cycle commit target of the requirements. Meeting it needs a bank that is always free for a map commit (a third bank of every histogram), which has not been built. |
 | CI past the half-hour aim | The last `.ci/run` took 3,262 s of wall time on eight cores beside other runs, 1,584 s of it in the test phase and 1,669 s in the mutants, and takes longer on fewer cores. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
-| Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 22 cycles, 17 with a two-entry queue, which do not reach the duplicate check of a replayed write-back, and assumes that generations follow SOF order, as they do unless a replica is set back. Sweeps are checked only in simulation. |
+| Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 21 cycles with one way a half, 22 with two ways and 16 with a two-entry queue. These hold a failed check and its first replayed issue but not the write-back of a replayed operation, nor with one way a masked pending slot. It assumes that generations follow SOF order, as they do unless a replica is set back. Sweeps are checked only in simulation. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router, and longer sequences are checked only in simulation. |
 | Intake stalls at the layout configuration | The four-entry bank queue of `GSB_CFG_LAYOUT` stalls the correlator intake one cycle per sweep in a one-bank burst (`corr_layout` run `burst`, a listed known failure). |
 | Frames in the first 54 ns after a SYNC are refused | The port refuses start characters in the port cycle in which it takes its SYNC and in the 20 after it, while the replica loads the core time. |
