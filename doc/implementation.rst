@@ -436,10 +436,10 @@ each cover task reaches every cover point. Every proof passes.
        queue (2 entries in a third task with 1 way), 3 ticks in flight
        over 4 keys
      - 21 (1 way), 22 (2 ways), 16 (two-entry queue)
-     - 1,294 s (1,005 s) for the three tasks in turn, of which the solver
-       took 408 s with one way, 731 s with two ways and 94 s with the
+     - 1,010 s (928 s) for the three tasks in turn, of which the solver
+       took 387 s with one way, 486 s with two ways and 72 s with the
        two-entry queue
-     - 358 s (237 s)
+     - 358 s (279 s)
    * - ``hist_no_lost_increment``
      - no lost histogram increment through forwarding and a bank swap
      - abc pdr
@@ -488,13 +488,13 @@ The bounds hold the first duplicate resolution, the failed check with its
 first replayed issue and every other cover point, except the masked pending
 candidate with one way and the write-back of a replayed operation in every
 task. The duplicate check of that write-back falls one step after the cover
-point (steps 24, 26 and 20). Near the bounds each step takes five to eight
-times as long as the one before, so one more step in any task would take the
-file past its time-out. Step 20 alone took 335 s with one way and
-step 21 took 622 s with two ways, against 50 s and 77 s for the step before,
-and step 15 took 90 s with the two-entry queue, whose step 16 did not finish
-in 6.5 minutes. The time-out of 3,000 s counts from the start of the file, so
-it covers the three tasks in turn.
+point (steps 24, 26 and 20). Near the bounds each step takes several times
+as long as the one before. Step 20 alone took 326 s with one way and
+step 21 took 416 s with two ways, against 39 s and 49 s for the step before,
+and step 15 took 69 s with the two-entry queue, against 2 s. Step 21 with one way did not
+finish in 24 minutes and step 16 with the two-entry queue in 14 minutes, and
+step 22 with two ways was not run. The time-out of 3,000 s counts from the
+start of the file, so it covers the three tasks in turn.
 
 One way a half is the smallest size at which two inserts of one key collide
 and a third tick goes to the stash. Two ways add a choice of free way. The

@@ -25,11 +25,12 @@
 # mask cover but the masked pending slot of one_way, and the failed check with
 # its first replayed issue (steps 18, 19 and 14). They do not hold the
 # write-back of a replayed operation (steps 23, 25 and 19) or its duplicate
-# check one step later. Near the bounds each step takes five to eight times
-# as long as the one before, so one more step in any task would take the
-# file past the timeout, which counts from the start of the file and so
-# covers the three tasks in turn. The sweeper first issues in cycle 64,
-# outside every bound.
+# check one step later. Near the bounds each step takes several times as
+# long as the one before. Step 21 of one_way did not finish in 24 minutes
+# and step 16 of one_way_queue2 in 14 minutes, and step 22 of two_ways was
+# not run. The timeout counts from the start of the file, so it covers the
+# three tasks in turn. The sweeper first issues in cycle 64, outside every
+# bound.
 #
 # Memories are mapped to flops so that a counterexample of abc converts to a
 # trace.
