@@ -114,6 +114,14 @@ ifneq ($(filter $(UNIT),$(PNR_WIDE_PINS)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 export CORE_ASPECT_RATIO = 1
+
+# The correlator bank's RAM tiles stand in two columns with their pins facing
+# the logic between them, on a die sized for that at about 50% utilization
+ifeq ($(UNIT),gsb_corr_bank)
+  export DIE_AREA            = 0 0 190.08 400.14
+  export CORE_AREA           = 2.16 2.16 187.92 397.98
+  export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/gsb_corr_bank_macros.tcl
+endif
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = $(or $(PNR_DENSITY_$(UNIT)),0.60)
 export MACRO_PLACE_HALO  = 2 2
