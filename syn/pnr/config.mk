@@ -97,11 +97,10 @@ PNR_UTIL_gsb_pnr_cls_match = 25
 PNR_UTIL_gsb_cls_key       = 25
 PNR_UTIL_gsb_cls_regs      = 9
 PNR_UTIL_gsb_port_asm      = 35
-# At the layout size the correlator bank's 16 RAM tiles are 64-word macros,
-# which hold its sub-arrays without padding. With the 256-word macros its
-# die outgrew the detailed router's memory at 45% and congested at 70%.
-PNR_UTIL_gsb_corr_bank     = 50
-export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),45)
+# The correlator bank's die is set below instead
+ifneq ($(UNIT),gsb_corr_bank)
+  export CORE_UTILIZATION = $(or $(PNR_UTIL_$(UNIT)),45)
+endif
 
 # The detailed router's memory grows with the core area, about half a GB per
 # 1,000 um2, so a die sized for its pins on one layer pair outgrows the
@@ -115,8 +114,11 @@ ifneq ($(filter $(UNIT),$(PNR_WIDE_PINS)),)
 endif
 export CORE_ASPECT_RATIO = 1
 
-# The correlator bank's RAM tiles stand in two columns with their pins facing
-# the logic between them, on a die sized for that at about 50% utilization
+# The correlator bank's 16 RAM tiles are 64-word macros at the layout size,
+# which hold its sub-arrays without padding. They stand in two columns with
+# their pins facing the logic between them, on a die of about 50%
+# utilization. With 256-word macros its die outgrew the detailed router's
+# memory at 45% and congested at 70%.
 ifeq ($(UNIT),gsb_corr_bank)
   export DIE_AREA            = 0 0 190.08 400.14
   export CORE_AREA           = 2.16 2.16 187.92 397.98
