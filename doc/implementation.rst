@@ -344,7 +344,7 @@ produce (``ignore_bins``). The ``late[1]`` and ``late[2]`` bins of
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 65 one-line RTL faults.
+The mutant table ``dv/mutants/mutants.tsv`` holds 73 one-line RTL faults.
 ``make mutants`` in the last ``.ci/run`` killed all 55 that it held then.
 Rows M044 to M060 were also run alone (``dv/mutants/run.sh <id>``), and each
 was killed.
@@ -352,37 +352,84 @@ was killed.
 Rows M061 to M070 fault the bank pipeline, in which every operation on one
 bucket pair issues each cycle. They were run alone with two job slots,
 together with the older bank rows M031, M050 and M051, whose lines have moved
-since they were drawn. All 13 were killed. The run that kills each new row is
-listed below, with the time from the copy to the verdict.
+since they were drawn. All 13 were killed. The run that kills each row still
+in the table is listed below, with the time from the copy to the verdict.
 
 =====  ================================================  ============================  ========
 Row    Fault                                             Killing run                   Time (s)
 =====  ================================================  ============================  ========
 M061   no insert or tick commit ahead gives a pending    ``corr_table/one_key_mixed``  206
        slot
-M062   place check ignored at the decision               ``corr_table/alias``          212
-M063   presence check ignored at the decision            ``corr_table/directed_b``     198
 M064   way filled after the read counted as free         ``corr_table/one_key_mixed``  203
 M065   way filled after the read still reclaimed         ``corr_table/refill``         200
 M066   replay issued without the hold rule               ``corr_table/failed_insert``  209
 M067   write-back in the cycle after the read not taken  ``corr_table/stream``         204
        with the read
-M068   own entry written by the insert ahead ignored     ``corr_table/one_key_mixed``  213
 M069   BANK_OPS counts replayed operations               ``corr_table/failed_insert``  221
-M070   stash snapshot taken before the writes of the     ``corr_table/stash_commit``   279
-       cycle after the read
 =====  ================================================  ============================  ========
 
-M062, M065, M066, M069 and M070 survived every earlier run of ``corr_table``,
-and ``corr_full`` and the top-level tests were not run against them. The runs
-``alias``, ``refill``, ``failed_insert`` and ``stash_commit`` were added for
-them (section "Unit runs for specification figures" of the top-level test
-plan). Under M070 the order commit of the stash case is issued again every 13
-core cycles without end, because it finds a PENDING candidate each time, and
-the testbench time does not move in that case. The 20,000,000-cycle watchdog
-of the other correlator runs cannot fire within the 300 s CPU-time limit
-(``directed_d`` runs about 13,000 core cycles per second), so only the tighter
-watchdog of ``stash_commit`` turns the hang into a failure.
+M065, M066 and M069 survived every earlier run of ``corr_table``, and
+``corr_full`` and the top-level tests were not run against them. The runs
+``refill`` and ``failed_insert`` were added for them (section "Unit runs for
+specification figures" of the top-level test plan). The run ``stash_commit``
+was added for the stash snapshot taken before the writes of the cycle after
+the read (now M082). Under that fault the order commit of the stash case is
+issued again every 13 core cycles without end, because it finds a PENDING
+candidate each time, and the testbench time does not move in that case. The
+20,000,000-cycle watchdog of the other correlator runs cannot fire within the
+300 s CPU-time limit (``directed_d`` runs about 13,000 core cycles per
+second), so only the tighter watchdog of ``stash_commit`` turns the hang into
+a failure.
+
+Once each retract and tick commit ahead masks its own entry at the flag
+stage and a pending slot counts only when its tick is written, rows M062,
+M063, M068 and M070 lost their lines and were moved to
+``dv/mutants/removed.tsv``. M081 and M082 apply the faults of M068 and M070
+again on the rewritten lines. Rows M071 to M080 fault the new logic. They
+were run alone with two job slots on a machine shared with other builds, so
+each time below includes a build of about 460 s and the whole ``corr_table``
+test where no earlier run was known to kill the row.
+
+=====  ================================================  ============================  ========
+Row    Fault                                             Killing run                   Time (s)
+=====  ================================================  ============================  ========
+M071   stored own entry of an operation ahead not        none                          1,219
+       masked
+M072   pending own entry of an operation ahead not       none                          1,215
+       masked
+M073   mask takes the place written one cycle after      ``corr_table/one_tick4``      685
+       the insert
+M074   left ways masked without a shared bucket          ``corr_table/stream``         551
+M075   pending slot counted without its tick written     ``corr_table/failed_insert``  760
+M076   pending slot counted where its key does not fit   ``corr_table/alias``          692
+M077   pending slot counted only with no stored          ``corr_table/key_random1``    828
+       candidate
+M078   nearest counted pending slot wins, not the        ``corr_table/key_random2``    792
+       earliest
+M079   expected tick of a pending winner taken from      none                          1,021
+       the nearest write-back
+M080   no replayed operation holds its buckets           none                          994
+=====  ================================================  ============================  ========
+
+M071, M072, M079 and M080 passed every run of ``corr_table`` and
+``corr_mut_merge_wait``. Each of them only adds replays. The operation that
+fails its check is issued again and then decides as serial execution does,
+so no sample or counter changes. No run has such a failure often enough to
+exceed the intake wait of 20 core cycles, or a second failure among the
+replayed operations, which assertion ``a_replay_never_fails`` would stop.
+Every run prints the same figures under M072 and M080 as without them. Under
+M071 (``directed_d``) and M079 (``directed_d``, ``directed_e`` and
+``tag_gap``) only the final ``BANK_OPS`` of every bank is one higher. That is
+one more sweep, since the run ran longer after a replay, and the directed
+runs do not check these totals. A ``one_key_mixed`` run in which
+every tick has a bad FCS stops M071 on ``a_replay_never_fails`` and leaves
+the intake waits of the unmutated design at 0 cycles. That run is not in the
+list, because its count checks assume good ticks.
+
+The older correlator rows M027, M029, M031, M032, M033, M050, M051, M061,
+M064, M065, M067 and M069 have not been run since this change. M027 and M032
+were drawn on two equal lines of the ring that are now one, so both apply
+the same fault.
 
 Formal proofs
 =============
