@@ -352,8 +352,10 @@ was killed.
 Rows M061 to M070 fault the bank pipeline, in which every operation on one
 bucket pair issues each cycle. They were run alone with two job slots,
 together with the older bank rows M031, M050 and M051, whose lines have moved
-since they were drawn. All 13 were killed. The run that kills each row still
-in the table is listed below, with the time from the copy to the verdict.
+since they were drawn. All 13 were killed. The run that killed each row
+still in the table is listed below, with the time from the copy to the
+verdict. M066 is left out, because the present bank no longer fails by it
+(see below).
 
 =====  ================================================  ============================  ========
 Row    Fault                                             Killing run                   Time (s)
@@ -362,7 +364,6 @@ M061   no insert or tick commit ahead gives a pending    ``corr_table/one_key_mi
        slot
 M064   way filled after the read counted as free         ``corr_table/one_key_mixed``  203
 M065   way filled after the read still reclaimed         ``corr_table/refill``         200
-M066   replay issued without the hold rule               ``corr_table/failed_insert``  209
 M067   write-back in the cycle after the read not taken  ``corr_table/stream``         204
        with the read
 M069   BANK_OPS counts replayed operations               ``corr_table/failed_insert``  221
@@ -386,9 +387,9 @@ stage and a pending slot counts only when its tick is written, rows M062,
 M063, M068 and M070 lost their lines and were moved to
 ``dv/mutants/removed.tsv``. M081 and M082 apply the faults of M068 and M070
 again on the rewritten lines. Rows M071 to M080 fault the new logic. They
-were run alone with two job slots on a machine shared with other builds, so
-each time below includes a build of about 460 s and the whole ``corr_table``
-test where no earlier run was known to kill the row.
+and M081 were run alone with two job slots on a machine shared with other
+builds, so each time below includes a build of 370 s to 530 s and the whole
+``corr_table`` test where no earlier run was known to kill the row.
 
 =====  ================================================  ============================  ========
 Row    Fault                                             Killing run                   Time (s)
@@ -409,6 +410,7 @@ M078   nearest counted pending slot wins, not the        ``corr_table/key_random
 M079   expected tick of a pending winner taken from      none                          1,021
        the nearest write-back
 M080   no replayed operation holds its buckets           none                          994
+M081   own entry written by the insert ahead ignored     ``corr_table/stream``         416
 =====  ================================================  ============================  ========
 
 M071, M072, M079 and M080 passed every run of ``corr_table`` and
@@ -421,15 +423,18 @@ Every run prints the same figures under M072 and M080 as without them. Under
 M071 (``directed_d``) and M079 (``directed_d``, ``directed_e`` and
 ``tag_gap``) only the final ``BANK_OPS`` of every bank is one higher. That is
 one more sweep, since the run ran longer after a replay, and the directed
-runs do not check these totals. A ``one_key_mixed`` run in which
-every tick has a bad FCS stops M071 on ``a_replay_never_fails`` and leaves
-the intake waits of the unmutated design at 0 cycles. That run is not in the
+runs do not check these totals. A ``one_key_mixed`` run in which every tick
+has a bad FCS stops M071 on ``a_replay_never_fails`` and leaves the intake
+waits of the unmutated design at 0 cycles. That run is not in the
 list, because its count checks assume good ticks.
 
-The older correlator rows M027, M029, M031, M032, M033, M050, M051, M061,
-M064, M065, M067 and M069 have not been run since this change. M027 and M032
-were drawn on two equal lines of the ring that are now one, so both apply
-the same fault.
+M066 (replay issued without the hold rule) was run again. Its former killing
+run ``failed_insert`` no longer kills it, because a failed insert no longer
+makes a check fail, and it passed every ``corr_table`` run. Its
+``corr_mut_merge_wait`` run was not finished. M082 and the older correlator
+rows M027, M029, M031, M032, M033, M050, M051, M061, M064, M065, M067 and
+M069 have not been run since this change. M027 and M032 were drawn on two
+equal lines of the ring that are now one, so both apply the same fault.
 
 Formal proofs
 =============
