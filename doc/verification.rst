@@ -1434,6 +1434,58 @@ corr_table/key_random1    constrained-random bursts of 24 to 120 frames, each on
                           unless it reaches every corner case listed below.
                           Run ``key_random2`` has another seed, and
                           ``corr_full/key_random`` the full size
+corr_table/bad_ticks_a    1,000 back-to-back 64-byte ticks of one key with a bad FCS
+                          on each of ports 0 and 1, 13.44 ns apart, and 1,000 orders
+                          of the key on port 4 from 4 ns after the first tick. Run
+                          ``bad_ticks_b`` has 2,000 bad ticks on port 0 and 2,000
+                          orders on each of ports 4 and 5, and ``bad_ticks8`` eight
+                          rounds of 250 frames a port on two feed and two order
+                          ports, each on a new key with its order offset stepped
+                          across the tick period. Run ``bad_ticks1`` repeats
+                          ``bad_ticks8`` with one feed and one order port. Every
+                          tick must count in RETRACTS and every order as unmatched,
+                          with no sample and no descriptor or verdict waiting more
+                          than 20 core cycles at the intake. WAITS is checked as
+                          described below. ``corr_full`` has ``bad_ticks_a`` and
+                          ``bad_ticks_b``
+corr_table/full_pair      the bucket pair of a key and the stash of its bank are
+                          filled with ticks of the key, one per 64 ns under an age
+                          limit of 0, so that none is a copy of another and none is
+                          a candidate a unit later. Ticks of the key then follow at
+                          line rate on ports 0 and 1 with orders on port 4 (ports 4
+                          and 5 in ``full_pair2``), ending three units before the
+                          first filler can be reclaimed. Every insert of the burst
+                          fails, so TABLE_FULL must count every burst tick and every
+                          order must be unmatched. Four rounds step the order
+                          offset, and samples, counters, BANK_OPS and intake waits
+                          are checked as for ``one_key``. ``corr_full`` has
+                          ``full_pair``
+corr_table/late_copy      a 1,005-byte tick of port 0 and five 64-byte copies of
+                          port 1 that commit before it, under an age limit of 3
+                          units. Orders of port 4 at line rate wait for the long
+                          tick and take its sample, two orders of port 6 take theirs
+                          from the first short copy while the long tick is past its
+                          deadline, and a 1,024-byte order of port 5 is looked up
+                          around the long tick's commit, which frees that copy, and
+                          counts as unmatched. Every order verdict lies at least 32
+                          core cycles from the long tick's. Sixteen rounds step the
+                          lookup of port 5 across 64 ns. DUPLICATES must count five
+                          a round, some lookup of port 5 must fall within 8 core
+                          cycles of the long tick's verdict, and samples, counters,
+                          BANK_OPS and intake waits are checked as for ``one_key``.
+                          ``corr_full`` has ``late_copy``
+corr_table/line_random1   constrained-random rounds on three keys of one bucket
+                          pair, drawn with ``randomize()`` on the items
+                          ``line_round_item`` and ``line_frame_item``. A round is
+                          one of the patterns of ``bad_ticks``, ``full_pair`` or
+                          ``late_copy``, or a mixed round of 8 to 31 frames a port
+                          with 10% to 60% of the ticks bad, on one or two feed ports
+                          and one or two order ports at line rate. In a quarter of
+                          the rounds each order follows a tick of a feed port by
+                          less than 1 ns. Samples, counters and BANK_OPS are checked
+                          as for ``bad_ticks_a``, intake waits as for ``one_key``,
+                          and the run fails unless it reaches every corner case
+                          listed below. ``corr_full/line_random`` has 24 rounds
 ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
                           clear and their commit is accepted within 64 cycles
                           while the scanner is busy, a write of its own value to
@@ -1688,6 +1740,52 @@ lookup behind its insert       a lookup that waits on a tick inserted at most
 port tie                       an earliest candidate chosen by port between two
                                entries of the same tick time and state
 =============================  =================================================
+
+The line-rate runs ``bad_ticks_a`` to ``line_random1`` send every
+descriptor and verdict at its time, with no hold, and the model applies each
+when the intake takes it. Their patterns keep every outcome independent of
+how soon the core applies either lane. A mixed round lasts less than the age
+limit of its group, so every tick of a key in it is a copy of the first, and
+every tick is 64 bytes long, so each tick commit meets its copies in SOF
+order. Only the full-pair rounds fill the table.
+
+In ``bad_ticks_a`` to ``bad_ticks1`` and ``line_random1`` a lookup can be
+taken within a few core cycles of the verdict of a tick of its key, so the
+stimulus does not fix whether the lookup, or the order commit after it,
+finds that tick PENDING. WAITS is then checked by its parts. The bank's
+BANK_OPS less its sweeps and less the model's table operations gives the
+order commits that the core issued beyond the model's. Added to the model's
+order commits that waited, they give the order commits that found a PENDING
+candidate, which must not be negative, and the rest of WAITS must lie
+between zero and the number of lookups into the bank. The other banks'
+BANK_OPS and every other counter and sample must equal the model's.
+
+Each line-rate run also fails unless its rounds reach what they are built
+for: a lookup within 8 core cycles after a bad verdict of its key
+(``bad_ticks``), a failed insert for every good burst tick in the model
+(``full_pair``) and one late copy a round (``late_copy``). Run
+``line_random1`` counts the corner cases below as the model meets them, and
+it fails unless every one occurs.
+
+==============================  =================================================
+Corner case                     Event
+==============================  =================================================
+lookup behind a bad verdict     a lookup taken within 8 core cycles after the
+                                verdict of a bad tick of its key with a SOF not
+                                after its own
+order behind a retract          an order commit issued again by the retract of
+                                the tick it waited for
+lookup behind a failed insert   a lookup at most four descriptors behind an
+                                insert of its key that found no room
+table full                      a tick commit whose insert found no room
+late copy                       a tick commit that frees the VALID copy of a
+                                later SOF
+lookup beside a late copy       a 1,024-byte order looked up within 8 core
+                                cycles of the verdict of the long tick that
+                                frees its candidate
+duplicate in SOF order          a tick commit freed as a copy of an earlier
+                                VALID tick
+==============================  =================================================
 
 Layout configuration
 ====================

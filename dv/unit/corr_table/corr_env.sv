@@ -998,6 +998,15 @@ module corr_env
       fail($sformatf("%s: %0d expected samples missing", where, expected_count));
   endtask
 
+  // Set by a line-rate run in which a lookup can meet the verdict of a tick
+  // of its key within a few cycles, so WAITS is not fixed by the stimulus.
+  // WAITS is then checked against the lookups of the run's bank and the
+  // order commits that BANK_OPS shows were issued again.
+  bit        waits_free = 0;
+  int        free_bank = 0;
+  int        free_lookups = 0;
+  bit [31:0] waits_read;
+
   task automatic check_counters(string where);
     bit [31:0] v;
     bit [31:0] want[8];
@@ -1026,7 +1035,9 @@ module corr_env
     // Every repeat of a spinning order commit finds its tick PENDING again
     reg_read(R_UNMATCHED + 16'(4 * 7), v);
     spin_extra = longint'(v) - longint'(c_wait);
-    if (spin_count == 0 && spin_extra != 0) begin
+    if (waits_free) begin
+      waits_read = v;
+    end else if (spin_count == 0 && spin_extra != 0) begin
       fail($sformatf("%s: counter waits = %0d, model %0d", where, v, c_wait));
     end else if (spin_count != 0 && (spin_extra < spin_count || spin_extra > spin_limit())) begin
       fail($sformatf("%s: counter waits = %0d, model %0d plus %0d to %0d repeats", where, v, c_wait,
@@ -1055,22 +1066,40 @@ module corr_env
     bit [31:0] ops[NB];
     bit [31:0] cycles;
     longint sweeps;
+    int reference;
     settle();
     do @(posedge clk); while (int'(u_dut.g_bank[0].u_bank.sweep_timer_q) != 1);
     for (int b = 0; b < NB; b++) reg_read(R_OPS + 16'(8 * b), ops[b]);
     reg_read(R_CYCLES, cycles);
     // The repeats of a spinning order commit are operations of its bank
     if (spin_count != 0) m_ops[spin_bank] += 32'(spin_extra);
-    sweeps = longint'(ops[0]) - longint'(m_ops[0]);
+    reference = waits_free ? (free_bank + 1) % NB : 0;
+    sweeps = longint'(ops[reference]) - longint'(m_ops[reference]);
     for (int b = 0; b < NB; b++) begin
       $display("%s: bank %0d issued %0d operations, model %0d table operations and %0d sweeps",
                where, b, ops[b], m_ops[b], sweeps);
-      if (longint'(ops[b]) - longint'(m_ops[b]) != sweeps)
+      if (waits_free && b == free_bank) check_free_waits(where, ops[b], sweeps);
+      else if (longint'(ops[b]) - longint'(m_ops[b]) != sweeps)
         fail($sformatf("%s: bank %0d issued %0d operations, want %0d", where, b, ops[b],
                        longint'(m_ops[b]) + sweeps));
     end
     if (sweeps < longint'(cycles / 64) - 1 || sweeps > longint'(cycles / 64) + 1)
       fail($sformatf("%s: %0d sweeps in %0d core cycles", where, sweeps, cycles));
+  endtask
+
+  // Order commits issued again are those that found their earliest
+  // candidate PENDING, and the rest of WAITS are lookups of the bank
+  task automatic check_free_waits(string where, bit [31:0] ops, longint sweeps);
+    longint extra, commits, lookups;
+    extra   = longint'(ops) - sweeps - longint'(m_ops[free_bank]);
+    commits = longint'(c_wait) - longint'(c_lookup_wait) + extra;
+    lookups = longint'(waits_read) - commits;
+    $display("%s: WAITS %0d, model %0d, of which %0d order commits and %0d of %0d lookups", where,
+             waits_read, c_wait, commits, lookups, free_lookups);
+    if (commits < 0 || lookups < 0 || lookups > longint'(free_lookups))
+      fail($sformatf(
+           "%s: WAITS %0d does not fit %0d order commits issued again and %0d lookups", where,
+           waits_read, commits, free_lookups));
   endtask
 
   // --------------------------------------------------------------------------
@@ -1309,7 +1338,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 47;
+  localparam int NUM_CASES = 51;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1359,7 +1388,11 @@ module corr_env
         "orders behind failed inserts",
         "aliasing orders behind ticks placed right",
         "ticks into reclaimable ways",
-        "same key random"
+        "same key random",
+        "bad ticks and orders of one key at line rate",
+        "ticks and orders of one key on a full bucket pair",
+        "later copies committed first",
+        "line-rate random rounds on one bucket pair"
     };
     return names[c];
   endfunction
@@ -2826,6 +2859,7 @@ module corr_env
   endtask
 
   `include "corr_stress.svh"
+  `include "corr_line.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -2868,6 +2902,14 @@ module corr_env
       plan.push_back(42);
     end else if (test == "same_key_random") begin
       plan.push_back(46);
+    end else if (test == "bad_ticks") begin
+      plan.push_back(47);
+    end else if (test == "full_pair") begin
+      plan.push_back(48);
+    end else if (test == "late_copy") begin
+      plan.push_back(49);
+    end else if (test == "line_random") begin
+      plan.push_back(50);
     end else if (test == "reset") begin
       // stream aborted by a core reset, then a directed case on the fresh core
       abort_after = 3000;
@@ -2933,6 +2975,19 @@ module corr_env
         if (!$value$plusargs("bursts=%d", bursts)) bursts = 40;
         same_key_random(bursts);
         ops_checked = 1;
+      end else if (c >= 47 && c <= 50) begin
+        int per_port, feeds, order_ports, rounds;
+        if (!$value$plusargs("per_port=%d", per_port)) per_port = 1000;
+        if (!$value$plusargs("feeds=%d", feeds)) feeds = 2;
+        if (!$value$plusargs("order_ports=%d", order_ports)) order_ports = 1;
+        if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
+        case (c)
+          47: bad_ticks_run(per_port, feeds, order_ports, rounds);
+          48: full_pair_run(feeds, order_ports, rounds);
+          49: late_copy_run(rounds);
+          default: line_random_run(rounds);
+        endcase
+        ops_checked = 1;
       end else if (c == 23) begin
         counter_high_word();
       end else if (c == 16) begin
@@ -2948,8 +3003,16 @@ module corr_env
       end
       check_counters(case_name(c));
       if (ops_checked) check_bank_ops(case_name(c));
+
+      // The model's WAITS is not the core's after a line-rate run, so the
+      // cases after it count from a clear
+      if (waits_free) begin
+        reg_write(R_CONTROL, 32'd1);
+        zero_counts();
+      end
       ops_checked   = 0;
       marks_modeled = 0;
+      waits_free    = 0;
     end
 
     if (busy_slot != '0) fail("busy_slot set at the end");

@@ -317,6 +317,11 @@ int stress_verdict_after = 16;
 int stress_port_spacing = 4;
 longint port_verdict_at[NP];
 
+// Set by the line-rate runs, which send every frame at its time with no
+// hold or spacing. The lag of the latest descriptor is kept for them.
+bit line_free = 0;
+longint unsigned line_late_max;
+
 // Orders released together reach the table one after another, so each
 // released order extends the hold on its key by this many cycles
 localparam int RELEASE_SPACING = 8;
@@ -565,7 +570,7 @@ function automatic int pick_desc();
     i = port_frames[p][next_desc[p]];
     if (sched[i].desc16 > now16) continue;
     if (best >= 0 && sched[best].desc16 <= sched[i].desc16) continue;
-    hold = desc_hold(i);
+    hold = line_free ? HOLD_NONE : desc_hold(i);
     if (hold != HOLD_NONE) begin
       if (sched[i].held == 0) begin
         sched[i].held = hold;
@@ -587,10 +592,12 @@ function automatic int pick_verdict();
     if (next_verdict[p] >= port_frames[p].size()) continue;
     i = port_frames[p][next_verdict[p]];
     if (!sched[i].desc_sent || sched[i].verdict16 > now16) continue;
-    if (longint'(cycle) - sched[i].desc_cycle < longint'(stress_verdict_after)) continue;
-    if (longint'(cycle) - port_verdict_at[p] < longint'(stress_port_spacing)) continue;
+    if (!line_free) begin
+      if (longint'(cycle) - sched[i].desc_cycle < longint'(stress_verdict_after)) continue;
+      if (longint'(cycle) - port_verdict_at[p] < longint'(stress_port_spacing)) continue;
+    end
     if (best >= 0 && sched[best].verdict16 <= sched[i].verdict16) continue;
-    hold = verdict_hold(i);
+    hold = line_free ? HOLD_NONE : verdict_hold(i);
     if (hold != HOLD_NONE) begin
       if (sched[i].held == 0) begin
         sched[i].held = hold;
@@ -668,11 +675,14 @@ task automatic stress_drive(output int stalls);
           @(posedge clk);
         end
         if (waited > desc_wait_max) desc_wait_max = waited;
+        if (line_free) line_note_wait(0, waited);
         f = model_desc(e.is_order, e.port, sched[i].tag, e.key, e.group, e.sof16, 0, 1);
         desc_in_flight = -1;
         sched[i].desc_sent = 1;
         sched[i].desc_cycle = longint'(cycle);
         desc_number++;
+        if (now16 - e.desc16 > line_late_max) line_late_max = now16 - e.desc16;
+        if (line_free) line_note_desc(i, f);
         if (e.is_order) begin
           wait_notes[e.key].push_back('{cycle: longint'(cycle), waits: f.lk_wait, port: f.lk_port,
                                           tag: f.lk_tag, t16: f.lk_t16});
@@ -713,9 +723,11 @@ task automatic stress_drive(output int stalls);
           waited++;
         end while (!vrd_ready);
         if (waited > vrd_wait_max) vrd_wait_max = waited;
+        if (line_free) line_note_wait(1, waited);
         verdict_port = e.port;
         verdict_tag  = e.tag;
         model_verdict(e.port, e.tag, e.good);
+        if (line_free) line_note_verdict(i);
         verdict_port = -1;
         verdict_in_flight = -1;
         if (!e.is_order) tick_verdict_at[{e.key, 32'(e.sof16)}] = longint'(cycle);
