@@ -1482,10 +1482,12 @@ corr_table/line_random1   constrained-random rounds on three keys of one bucket
                           with 10% to 60% of the ticks bad, on one or two feed ports
                           and one or two order ports at line rate. In a quarter of
                           the rounds each order follows a tick of a feed port by
-                          less than 1 ns. Samples, counters and BANK_OPS are checked
-                          as for ``bad_ticks_a``, intake waits as for ``one_key``,
-                          and the run fails unless it reaches every corner case
-                          listed below. ``corr_full/line_random`` has 24 rounds
+                          less than 1 ns, and a quarter of the late-copy rounds have
+                          a bad long tick, whose retract releases the orders that
+                          wait for it. Samples, counters and BANK_OPS are checked as
+                          for ``bad_ticks_a``, intake waits as for ``one_key``, and
+                          the run fails unless it reaches every corner case listed
+                          below. ``corr_full/line_random`` has 24 rounds
 ctrl_commit               threshold and quantile fraction writes leave MAP_DIRTY
                           clear and their commit is accepted within 64 cycles
                           while the scanner is busy, a write of its own value to

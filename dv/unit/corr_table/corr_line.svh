@@ -27,6 +27,7 @@ class line_round_item;
   rand bit [ 9:0] cross16;
   rand bit [ 3:0] long_extra;
   rand bit [ 1:0] close;
+  rand bit [ 1:0] long_roll;
 
   constraint c_shape {
     feeds inside {[1 : 2]};
@@ -191,8 +192,9 @@ endfunction
 // two orders of port 6 early in unit u + 4 take S1's, a long order of port 5
 // in unit u + 5 is looked up around L's commit and counts as unmatched, and
 // orders of port 4 from unit u + 6 find nothing. Every order verdict lies at
-// least 32 core cycles from L's, so each outcome is fixed.
-function automatic longint unsigned copy_round(int key_index, int long_length,
+// least 32 core cycles from L's, so each outcome is fixed. A bad L frees
+// nothing, and the orders waiting for it are released by its retract.
+function automatic longint unsigned copy_round(int key_index, int long_length, bit long_good,
                                                longint unsigned offset16,
                                                longint unsigned cross16,
                                                longint unsigned base);
@@ -201,7 +203,7 @@ function automatic longint unsigned copy_round(int key_index, int long_length,
   key = line_pool[key_index];
   u = unit_after(base);
   s0 = u + UNIT16 - 64;
-  line_add(0, 0, key, GROUP_COPY, s0, long_length, 1);
+  line_add(0, 0, key, GROUP_COPY, s0, long_length, long_good);
   for (t = u + 2 * UNIT16 + 16; t < u + 3 * UNIT16 + 800; t += FRAME16)
     line_add(0, 1, key, GROUP_COPY, t, 64, 1);
 
@@ -260,7 +262,7 @@ function automatic void line_note_verdict(int i);
     bad_verdict_at[e.key] = longint'(cycle);
     bad_sof16[e.key] = e.sof16;
   end
-  if (e.length > 128) begin
+  if (e.length > 128 && e.good) begin
     long_verdict_at = longint'(cycle);
     if (long_verdict_at - long_desc_at <= LINE_NEAR) cover_cross++;
   end
@@ -321,9 +323,18 @@ task automatic line_round(string where, int round);
   line_clear();
 endtask
 
-// Reclaim of every entry the round left
-task automatic line_idle();
-  idle_time(12 * US16);
+// Time moves past the reclaim of every entry the round left. An insert
+// treats a reclaimable way as empty, so only a round that fills the pair
+// waits for a sweep pass, which also frees the stash.
+task automatic line_idle(bit sweep_pass);
+  if (sweep_pass) begin
+    idle_time(12 * US16);
+  end else begin
+    settle();
+    advance_to(now16 + 12 * US16);
+    m_reclaim();
+    repeat (200) @(posedge clk);
+  end
 endtask
 
 task automatic line_finish(string where, int rounds);
@@ -378,7 +389,7 @@ task automatic full_pair_run(int feeds, int order_ports, int rounds);
     t = full_round(1, 0, feeds, order_ports, (64 + longint'(r) * FRAME16 / longint'(rounds)) %
                    FRAME16, 0, now16 + 200 * NS16);
     line_round("full pair", r);
-    line_idle();
+    line_idle(1);
   end
   line_finish("full pair", rounds);
   if (c_full != 32'(line_burst_good))
@@ -392,10 +403,10 @@ task automatic late_copy_run(int rounds);
   line_start();
   for (int r = 0; r < rounds; r++) begin
     line_new_pool();
-    void'(copy_round(0, LINE_LONG, longint'(r) * 53 % FRAME16, longint'(r) * UNIT16 / longint'(rounds),
-                     now16 + 200 * NS16));
+    void'(copy_round(0, LINE_LONG, 1, longint'(r) * 53 % FRAME16,
+                     longint'(r) * UNIT16 / longint'(rounds), now16 + 200 * NS16));
     line_round("late copy", r);
-    line_idle();
+    line_idle(0);
   end
   line_finish("late copy", rounds);
   if (cover_late_copy != 32'(rounds))
@@ -417,6 +428,7 @@ task automatic line_random_run(int rounds);
     longint unsigned t;
     if (round.randomize() == 0) fail_now("round item did not randomize");
     kinds[round.kind]++;
+    if (round.kind == ROUND_FULL) line_idle(1);
     t = now16 + 200 * NS16;
     case (round.kind)
       ROUND_BAD, ROUND_MIXED:
@@ -425,14 +437,15 @@ task automatic line_random_run(int rounds);
                         int'(round.bad_percent), t));
       ROUND_COPY:
       void'(copy_round(int'(round.key_first), LINE_LONG + int'(round.long_extra),
-                       longint'(round.offset16), longint'(round.cross16), t));
+                       round.long_roll != 0, longint'(round.offset16), longint'(round.cross16),
+                       t));
       default:
       void'(full_round(int'(round.keys), int'(round.key_first), int'(round.feeds),
                        int'(round.order_ports), longint'(round.offset16),
                        int'(round.bad_percent), t));
     endcase
     line_round($sformatf("line random %s", names[round.kind]), r);
-    if (round.kind != ROUND_BAD) line_idle();
+    if (round.kind != ROUND_BAD) line_idle(0);
   end
   line_finish("line random", rounds);
   $display("line random: %0d bad, %0d mixed, %0d copy and %0d full rounds", kinds[0], kinds[1],
