@@ -140,6 +140,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Ticks for one key at line rate, 64-byte frames on one port and then two, and on four ports | nothing lost | 2,128 and 2,000 ticks received, DUPLICATES 2,127 and 1,999, record FIFO peak 3 of 128, 0 ingress overruns, also at full size | `make test` (`top_sys` runs `one_tick_rate`, `one_tick_four`, `top_full` run `one_tick_rate`) |
 | Bad ticks of one key at line rate beside orders of that key, 64-byte frames (two tick ports and one order port, one tick port and two order ports, one of each at eight offsets) | nothing lost | 0 ingress overruns, every tick retracted and every order unmatched, record FIFO peak 3 of 128, also at full size | `make test` (`top_sys` and `top_full` runs `bad_ticks_a`, `bad_ticks_b`, `bad_ticks_offsets`) |
 | Ticks of one key at line rate into a full bucket pair and stash, with orders of that key | nothing lost | TABLE_FULL 160, DUPLICATES 11, 0 ingress overruns | `make test` (`top_sys` run `full_pair_ticks`) |
+| Correlator alone, bad ticks, full bucket pairs and constrained-random rounds of one key at line rate with orders of that key | nothing lost, intake waits within 20 cycles | longest intake wait 0 cycles, every counter and sample as the model gives, also at full size | `make test` (`corr_table` runs `bad_ticks_a`, `bad_ticks_b`, `bad_ticks8`, `full_pair`, `full_pair2`, `line_random1`, `corr_full` runs `bad_ticks_a`, `bad_ticks_b`, `full_pair`, `line_random`) |
 | Full-size table, ticks for one key at line rate on four ports | nothing lost, intake waits within 20 cycles | DUPLICATES 1,999 of 2,000 ticks, longest intake wait 0 cycles | `make test` (`corr_full` run `one_tick4`) |
 | Full-size top level, eight ports at line rate, 100 us age limit | nothing lost | 35,712 frames, 0 table full, 0 ingress overruns (earlier RTL) | `make full_long` |
 | DMA at one record every two cycles, 1 us memory latency | no drop | 0 dropped, 31 bursts outstanding at peak | `make test` (`dma`, `top_dma`) |
