@@ -123,6 +123,9 @@ ifeq ($(UNIT),gsb_corr_bank)
   export DIE_AREA            = 0 0 190.08 400.14
   export CORE_AREA           = 2.16 2.16 187.92 397.98
   export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/gsb_corr_bank_macros.tcl
+  # Ports on the left and right edges would pull their cells in behind the
+  # tile columns, where no row is free
+  export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
 endif
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = $(or $(PNR_DENSITY_$(UNIT)),0.60)
