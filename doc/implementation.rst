@@ -1369,15 +1369,10 @@ the RAMs, and placement legalization moved them off the macros, which
 lengthened the leaf nets. An obstruction-aware tree with a buffer beside each
 RAM clock pin has not been tried.
 
-The correlator bank (``gsb_corr_bank``) failed twice on 256-word RAM tiles,
-in detailed routing for memory and in global routing for congestion. Section
-8.4 gives both attempts with their figures. Those tiles were three quarters
-empty at the layout size. The RAM wrapper now places an array of at most 64
-words on ``fakeram7_64x256``, which cuts the bank's 16 tiles from 44,688 to
-24,898 um2. A layout on the smaller tiles at 50% utilization (80,480 cells,
-72,798 um2 of core) met timing after clock-tree synthesis, at +410.9 ps of
-setup (WC) and +15.0 ps of hold (BC), and was stopped at the start of global
-routing. Its routability is therefore not yet known.
+The correlator bank (``gsb_corr_bank``) has not been laid out. Its detailed
+routing outgrows the machine's memory in the first pass, on 256-word RAM tiles
+and on 64-word ones alike, although global routing ends without overflow and
+with positive slack. Section 8.4 gives the four attempts with their figures.
 
 Sub-module layouts
 ------------------
@@ -1465,9 +1460,10 @@ index that each compares.
 
 The ring row predates the tick marks, which give each ring a further RAM
 macro (6 in the ring of the layout table, 5 before). The cells in the unit
-predate the bank's write-back forwarding and its pending slots and replay,
-which took the bank alone from 50,633 to 80,488 cells (flow synthesis, 16
-RAM tiles). Its two layout attempts on 256-word tiles both failed:
+predate the bank's write-back forwarding, pending slots, masks and replay,
+which took the bank alone from 50,633 to 82,753 cells (flow synthesis, 16
+RAM tiles). Its two layout attempts on 256-word tiles, of the bank before
+the masks, both failed:
 
 * The first ran on commit f5ff609 at 45% utilization (124,798 um2 of core,
   most of it the RAM tiles, which are three quarters empty at the layout
@@ -1482,6 +1478,32 @@ RAM tiles). Its two layout attempts on 256-word tiles both failed:
   not remove its overflow in 30 extra iterations, nor in a second round
   with the clock nets' wide-wire rule dropped, and was stopped after 55
   min.
+
+The RAM wrapper now places an array of at most 64 words on
+``fakeram7_64x256``, which cuts the bank's 16 tiles from 44,688 to 24,898 um2.
+The present bank (82,753 cells, 36,090 um2 of design area) was laid out twice
+on these tiles:
+
+* The first ran on commit 029f6f1 at 50% utilization (73,075 um2 of core),
+  with the tiles placed by the macro placer and four cores. Global routing
+  ended with no overflow (1.43 m of wire) at +89.6 ps of setup at WC and
+  +15.0 ps of hold at BC, the setup path running from the stash entries
+  through the winner's slot to a stash write. The detailed router grew from
+  3.2 GB to 10.1 GB by 10% of its first pass, in 3 min, and to 22 GB about
+  27 min later without reaching 20%, and was stopped before the machine's
+  memory ran out.
+* The second ran on commit 32d85fa on a die of 190 by 400 um (76,058 um2),
+  with the tiles in two columns on the left and right edges, their pin edges
+  facing the logic, and the ports on the top and bottom edges only. After
+  clock-tree synthesis the worst setup slack was +214.6 ps at WC, and global
+  routing ended with no overflow (1.64 m of wire) at +190.6 ps of setup (WC)
+  and +14.9 ps of hold (BC). With six threads the detailed router was killed
+  by the machine's memory limit at 24.3 GB after 9 min 48 s. Rerun from the
+  saved global route with two threads, it again reached 9.6 GB at 10% of its
+  first pass, and was stopped at 19.4 GB.
+
+The router's memory grows with its progress through the first pass, not
+with its threads. A layout of the bank in parts has not been tried.
 
 The bank queue is cut to 4 entries and the stash to 2 because with 16 and 4
 each bank is 69,911 to 70,308 cells (flow synthesis of the whole correlator,
@@ -1685,9 +1707,9 @@ layout stopped unfinished is not counted as an attempt.
    * - gsb_correlator
      - layout, as 3 sub-modules
      - 244,390
-     - ``gsb_corr_ring`` and ``gsb_corr_regs`` pass. Both layout attempts
-       of the bank failed, for memory in detailed routing and for
-       congestion in global routing (section 8.4). The flow's synthesis
+     - ``gsb_corr_ring`` and ``gsb_corr_regs`` pass. Every layout attempt
+       of the bank failed, in detailed routing for memory or in global
+       routing for congestion (section 8.4). The flow's synthesis
        passes, with 1,936 bits in each bank's result queue as the largest
        inferred memory.
    * - gsb_classifier

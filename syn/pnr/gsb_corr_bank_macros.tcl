@@ -4,9 +4,8 @@
 
 # Every tile has its pins on one vertical edge at the M4 pitch. Two columns,
 # the left half's tiles mirrored on the left die edge and the right half's on
-# the right, keep every pin edge facing the logic between them. Packed by
-# the macro placer, tiles faced each other across 4 um channels, where the
-# detailed router could not escape 520 pins a tile.
+# the right, keep every pin edge facing the logic between them. The macro
+# placer packed the tiles with pin edges facing other tiles across 4 um.
 set tile_pitch 49.14
 set tile_y0    4.32
 set left_x     4.32

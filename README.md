@@ -151,7 +151,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
 | Further seeds of the random run | every seed passes | 20 of 20 on an earlier RTL | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +534 ps, ports +1,240 ps, crossings +1,003 ps (estimate, earlier RTL) | `make synth UNIT=gsb_top` |
-| Layouts routed with 0 DRC and no negative slack | every unit | 18 pass on the present RTL (15 of them with the present SDC) and 1 on an earlier RTL, `gsb_dma` and `gsb_hist` miss hold, the correlator bank failed twice (best figure +22.1 ps setup and +14.6 ps hold after global routing, detailed routing past the machine's memory), the classifier rule registers not run | `make pnr` |
+| Layouts routed with 0 DRC and no negative slack | every unit | 18 pass on the present RTL (15 of them with the present SDC) and 1 on an earlier RTL, `gsb_dma` and `gsb_hist` miss hold, the correlator bank failed in detailed routing for memory (best figure +190.6 ps setup and +14.9 ps hold after global routing, with no overflow), the classifier rule registers not run | `make pnr` |
 | Unit netlists in the RTL top level, reset from X | pass, control outputs known | 10 of 10 pass on an earlier RTL, all known | `make netlist_test` |
 
 ## 5. Known issues
@@ -162,7 +162,7 @@ The known issues are listed below, each with its reason.
 |---|---|
 | DMA layout misses hold by 2.2 ps | It ran on an earlier write channel with the earlier SDC, whose hold repair had no margin, and no second attempt has been run. |
 | Histogram engine layout misses hold at its RAMs | After global routing the clock leaf nets to the 84 RAM clock pins carry up to 405 ps of wire delay, probably because legalization moved the clock buffers off the macros. |
-| Correlator bank layout fails | The bank is 80,488 cells at the layout configuration. On 256-word RAM tiles, which were three quarters empty, its detailed routing outgrew the machine's 24 GB at 45% utilization, after global routing at +22.1 ps of setup (WC) and +14.6 ps of hold (BC), and at 70% its global routing could not remove congestion. A layout on 64-word tiles at 50% was stopped at the start of global routing, and a layout in parts has not been tried. |
+| Correlator bank layout fails | The bank (82,753 cells at the layout configuration, 16 RAM tiles) has not been laid out. On 64-word tiles in two columns facing its logic, global routing ends with no overflow at +190.6 ps of setup (WC) and +14.9 ps of hold (BC), but detailed routing outgrows the machine's 24 GB in its first pass, with two threads as with six. The tiles packed by the macro placer, and the earlier 256-word tiles, failed the same way or in global routing. A layout in parts has not been tried. |
 | Classifier rule registers not laid out | `gsb_cls_regs` (48,818 cells, 6,623 pins) has not been laid out, for lack of machine time and memory. |
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
 | Layout of an earlier RTL | The passing layout of `gsb_cls_exit` predates a small logic fix in the classifier (design review C40), which has not been laid out. |
