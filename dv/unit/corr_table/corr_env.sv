@@ -385,10 +385,12 @@ module corr_env
   endfunction
 
   // Earliest entry of a list among those selected by kind: 0 candidates of an
-  // order, 1 duplicate partners of a tick. Two ticks are copies when the
-  // earlier one is eligible under the later one's generation and live at the
-  // later one's SOF, tested that way round for either order. Returns the list
-  // index, and port_tie when only the port decided between equal times.
+  // order, 1 duplicate partners of a tick. The list holds the entries that
+  // compare equal to the frame's key where they are stored. Two ticks are
+  // copies when the earlier one is eligible under the later one's generation
+  // and live at the later one's SOF, tested that way round for either order.
+  // Returns the list index, and port_tie when only the port decided between
+  // equal times.
   function automatic int pick_earliest(m_frame_t f, int kind, m_entry_t list[$],
                                        output bit port_tie);
     int best;
@@ -405,7 +407,7 @@ module corr_env
       bit ok;
       e   = list[i];
       rel = int'(e.t16 - f.t16);
-      ok  = (e.key == f.key) && (e.group == f.group);
+      ok  = e.group == f.group;
       if (kind == 0) begin
         ok = ok && !older(e.gen, f.fvg) && !passed(d64(f.t16), e.deadline) && (e.state != M_FREE) &&
             (rel <= 0);
@@ -434,13 +436,49 @@ module corr_env
     return a.port < b.port;
   endfunction
 
+  // A way keeps key[63:22], the other half's bucket index and, through its
+  // own bucket, the low LBW bits of its half's index. Below 1,024 buckets a
+  // half therefore drops key[11:2+LBW] (left) or key[21:12+LBW] (right), and
+  // keys that differ only there compare equal in that half alone.
+  localparam int DROPPED = 10 - LBW;
+
+  function automatic bit key_fits(int l, bit [63:0] stored, bit [63:0] key);
+    bit [63:0] keep;
+    case ((l / (16 * 1024)) % 3)
+      0: begin
+        keep = '1;
+        for (int i = 0; i < DROPPED; i++) keep[2+LBW+i] = 1'b0;
+      end
+      1: begin
+        keep = '1;
+        for (int i = 0; i < DROPPED; i++) keep[12+LBW+i] = 1'b0;
+      end
+      default: keep = '1;
+    endcase
+    return ((stored ^ key) & keep) == 0;
+  endfunction
+
+  // Entries whose key compares equal to the given one in the place where
+  // they are stored
   function automatic void key_entries(bit [63:0] key, output int locs[$], output m_entry_t list[$]);
+    bit seen[int];
     locs = {};
     list = {};
-    if (!by_key.exists(key)) return;
-    foreach (by_key[key][i]) begin
-      locs.push_back(by_key[key][i]);
-      list.push_back(table_m[by_key[key][i]]);
+    for (int half = 0; half < 2; half++) begin
+      for (int v = 0; v < (1 << DROPPED); v++) begin
+        bit [63:0] k;
+        k = key;
+        for (int i = 0; i < DROPPED; i++) k[(half == 0 ? 2 : 12)+LBW+i] = v[i];
+        if (!by_key.exists(k)) continue;
+        foreach (by_key[k][i]) begin
+          int l;
+          l = by_key[k][i];
+          if (seen.exists(l) || !key_fits(l, k, key)) continue;
+          seen[l] = 1;
+          locs.push_back(l);
+          list.push_back(table_m[l]);
+        end
+      end
     end
   endfunction
 
@@ -460,13 +498,13 @@ module corr_env
   endfunction
 
   function automatic int m_own(m_frame_t f);
-    if (!by_key.exists(f.key)) return -1;
-    foreach (by_key[f.key][i]) begin
-      int l;
-      l = by_key[f.key][i];
-      if (table_m[l].state == M_PENDING && table_m[l].key == f.key && table_m[l].port == f.port &&
-          table_m[l].tag == f.tag && table_m[l].t16 == f.t16)
-        return l;
+    int locs[$];
+    m_entry_t list[$];
+    key_entries(f.key, locs, list);
+    foreach (list[i]) begin
+      if (list[i].state == M_PENDING && list[i].group == f.group && list[i].port == f.port &&
+          list[i].tag == f.tag && list[i].t16 == f.t16)
+        return locs[i];
     end
     return -1;
   endfunction
@@ -1309,7 +1347,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 47;
+  localparam int NUM_CASES = 51;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
@@ -1359,7 +1397,11 @@ module corr_env
         "orders behind failed inserts",
         "aliasing orders behind ticks placed right",
         "ticks into reclaimable ways",
-        "same key random"
+        "same key random",
+        "late copy freed past the deadline",
+        "late copy freed ahead of a replayed tick commit",
+        "late copy freed under an aliased key",
+        "tick and order commits of one bank"
     };
     return names[c];
   endfunction
@@ -2826,6 +2868,7 @@ module corr_env
   endtask
 
   `include "corr_stress.svh"
+  `include "corr_replay.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -2868,6 +2911,14 @@ module corr_env
       plan.push_back(42);
     end else if (test == "same_key_random") begin
       plan.push_back(46);
+    end else if (test == "replay_deadline") begin
+      plan.push_back(47);
+    end else if (test == "replay_pair") begin
+      plan.push_back(48);
+    end else if (test == "replay_alias") begin
+      plan.push_back(49);
+    end else if (test == "replay_apart") begin
+      plan.push_back(50);
     end else if (test == "reset") begin
       // stream aborted by a core reset, then a directed case on the fresh core
       abort_after = 3000;
@@ -2932,6 +2983,12 @@ module corr_env
         int bursts;
         if (!$value$plusargs("bursts=%d", bursts)) bursts = 40;
         same_key_random(bursts);
+        ops_checked = 1;
+      end else if (c >= 47 && c <= 50) begin
+        int first, last;
+        if (!$value$plusargs("from=%d", first)) first = -3;
+        if (!$value$plusargs("to=%d", last)) last = 8;
+        replay_sweep(rp_variant_e'(c - 47), first, last);
         ops_checked = 1;
       end else if (c == 23) begin
         counter_high_word();
