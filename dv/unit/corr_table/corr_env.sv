@@ -1376,7 +1376,7 @@ module corr_env
   // Directed cases
   // --------------------------------------------------------------------------
 
-  localparam int NUM_CASES = 51;
+  localparam int NUM_CASES = 55;
 
   function automatic string case_name(int c);
     string names[NUM_CASES] = '{
