@@ -895,7 +895,11 @@ design. The cases are listed below.
        ``bad_ticks_b`` and ``bad_ticks_offsets``, which failed on the
        earlier design with 258 of 3,000, 412 of 6,000, 48 of 240, 532 and
        167 of 3,000 and 672 of 16,000 frames lost to INGRESS_OVERRUNS.
-       UNIT_RUNS_PLACEHOLDER
+       Unit tests ``corr_table`` (runs ``bad_ticks_a``, ``bad_ticks_b``,
+       ``bad_ticks8``, ``full_pair``, ``full_pair2`` and ``line_random1``)
+       and ``corr_full`` (runs ``bad_ticks_a``, ``bad_ticks_b``,
+       ``full_pair`` and ``line_random``), which failed on the earlier
+       design with intake waits of 33 to 82 cycles.
 
 Specification review
 ====================

@@ -119,12 +119,11 @@ endfunction
 //
 // RP_PAIR adds a second trio on a key with E's buckets. Its tick commit
 // follows the later of E's and O's verdicts by two cycles and its order
-// commit follows by two more, so both are replayed behind a failed O. The
-// gaps are two cycles because a tick commit and an order commit of one bank
-// one lane cycle apart are the subject of RP_APART.
+// commit follows by two more, so both are replayed behind a failed O.
 //
 // RP_APART gives O a key of its own in E's bank, so O counts unmatched and
-// E frees L whatever their order, and nothing can fail a check.
+// E frees L whatever their order, and nothing can fail a check. It checks
+// tick and order commits of one bank one lane cycle apart.
 function automatic void rp_round(rp_variant_e variant, int offset, longint unsigned s);
   rp_round_t r;
   bit [63:0] k;
@@ -206,6 +205,7 @@ task automatic rp_drive(output int stalls);
         i = desc_order[n];
         f = rp_frames[i];
         while (longint'(cycle) < f.desc_due) @(posedge clk);
+        @(negedge clk);
         drive_desc(f.is_order, f.port, f.tag, f.key, f.group, f.sof16, 0, 1);
         @(posedge clk);
         waited = 0;
@@ -228,6 +228,10 @@ task automatic rp_drive(output int stalls);
         i = verdict_order[n];
         while (longint'(cycle) < rp_frames[i].verdict_due || !rp_frames[i].desc_sent)
           @(posedge clk);
+        // Driven at the falling edge, because a wait on the rising edge that
+        // starts in the cycle of the previous handshake can end in that same
+        // cycle, and the verdict then never meets a clock edge
+        @(negedge clk);
         vrd_valid <= 1'b1;
         vrd       <= '0;
         vrd.kind  <= VERDICT_END;

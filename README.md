@@ -147,7 +147,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Histograms recomputed from the DMA records with NumPy | exact | 0 differences | `make test` (`top_dma` run `basic`) |
 | RTL lines and branches | 90% | 99.3% and 98.4% | `make coverage` |
 | Test-plan cover points | every bin | 141 of 141, 2 late-sweep bins excluded | `make coverage` |
-| One-line RTL faults | every one killed or waived | 65 of 65 killed | `make mutants` |
+| One-line RTL faults | every one killed or waived | 65 of 65 killed on the earlier bank; on the present bank the 19 rows of its new and rewritten logic (M066, M069, M071 to M082) and their runs | `make mutants` |
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
 | Further seeds of the random run | every seed passes | 20 of 20 on an earlier RTL | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +534 ps, ports +1,240 ps, crossings +1,003 ps (estimate, earlier RTL) | `make synth UNIT=gsb_top` |
@@ -181,7 +181,7 @@ The known issues are listed below, each with its reason.
 | Frame generation boundary checked inside the block | The generation boundary of each frame is checked on the descriptor channel, and at the ports only through the generations of the records. |
 | Rings wait on each other after a backward coarse set | After a coarse set moves a port's times back, two correlator rings can wait on each other until the waited-for ticks go stale (about 8.2 us). The orders involved count as unmatched and their ticks as stale and table full (`corr_table` run `slots_full`). At the ports, `top_sys` run `backstep` checks ring waits across a backward set of every replica (core clock held 1.25 us), but cannot place the cycle, because a port takes only one frame while the core clock is held. |
 | Correlator unit watchdog longer than the run limit | The cycle watchdog of `corr_table` and `corr_full` fires after 20,000,000 cycles, which those builds reach only after the 300 s CPU limit, so a hung run ends as a time-out. Only run `stash_commit` sets a shorter watchdog. |
-| Failed bank check after a freed later copy | The bank's decision check fails only when a tick commit frees its later copy (a copy with a later SOF that committed first) while the tick it keeps is no candidate of a lookup, order commit or tick commit of the key issued within P - 2 cycles after it, or, at the reduced size, when the two ticks are stored under keys that alias in one half only. The operation and those behind it are then replayed, and a replayed operation waits behind each replayed tick commit on its buckets, so one failure can stop the bank for up to P + 1 + (P - 1)^2 cycles (44 at full size). REPLAY_RUNS_PLACEHOLDER |
+| Failed bank check after a freed later copy | The bank's decision check fails only when a tick commit frees its later copy (a copy with a later SOF that committed first) while the tick it keeps is no candidate of a lookup, order commit or tick commit of the key issued within P - 2 cycles after it, or, at the reduced size, when the two ticks are stored under keys that alias in one half only. The operation and those behind it are then replayed, and a replayed operation waits behind each replayed tick commit on its buckets, so one failure can stop the bank for up to P + 1 + (P - 1)^2 cycles (44 at full size). `corr_table` runs `replay_deadline`, `replay_window`, `replay_pair` and `replay_alias` and `corr_full` run `replay_deadline` reach it 3 to 5 times each, `replay_pair` with a tick commit among the replayed operations, and every result is the serial one. |
 | Retirement by SOF time after a taken mark | A waited-for tick whose mark a later tick of its port has taken (after a port reset, or 128 frames later while it still waits) is retired by SOF time instead of by its ring sequence number, so a coarse set of its replica that moves time back can reissue an order early, or release it late and lose its sample if the tick is reclaimed first. `corr_table` run `mark_taken` covers this with rising times, and runs `mark_ahead` and `mark_behind` with a backward set. In `mark_ahead` the order commit finds its tick PENDING 87 times in about 2.4 us, one bank cycle each, and in `mark_behind` the order counts as unmatched and its sample is lost. |
 | DMA register edge rules bracketed at the ports | A register write lands at an unspecified edge of its AXI4-Lite span, so `top_dma` runs `clear_edge` and `enable_edge` bracket the CLEAR and ENABLE rules, and only the `dma` unit runs check the same-edge outcomes exactly. |
 | Lock change bound set by verification | The Interface Specification (Probes) bounds a lock change at 64 core cycles after the deciding word on `xgmii_rxd`, plus an assembler wait, a figure set by verification. `top_probe` measured 22 to 53 cycles before the runs `lock_in_frame` and `lock_barriers` were added, and checks the bound inside commit barriers (`lock_commit`) and with three barriers pending (`lock_barriers`). |
