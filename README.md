@@ -147,7 +147,7 @@ Top-level runs use the reduced configuration unless they are in `top_full`.
 | Histograms recomputed from the DMA records with NumPy | exact | 0 differences | `make test` (`top_dma` run `basic`) |
 | RTL lines and branches | 90% | 99.3% and 98.4% | `make coverage` |
 | Test-plan cover points | every bin | 141 of 141, 2 late-sweep bins excluded | `make coverage` |
-| One-line RTL faults | every one killed or waived | 65 of 65 killed on the earlier bank; on the present bank the 19 rows of its new and rewritten logic (M066, M069, M071 to M082) and their runs | `make mutants` |
+| One-line RTL faults | every one killed or waived | 65 of 65 killed in the last whole run, on the earlier bank; on the present bank the 13 rows of its new and rewritten logic run so far (M066, M069, M071 to M081) are killed by `corr_table` runs | `make mutants` |
 | Commit atomicity, no lost increment, no duplicate entry | proved | 5 proofs pass, 2 of them bounded | `make formal` |
 | Further seeds of the random run | every seed passes | 20 of 20 on an earlier RTL | `make seeds N=20` |
 | Setup slack at 480 MHz and 390.625 MHz, slow corner, whole design | not negative | core +534 ps, ports +1,240 ps, crossings +1,003 ps (estimate, earlier RTL) | `make synth UNIT=gsb_top` |
