@@ -167,7 +167,7 @@ The known issues are listed below, each with its reason.
 | Logic between sub-modules not laid out | The own logic of the port, correlator and classifier between their sub-modules (4.6%, 5.3% and 3.7% of their cells) is timed only by `make synth`. |
 | Layout of an earlier RTL | The passing layout of `gsb_cls_exit` predates a small logic fix in the classifier (design review C40), which has not been laid out. |
 | Map commits wait for the histogram scanner | A commit that changes a router or histogram map swaps banks, and is held while the quantile scanner reads the previous frozen bank, for up to one scan plus 64 core cycles (2,188 at the reduced size, 17,056 at full size), and, when it follows another map commit closely, also while the older generations of that swap drain. This misses the 64-cycle commit target of the requirements. Meeting it needs a bank that is always free for a map commit (a third bank of every histogram), which has not been built. |
-| CI past the half-hour aim | The last `.ci/run` took 3,262 s of wall time on eight cores beside other runs, 1,584 s of it in the test phase and 1,669 s in the mutants, and takes longer on fewer cores. |
+| CI past the half-hour aim | On eight cores the `.ci/run` of the commit before the correlator unit builds moved to -O0 took 2,535 s in its test phase and 839 s in formal, and its mutant phase was stopped, because every correlator mutant rebuilt `corr_table` in about 30 min at -O1. At -O0 that build takes about two minutes and its runs up to 176 s of CPU. A whole `.ci/run` of the present commit has not been timed, and it takes longer on fewer cores. |
 | Ingress sizing not stressed | The longest legal waits fill the record FIFO to 29 of 128 entries, so the runs do not show that the sizing is needed. |
 | Correlator no-duplicate proof is bounded | `corr_no_duplicate` checks 21 cycles with one way a half, 22 with two ways and 16 with a two-entry queue. These hold a failed check and its first replayed issue but not the write-back of a replayed operation, nor with one way a masked pending slot. It assumes that generations follow SOF order, as they do unless a replica is set back. Sweeps are checked only in simulation. |
 | Router commit proof is bounded | `commit_router` checks 16 cycles of a reduced router, and longer sequences are checked only in simulation. |
